@@ -1,0 +1,932 @@
+Comber-NPU interface specification
+==================================
+
+Comber-NPU is a convolution coprocessor that reads and multiplies only the nonzero activations of a layer. Software places a command ring, layer descriptors, weights, parameters and event lists in DRAM, advances the ring head over APB and waits for the interrupt. The block fetches each command, loads the tiles of the layer, runs them through its 576 multipliers and writes the nonzero outputs back to DRAM as event lists for the next layer.
+
+This page defines everything that can be seen at the ports: the signals, the registers, the DRAM formats, the arithmetic, the errors, and the outcome wherever two requests meet on one address or resource. The reference model and the tests are written from it.
+
+Ports
+-----
+
+There is one clock and one synchronous active-low reset. The AXI4 port is a manager, the APB4 port a subordinate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - dir
+     - width
+     - notes
+   * - ``clk``
+     - in
+     - 1
+     - 384 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous, active low
+   * - ``m_axi_awid``, ``m_axi_arid``, ``m_axi_bid``, ``m_axi_rid``
+     - out, out, in, in
+     - 4
+     - one ID per internal channel (table below)
+   * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - out
+     - 40
+     - byte address, 16-byte aligned
+   * - ``m_axi_awlen``, ``m_axi_arlen``
+     - out
+     - 8
+     - 0 to 15
+   * - ``m_axi_awsize``, ``m_axi_arsize``
+     - out
+     - 3
+     - always 4 (16 bytes)
+   * - ``m_axi_awburst``, ``m_axi_arburst``
+     - out
+     - 2
+     - always INCR
+   * - ``m_axi_awvalid``, ``m_axi_awready``
+     - out, in
+     - 1
+     -
+   * - ``m_axi_wdata``, ``m_axi_wstrb``, ``m_axi_wlast``
+     - out
+     - 128, 16, 1
+     - partial strobes only on the dense vector
+   * - ``m_axi_wvalid``, ``m_axi_wready``
+     - out, in
+     - 1
+     -
+   * - ``m_axi_bresp``, ``m_axi_bvalid``, ``m_axi_bready``
+     - in, in, out
+     - 2, 1, 1
+     -
+   * - ``m_axi_arvalid``, ``m_axi_arready``
+     - out, in
+     - 1
+     -
+   * - ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - in
+     - 128, 2, 1
+     -
+   * - ``m_axi_rvalid``, ``m_axi_rready``
+     - in, out
+     - 1
+     -
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     -
+   * - ``paddr``
+     - in
+     - 12
+     - bits 1:0 ignored
+   * - ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 32, 4, 3
+     - ``pprot`` is ignored
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     -
+   * - ``irq``
+     - out
+     - 1
+     - level, high while an enabled interrupt status bit is set
+
+AXI bursts
+~~~~~~~~~~
+
+Every burst is INCR with 16-byte beats, at most 16 beats long, and never crosses a 4 KB boundary. At most 16 read bursts and 16 write bursts are outstanding. Each internal channel has its own ID and needs its responses in order per ID. Responses of different IDs may interleave. Write data follows the order of the write addresses, and a W beat is never sent before its AW has been issued.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - channel
+     - direction
+   * - 0
+     - commands and descriptors
+     - read
+   * - 1
+     - weights and parameters
+     - read
+   * - 2
+     - input pointer entries
+     - read
+   * - 3
+     - input event packets
+     - read
+   * - 4
+     - dense input
+     - read
+   * - 8
+     - output event packets
+     - write
+   * - 9
+     - output pointer entries
+     - write
+   * - 10
+     - dense output
+     - write
+
+Reset
+~~~~~
+
+``rst_n`` resets the whole block. While it is low and in the cycle it rises, ``pready`` and every AXI valid and ready output are low, so no port takes or starts a transfer. The first APB access or AXI handshake can happen in the first cycle after the cycle in which ``rst_n`` is sampled high. Reset discards every transfer in flight. AXI requires both ends of a link to be reset together, so the system must reset the interconnect and the memory side with ``rst_n``. Software that must stop the block while memory stays up uses abort (section Abort) and waits for ``STATUS.BUSY`` to clear.
+
+After reset every register holds its reset value, the ring is empty, the block is disabled and nothing in the scratchpad or accumulators is assumed.
+
+Registers
+---------
+
+The register file is 32 bits wide. Accesses complete with no wait state. ``pstrb`` selects the bytes written in read-write registers. A write to a read-only register is ignored and answered without error. An access to an address not in the table is answered with ``pslverr`` high and ``prdata`` zero, and has no effect. The C header ``sw/include/cmb_regs.h`` carries the same map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x434D4201
+     - block identifier and version 1
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - bit 0 ``ENABLE``, bit 1 ``ABORT`` (write 1), bit 2 ``CLEAR`` (write 1)
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 ``BUSY``, bit 1 ``HALTED``, bit 2 ``ABORTING``
+   * - 0x010
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - ring address bits 31:4; bits 3:0 read as zero
+   * - 0x014
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - ring address bits 39:32 in bits 7:0
+   * - 0x018
+     - ``RING_SIZE``
+     - RW
+     - 0
+     - number of 16-byte slots, 1 to 65535 in bits 15:0
+   * - 0x01C
+     - ``RING_HEAD``
+     - RW
+     - 0
+     - bits 15:0, slot after the last command written by software
+   * - 0x020
+     - ``RING_TAIL``
+     - RO
+     - 0
+     - bits 15:0, slot of the oldest command not completed
+   * - 0x024
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - bit 0 ``CMD``, bit 1 ``ERROR``, bit 2 ``ABORTED``
+   * - 0x028
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - same bits as ``IRQ_STATUS``
+   * - 0x02C
+     - ``ERR_CAUSE``
+     - RO
+     - 0
+     - bits 7:0 cause, bits 11:8 channel, bits 31:16 ring slot of the failing command
+   * - 0x030
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0
+     - failing AXI burst address bits 31:0
+   * - 0x034
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0
+     - bits 7:0
+   * - 0x038
+     - ``LAST_TAG``
+     - RO
+     - 0
+     - tag of the last completed command, bits 15:0
+   * - 0x040
+     - ``CNT_CYCLES``
+     - RO
+     - 0
+     - cycles of the last layer
+   * - 0x044
+     - ``CNT_EVENTS``
+     - RO
+     - 0
+     - events issued to the array in the last layer
+   * - 0x048
+     - ``CNT_MACS_LO``
+     - RO
+     - 0
+     - effectual multiply-accumulates of the last layer, bits 31:0
+   * - 0x04C
+     - ``CNT_MACS_HI``
+     - RO
+     - 0
+     - bits 63:32
+   * - 0x050
+     - ``CNT_STALL_HAZARD``
+     - RO
+     - 0
+     - cycles an event waited for its accumulator half
+   * - 0x054
+     - ``CNT_STALL_INPUT``
+     - RO
+     - 0
+     - cycles the dispatcher waited for an input tile
+   * - 0x058
+     - ``CNT_STALL_OUTPUT``
+     - RO
+     - 0
+     - cycles fire waited for output ring space
+   * - 0x05C
+     - ``CNT_STALL_WEIGHT``
+     - RO
+     - 0
+     - cycles an issue waited for a weight bank
+   * - 0x060
+     - ``CNT_LAYERS``
+     - RO
+     - 0
+     - layers and merges completed since reset, wrapping
+
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero.
+
+Register access rules:
+
+- ``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` can be written only while ``STATUS.BUSY`` is clear. A write while busy is ignored. A write to ``RING_BASE_LO`` while not busy also sets ``RING_HEAD`` and ``RING_TAIL`` to zero.
+- A ``RING_HEAD`` write of a value at or above ``RING_SIZE`` is ignored.
+- ``STATUS.BUSY`` is set from the fetch of a command until the ring is empty, disabled or halted and no AXI transfer is outstanding.
+- Writing 1 to ``CTRL.ABORT`` or ``CTRL.CLEAR`` starts the action, and the bit reads back as zero. Both in one write act as ``ABORT``.
+- The counters are latched when a layer or merge completes, all in the same cycle. Between completions they hold the previous values.
+- When an APB write and an internal update meet on one register in one cycle, the outcome is as follows. A W1C write and a new status event on one ``IRQ_STATUS`` bit leave the bit set. A ``RING_HEAD`` write and a completion are independent, because the block never writes the head. A ``CTRL.ENABLE`` write of zero takes effect for the next command fetch, and the command in progress completes.
+
+Command ring
+------------
+
+The ring is ``RING_SIZE`` slots of 16 bytes at ``RING_BASE``. Software writes commands into the slots from ``RING_HEAD`` onward, makes them visible in DRAM and then writes the new ``RING_HEAD``. The ring is empty when head equals tail, and software keeps one slot free, so it holds at most ``RING_SIZE - 1`` commands. Slot indices wrap from ``RING_SIZE - 1`` to 0.
+
+While ``CTRL.ENABLE`` is set, the block is not halted and the ring is not empty, the block fetches the command at the tail and runs it. It may read the slots between tail and head at any time after the head has been written, so software must not change them. When a command completes, ``RING_TAIL`` advances by one, ``LAST_TAG`` takes its tag and the counters are latched (LAYER and MERGE only).
+
+.. list-table:: Command slot
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0
+     - opcode
+   * - 1
+     - flags, zero
+   * - 3:2
+     - tag
+   * - 8:4
+     - descriptor address (LAYER, MERGE), 16-byte aligned
+   * - 15:9
+     - zero
+
+.. list-table:: Opcodes
+   :header-rows: 1
+
+   * - opcode
+     - name
+     - action
+   * - 0x01
+     - LAYER
+     - run the layer described at the address
+   * - 0x02
+     - MERGE
+     - run the merge described at the address
+   * - 0x03
+     - BARRIER
+     - complete when every earlier command has completed
+   * - 0x04
+     - INTERRUPT
+     - as BARRIER, then set ``IRQ_STATUS.CMD``
+
+Any other opcode halts the ring with ``ERR_BAD_OPCODE``.
+
+Ordering
+~~~~~~~~
+
+- Commands complete in ring order.
+- A LAYER or MERGE completes when every one of its AXI writes has its B response.
+- A command reads DRAM as if every earlier command had completed before it started. In particular a layer that reads the event list written by the previous layer sees all of it. The block may prefetch a later command's descriptor and weights, because they are never written by a command.
+- Two commands that write overlapping DRAM regions leave the later command's data.
+- When ``IRQ_STATUS.CMD`` is set and ``irq`` rises, ``RING_TAIL`` and ``LAST_TAG`` already show the INTERRUPT command as completed and every earlier write has been acknowledged.
+
+Layer descriptor
+----------------
+
+A layer descriptor is 128 bytes, 32 little-endian words, 16-byte aligned. Reserved fields must be zero. Sizes count conv outputs before pooling unless the text says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+     - meaning
+   * - 0
+     - 1:0
+     - ``mode``
+     - 0 CONV (KxK, stride 1 or 2), 1 PW (1x1, stride 1 or 2), 2 DW (depthwise 3x3, stride 1 or 2), 3 FC
+   * - 0
+     - 4:2
+     - ``ksize``
+     - K: 3, 5 or 7 for CONV, 1 for PW, 3 for DW and 1 for FC
+   * - 0
+     - 5
+     - ``stride2``
+     - stride 2 instead of 1
+   * - 0
+     - 7:6
+     - ``pad``
+     - zero padding on every side, 0 to K-1
+   * - 0
+     - 8
+     - ``carry``
+     - carry tiling instead of halo tiling
+   * - 0
+     - 9
+     - ``int4``
+     - INT4 weights
+   * - 0
+     - 11:10
+     - ``act``
+     - 0 none (signed output), 1 ReLU, 2 ReLU6
+   * - 0
+     - 13:12
+     - ``pool``
+     - 0 none, 1 2x2 stride 2, 2 3x3 stride 2 padding 1
+   * - 0
+     - 14
+     - ``pool_avg``
+     - average instead of max
+   * - 0
+     - 15
+     - ``chan_major``
+     - channel-major output order
+   * - 0
+     - 16
+     - ``in_dense``
+     - the input is a dense HWC tensor
+   * - 0
+     - 31:24
+     - ``relu6_code``
+     - the output code of 6.0 under ReLU6, 1 to 127
+   * - 2
+     - 15:0, 31:16
+     - ``in_w``, ``in_h``
+     - input width and height
+   * - 3
+     - 15:0, 31:16
+     - ``in_c``, ``out_c``
+     - input and output channels, 1 to 4096
+   * - 4
+     - 15:0, 31:16
+     - ``out_w``, ``out_h``
+     - conv output width and height
+   * - 5
+     - 7:0
+     - ``tile_w``
+     - conv output columns per strip
+   * - 5
+     - 15:8
+     - ``tile_h``
+     - conv output rows per tile
+   * - 5
+     - 18:16
+     - ``groups_e``
+     - PW: number of PE groups E, 1 to 4
+   * - 5
+     - 23:19
+     - ``groups_g``
+     - PW: PEs per group G, 1 to 16
+   * - 5
+     - 29:24
+     - ``pe_filters``
+     - PW: filters per PE in a slice, 1 to 36
+   * - 6
+     - 11:0
+     - ``in_strip_w``
+     - storage strip width of the input list, in columns
+   * - 6
+     - 13:12
+     - ``in_band``
+     - halo band width of the input list, 0 to 3
+   * - 6
+     - 19:16
+     - ``in_join``
+     - storage strips per consumer strip, 1 to 15
+   * - 6
+     - 31:24
+     - ``in_slices``
+     - output-channel slices of the input list
+   * - 7
+     - 1:0
+     - ``out_band``
+     - halo band width of the output list, 0 to 3
+   * - 8
+     - 11:0, 23:16
+     - ``block_channels``, ``blocks``
+     - streamed weights: input channels per weight block and number of blocks, zero for resident weights
+   * - 10
+     - 4:0, 7:5
+     - ``ibuf_bank``, ``ibuf_banks_log2``
+     - input buffers: A in banks ``ibuf_bank`` to ``ibuf_bank + 2^n - 1``, B in the next ``2^n``
+   * - 10
+     - 12:8, 15:13
+     - ``ring_bank``, ``ring_banks_log2``
+     - output ring in banks ``ring_bank`` to ``ring_bank + 2^m - 1``
+   * - 11
+     - 0
+     - ``weight_sub``
+     - weight sub-bank of the layer
+   * - 11
+     - 15:8
+     - ``weight_base``
+     - first sub-bank word of the weights
+   * - 11
+     - 23:16
+     - ``param_base``
+     - first sub-bank word of the parameters
+   * - 12
+     - 15:0, 31:16
+     - ``weight_words``, ``param_words``
+     - words per image PE
+   * - 13, 14
+     - 39:0
+     - ``weight_addr``
+     - DRAM address of the weight image (word 14 holds bits 39:32)
+   * - 15, 16
+     - 39:0
+     - ``param_addr``
+     - DRAM address of the parameter image
+   * - 17, 18
+     - 39:0
+     - ``in_ptab``
+     - input tile pointer table
+   * - 19, 20
+     - 39:0
+     - ``out_ptab``
+     - output tile pointer table
+   * - 21, 22
+     - 39:0
+     - ``out_region``
+     - output event region
+   * - 23
+     - 31:0
+     - ``out_region_bytes``
+     - size of the output event region
+   * - 24, 25
+     - 39:0
+     - ``dense_addr``
+     - dense input tensor
+   * - 26
+     - 31:0
+     - ``dense_row_stride``
+     - bytes between rows of the dense input
+   * - 27
+     - 31:0
+     - ``dense_pixel_bytes``
+     - bytes per pixel, a power of two of at least ``in_c``
+   * - 28
+     - 7:0, 15:8
+     - ``fc_ptr_base``, ``fc_entry_base``
+     - FC: sub-bank word of the pointer words and of the first entry word
+   * - 29
+     - 31:0
+     - ``fc_inputs``
+     - FC: number of input indices
+
+All DRAM addresses are 16-byte aligned. Words 1, 9, 30 and 31 are reserved.
+
+Tiling
+------
+
+A layer's conv output is cut into column strips of ``tile_w`` columns (the last one narrower), and each strip into tiles of ``tile_h`` rows (the last one shorter). Strips are processed left to right and the tiles of a strip top to bottom. The output channels are cut into slices. Each slice of a tile is accumulated and fired on its own, as one work unit. Work units run in the order strip, tile, slice.
+
+.. list-table:: Slices
+   :header-rows: 1
+
+   * - mode
+     - channels per slice
+     - PE p, lane l, multiplier m of a slice hold
+   * - CONV
+     - 576, in filter groups of 64
+     - filter ``64 g + 4 p + l`` of group g, kernel position m
+   * - PW
+     - ``G * pe_filters``
+     - filter ``pe_filters * i + 4 m + l`` of the group's PE i
+   * - DW
+     - 576, in groups of 64
+     - channel ``64 g + 16 l + p``, kernel position m
+   * - FC
+     - all neurons
+     - index-tagged entries, section Fully connected layers
+
+Input tile
+~~~~~~~~~~
+
+The input columns of a strip whose first conv output column is ``ox0`` start at ``x_lo = ox0 * S - pad`` (S the stride) and end at ``(ox0 + tile_w - 1) * S - pad + K - 1``. The vertical extent depends on the tiling mode.
+
+- Halo tiling. The input tile holds the rows that its outputs need, ``oy0 * S - pad`` to ``(oy0 + rows - 1) * S - pad + K - 1``. Outputs outside the tile are dropped, so a row can be read by two tiles.
+- Carry tiling. Input row y belongs to the tile that holds its topmost output, ``ceil((y + pad - K + 1) / S)``, clamped at zero. Its outputs fall in that tile or, up to K-1 rows further down, in the next one, whose sums it updates before that tile is loaded. Each input row is loaded once.
+
+An input tile has at most 32 rows and 128 columns. The frame of the tile is its first row and its column ``x_lo``, and events are stored relative to it. Coordinates outside the layer (padding) hold zeros, so no event lies there.
+
+Carry tiling is legal only when all of these hold: one output-channel slice, ``tile_h`` a multiple of 3, ``tile_h >= K - 1``, ``tile_h`` a multiple of the pooling stride, and no 3x3 pooling.
+
+Accumulator capacity
+~~~~~~~~~~~~~~~~~~~~
+
+Each lane slice of a PE holds 28 sums per half. In CONV and DW modes the sum of output (r, c) of a tile, counted from the tile's first row and column, is in bank ``3 (r mod 3) + (c mod 3)`` at word ``(r div 3) * ceil(tile_w / 3) + (c div 3) + g * W``, where ``W = ceil(R / 3) * ceil(tile_w / 3)`` and R is ``tile_h`` (plus one under 3x3 pooling). A tile fits when ``groups * W <= 28``. In PW mode tile position ``q = r * tile_w + c`` goes to group ``q mod E`` at word ``q div E``, so a tile fits when ``tile_h * tile_w <= 28 E``. Under 2x2 pooling in PW mode whole pooling windows are dealt instead: window ``w`` goes to group ``w mod E``, and its four positions take words ``4 (w div E)`` to ``4 (w div E) + 3``. 3x3 pooling in PW mode requires E = 1.
+
+Pooling
+~~~~~~~
+
+With pooling, ``tile_h`` and ``tile_w`` must be even. 2x2 pooling gives ``floor(out_h / 2)`` by ``floor(out_w / 2)`` outputs from whole windows. 3x3 pooling with padding 1 gives ``ceil(out_h / 2)`` by ``ceil(out_w / 2)`` outputs, windows at the edges holding fewer conv outputs. It needs halo tiling, and each tile's conv region is extended by one row above and one column left (except at the layer's top and left edge), so that every window lies in one tile. The output storage strip is the conv strip divided by the pooling stride.
+
+Events
+------
+
+Scratchpad event
+~~~~~~~~~~~~~~~~
+
+An event is 32 bits. The value is never zero, so an all-zero word is a null filler, which every reader skips.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31:24
+     - value, signed INT8, nonzero
+   * - 23:12
+     - channel
+   * - 11:7
+     - row in the input tile frame
+   * - 6:0
+     - column in the input tile frame
+
+An event-bank word holds 8 events, event i in bits ``32 i + 31`` to ``32 i``.
+
+Event lists in DRAM
+~~~~~~~~~~~~~~~~~~~
+
+An event list stores a layer's nonzero outputs as storage tiles. A storage tile is one output row of one storage strip and one output-channel slice. It is three segments written back to back: the left band (the first ``band`` columns of the strip), the body and the right band (the last ``band`` columns). A strip narrower than two bands has its columns in the left band first, then the right band, and an empty body. Each event lies in exactly one segment.
+
+A segment is a sequence of event packets. A packet is two 32-bit words and the values, padded with zeros to a multiple of 4 bytes.
+
+.. list-table:: Event packet
+   :header-rows: 1
+
+   * - word
+     - bits
+     - row-major order
+     - channel-major order
+   * - 0
+     - 11:0
+     - column
+     - first column of the block
+   * - 0
+     - 23:12
+     - first channel of the block, a multiple of 32
+     - channel
+   * - 0
+     - 31:24
+     - zero
+     - zero
+   * - 1
+     - 31:0
+     - bit i: channel ``first + i`` present
+     - bit i: column ``first + i`` present
+   * - 2 on
+     - bytes
+     - values in ascending bit order
+     - values in ascending bit order
+
+Columns are absolute layer columns. In row-major order the packets of a segment go by column, then by channel block, and a block never spans two slices. In channel-major order they go by channel, then by column block, where column blocks start at the segment's first column. A packet with an empty mask is never written.
+
+Tile pointer table
+~~~~~~~~~~~~~~~~~~
+
+A list has one 16-byte entry per storage tile, at index ``1 + (strip * slices + slice) * rows + row``, where ``rows`` is the list's output rows after pooling. Entries 0 and ``1 + strips * slices * rows`` are pad entries, all zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 7:0
+     - address of the storage tile, 16-byte aligned (bits 63:40 zero)
+   * - 9:8
+     - left band length in 4-byte words
+   * - 13:10
+     - body length in 4-byte words
+   * - 15:14
+     - right band length in 4-byte words
+
+The producer writes every entry of its table, pads and empty tiles included. An empty storage tile has zero lengths and the running address at which it would have started.
+
+Output storage
+~~~~~~~~~~~~~~
+
+A layer appends its storage tiles to its output region in the order in which they are fired (strip, tile, slice, row), each at a 16-byte aligned running address that starts at ``out_region``. The last beat of a storage tile is written whole, padded with zeros. A beat that would pass ``out_region + out_region_bytes`` stops the layer with ``ERR_OUT_OVERFLOW``, and no byte past the region end is written.
+
+Loading an input tile
+~~~~~~~~~~~~~~~~~~~~~
+
+A consumer strip j covers storage strips ``j J`` to ``j J + J - 1`` of the list it reads (J is ``in_join``). For every input row of the tile, and every slice of the list in order, the block loads:
+
+#. the right band of storage strip ``j J - 1``, if it exists and the left halo ``pad`` is nonzero,
+#. the storage tiles of strips ``j J`` to ``j J + J - 1`` whole,
+#. the left band of strip ``j J + J``, if it exists and the right halo ``K - 1 - pad - (S - 1)`` is above zero.
+
+Rows go in ascending order. Each event is rewritten into the tile's frame, and an event outside the frame is dropped. Events go into the tile's input buffer densely, 8 to a word, and the last word is filled with null events. Input tiles alternate between buffers A and B from the start of each layer. A tile with more events than its buffer holds (``2^n`` banks of 256 words of 8 events) stops the layer with ``ERR_IBUF_OVERFLOW``. In DW mode the buffers are the per-PE event banks: events of channel c go to bank ``c mod 16``, A in words 0 to 127 and B in words 128 to 255, so the overflow limit is 1,024 events per PE and tile.
+
+Dense input
+~~~~~~~~~~~
+
+With ``in_dense`` set, the input is an HWC INT8 tensor: channel c of pixel (y, x) is the byte at ``dense_addr + y * dense_row_stride + x * dense_pixel_bytes + c``. The block reads the tile's rows and turns every nonzero byte with ``c < in_c`` into an event. Bytes of channels at or above ``in_c`` are ignored.
+
+Weights and parameters
+----------------------
+
+Every weight-bank word is 36 bytes, and byte b of a word lies in bits ``8 b + 7`` to ``8 b``. In DRAM an image holds ``weight_words`` words per image PE, each 36 bytes, PE 0's words first, with no gaps. The block copies word i of image PE p into sub-bank ``weight_sub`` at word ``weight_base + i`` of PE p. In PW mode the image has G PEs, and image PE i goes to PEs ``i + k G`` for every k below E. In other modes it has 16. The parameter image is built and copied the same way, at ``param_base``.
+
+.. list-table:: Weight words
+   :header-rows: 1
+
+   * - mode
+     - word index within the PE's words
+     - byte ``9 l + m`` holds
+   * - CONV, INT8
+     - ``((s * G9 + g) * P + pass) * in_c + c``
+     - filter ``576 s + 64 g + 4 p + l``, channel c, kernel position ``(3 (pass div PX) + m div 3, 3 (pass mod PX) + m mod 3)``
+   * - PW, INT8
+     - ``s * in_c + c``
+     - filter ``s G F + F i + 4 m + l`` for channel c (F is ``pe_filters``, i the image PE)
+   * - DW
+     - ``s * 9 + g``
+     - channel ``576 s + 64 g + 16 l + p``, kernel position m
+
+Here s is the slice, g the filter group, G9 the number of groups in a full slice (9, or fewer for a layer with fewer channels: ``ceil(out_c / 64)`` capped at 9), P the number of 3x3 passes (1 for K = 3, 4 for K = 5, 9 for K = 7) and PX the passes per kernel row (1, 2 or 3). Kernel positions at or beyond K, and filters at or beyond ``out_c``, hold zero.
+
+INT4 weights pack two channels in a word. Word ``c div 2`` (in place of c in the index) holds channel c in nibbles ``36 (c mod 2) + 9 l + m``, nibble n in bits ``4 n + 3`` to ``4 n``, as two's complement -8 to 7. INT4 applies to CONV and PW, and for DW the kernel of channel pair (c, c + 1) is stored likewise. FC weights are INT8.
+
+.. list-table:: Parameter word
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - ``72 k + 31 : 72 k``
+     - bias of channel k of the word, signed 32-bit
+   * - ``72 k + 63 : 72 k + 32``
+     - requantization multiplier, signed 32-bit, must be positive
+   * - ``72 k + 71 : 72 k + 64``
+     - shift, 0 to 63
+
+A parameter word holds the channels of one PE that fire reads together. In CONV and DW mode word ``s * G9 + g`` holds lanes k = 0 to 3 of group g in slice s. In PW mode word ``9 s + m`` holds lanes k of multiplier m. A multiplier that is not positive stops the layer with ``ERR_PARAM`` when fire loads it.
+
+Streamed weights
+~~~~~~~~~~~~~~~~
+
+A layer whose weights do not fit in one sub-bank streams them. With ``blocks`` above zero, the weight image is ``blocks`` images one after another, block b holding the words of input channels ``b * block_channels`` to ``(b + 1) * block_channels - 1`` in the order of the table above, with ``weight_words`` words per image PE each. For every work unit the blocks are loaded in turn, alternating between the two sub-banks (block b into sub-bank ``weight_sub`` xor ``b mod 2``), and the tile's events are read once per block. Only the events whose channel lies in the resident block are issued. The accumulator half stays open until the last block has been issued, and the parameters stay in sub-bank ``weight_sub``. A layer with streamed weights uses both sub-banks, so it waits for the previous layer's last fire.
+
+Fully connected layers
+~~~~~~~~~~~~~~~~~~~~~~
+
+An FC layer reads an input vector of ``fc_inputs`` indices. A spatial input event (y, x, c) has index ``(y * in_w + x) * in_c + c``. Output neuron n lives in PE ``(n div 4) mod 16``, lane ``n mod 4``, bank ``(n div 64) mod 9`` and word ``n div 576``, so up to 16,128 neurons fit. Each PE's words hold pointer words from ``fc_ptr_base`` and entry words after ``fc_entry_base``. Pointer word k holds the pointers of inputs ``8 k`` to ``8 k + 7``, pointer i in bits ``36 i + 35`` to ``36 i``: the first entry word (bits 8:0, counted from ``fc_entry_base``) and the number of entry words (bits 17:9). An entry word holds 18 entries of 16 bits in two rows of 9, and entry k of a row feeds multiplier k. An entry is the INT8 weight (bits 7:0), the lane (9:8), the word (14:10) and a valid bit (15). Its bank is its position k in the row. Two entries of one word never name the same lane and bank. Each neuron has its own parameter word slot: word ``9 a + b`` of the parameter image holds lanes 0 to 3 of bank b and word a.
+
+Arithmetic
+----------
+
+Accumulation
+~~~~~~~~~~~~
+
+Output (oy, ox) of filter f is ``sum over ky, kx, c of in[oy S - pad + ky][ox S - pad + kx][c] * w[f][c][ky][kx]``, where inputs outside the layer are zero. Every sum is kept in 32 bits, and wraps modulo 2^32. In DW mode c is the filter's own channel. In FC mode the sum of neuron n runs over the entries of every nonzero input that name n.
+
+Requantization
+~~~~~~~~~~~~~~
+
+For a sum a, bias b, multiplier M and shift s:
+
+#. ``x = (a + b) mod 2^32``, taken as signed 32-bit.
+#. ``p = x * M``, exact, signed 64-bit.
+#. ``y = floor((p + 2^(s - 1)) / 2^s)`` for s of 1 or more, and ``y = p`` for s = 0. This rounds to nearest with ties upward.
+#. Clamp: with no activation to -128 to 127, under ReLU to 0 to 127, under ReLU6 to 0 to ``relu6_code``.
+
+The output is an event when the clamped value is nonzero. Under ReLU and ReLU6 a sum with ``x <= 0`` gives zero, and the block skips the multiply for it.
+
+Pooling
+~~~~~~~
+
+Max pooling takes the largest ``x`` of the window's conv outputs that lie inside the layer, then requantizes it once. Because M is positive, this equals pooling after requantization.
+
+Average pooling requantizes and clamps each conv output of the window that lies inside the layer, adds the n values into t, and outputs ``floor((t * R[n] + 2^15) / 2^16)``, with R from the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - n
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+   * - R[n]
+     - 65536
+     - 32768
+     - 21845
+     - 16384
+     - 13107
+     - 10923
+     - 9362
+     - 8192
+     - 7282
+
+Residual add
+~~~~~~~~~~~~
+
+For input codes u (stream A) and v (stream B), a missing event counting as zero, ``y = floor((u * Ma + v * Mb + 2^(s - 1)) / 2^s)`` with the merge descriptor's multipliers and shift (s of at least 1), clamped by the activation as above.
+
+Global average pooling
+~~~~~~~~~~~~~~~~~~~~~~
+
+For each channel, t is the 32-bit sum of the channel's values over every position of the input, and ``y = floor((t * Mg + 2^(s - 1)) / 2^s)``, clamped by the activation.
+
+Output
+------
+
+Fire emits each nonzero output once.
+
+- Row-major order. Within a storage tile, events go by column, then by channel, ascending. The store packs them into row-major packets.
+- Channel-major order. Within a storage tile, events go by channel, then by column. It is refused for PW layers with E above 1.
+
+Every tile is fired, including a tile with no input events, because its biases alone can give nonzero outputs. A storage tile with no outputs still gets its pointer entry. A layer whose whole output is zero writes a table of empty entries, and a consumer of that list runs with no events and fires its biases.
+
+Merge command
+-------------
+
+A MERGE descriptor is 64 bytes, 16 little-endian words, 16-byte aligned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 1:0
+     - ``op``: 0 residual add, 1 global average pooling to events, 2 global average pooling to a dense vector
+   * - 0
+     - 3:2
+     - ``act``, as in the layer descriptor
+   * - 0
+     - 4
+     - ``chan_major``, storage order of inputs and output
+   * - 0
+     - 31:24
+     - ``relu6_code``
+   * - 1
+     - 15:0, 31:16
+     - ``width``, ``height`` of the inputs
+   * - 2
+     - 15:0
+     - ``channels``
+   * - 3
+     - 11:0, 13:12, 31:24
+     - ``strip_w``, ``band``, ``slices`` of the inputs
+   * - 4, 5
+     - 39:0
+     - ``a_ptab``, table of input A
+   * - 6, 7
+     - 39:0
+     - ``b_ptab``, table of input B (residual add)
+   * - 8, 9
+     - 39:0
+     - ``out_ptab``, or the dense vector address
+   * - 10, 11
+     - 39:0
+     - ``out_region``
+   * - 12
+     - 31:0
+     - ``out_region_bytes``
+   * - 13
+     - 31:0
+     - ``Ma`` (or ``Mg``)
+   * - 14
+     - 31:0
+     - ``Mb``
+   * - 15
+     - 5:0
+     - shift s
+
+A residual add reads both lists storage tile by storage tile and segment by segment in step, and writes a list with the same strips, bands, slices and order. Global average pooling writes one storage tile (one row, one strip, one slice, all in the body) whose events have column 0, or ``channels`` bytes of dense output, zeros included.
+
+Errors
+------
+
+An error stops the command that met it. The DMA stops issuing, still takes every outstanding read beat and write response and sends the write data of every write address already issued. Then the block sets ``STATUS.HALTED``, ``ERR_CAUSE`` and ``ERR_ADDR`` and ``IRQ_STATUS.ERROR``. The failing command does not complete and the tail stays on it. What it had written to DRAM is undefined, and no later command runs.
+
+Software recovers by writing ``CTRL.CLEAR``. The failing command is then counted as completed (the tail moves past it), ``HALTED`` and ``ERR_*`` are cleared, and the ring resumes with the next command. The scratchpad and accumulators hold nothing that affects the next command.
+
+.. list-table:: Error causes
+   :header-rows: 1
+
+   * - code
+     - name
+     - when
+   * - 0x01
+     - ``ERR_AXI_SLVERR``
+     - a read beat or write response with SLVERR; channel and burst address are reported
+   * - 0x02
+     - ``ERR_AXI_DECERR``
+     - the same with DECERR
+   * - 0x03
+     - ``ERR_BAD_OPCODE``
+     - an opcode not in the table
+   * - 0x10
+     - ``ERR_DESC_MODE``
+     - a mode, kernel size, stride, padding, pooling or activation value not listed, INT4 with FC, a nonzero reserved field, or ``relu6_code`` of zero under ReLU6
+   * - 0x11
+     - ``ERR_DESC_SHAPE``
+     - ``out_h`` or ``out_w`` not equal to ``floor((in + 2 pad - K) / S) + 1``, or a size of zero
+   * - 0x12
+     - ``ERR_DESC_ACC``
+     - a tile over the accumulator capacity of section Accumulator capacity
+   * - 0x13
+     - ``ERR_DESC_TILE``
+     - an input tile over 32 rows or 128 columns
+   * - 0x14
+     - ``ERR_DESC_CARRY``
+     - carry tiling that breaks a rule of section Input tile
+   * - 0x15
+     - ``ERR_DESC_STRIP``
+     - ``tile_w * S`` not equal to ``in_join * in_strip_w``, or ``in_band`` below a halo the layer needs
+   * - 0x16
+     - ``ERR_DESC_WEIGHTS``
+     - weights or parameters past word 255 of the sub-bank, or overlapping each other
+   * - 0x17
+     - ``ERR_DESC_BUFFER``
+     - input buffers or output ring outside banks 0 to 27, overlapping each other, or (DW) overlapping banks 0 to 15
+   * - 0x18
+     - ``ERR_DESC_ORDER``
+     - channel-major with E above 1, pooling with an odd tile, or 3x3 pooling in PW mode with E above 1
+   * - 0x19
+     - ``ERR_DESC_GROUPS``
+     - ``E * G`` above 16, ``pe_filters`` above 36, or ``in_slices`` of zero
+   * - 0x1A
+     - ``ERR_DESC_MERGE``
+     - a MERGE descriptor with a bad op or sizes
+   * - 0x1B
+     - ``ERR_PARAM``
+     - a requantization multiplier that is not positive
+   * - 0x20
+     - ``ERR_IBUF_OVERFLOW``
+     - an input tile with more events than its buffer
+   * - 0x21
+     - ``ERR_OUT_OVERFLOW``
+     - the output region is full
+
+The descriptor checks run on the fetched descriptor before the layer reads anything else. The first failing check in the table order is reported.
+
+Abort
+~~~~~
+
+Writing ``CTRL.ABORT`` stops the block without a reset. It sets ``STATUS.ABORTING``, fetches no further command and lets the DMA finish its outstanding AXI transfers as on an error. Then every unit is flushed, ``RING_TAIL`` is set to ``RING_HEAD``, ``CTRL.ENABLE`` is cleared, ``ABORTING`` and ``BUSY`` clear and ``IRQ_STATUS.ABORTED`` is set. Commands that had not completed are dropped, and what they wrote is undefined.
+
+Shared resources
+----------------
+
+- Scratchpad banks. Each event bank and weight sub-bank takes one access per cycle, granted round-robin among the units that request it. A conflict costs cycles only. The block places a tile's input buffer, the output ring and the next layer's weights so that no unit reads a word before it is written or after it is reused.
+- Accumulator halves. A half takes updates only after it has been fired and cleared, and fire reads it only after every update of its work unit has been written. An event that reaches a half still in use waits before it enters any queue, so a waiting event never holds back the half it waits for.
+- Weight sub-banks. A layer's weights and parameters load into its sub-bank while the previous layer may still run on the other. A layer that names the sub-bank of the previous layer waits for that layer's last fire.
+- DRAM. Within one command the block writes each byte of its output region and table once and never reads them back. Between commands the ordering rules of section Command ring apply.
+- Registers. See the register access rules above.
+
+Counters
+--------
+
+``CNT_CYCLES`` runs from the cycle the LAYER command is fetched to the cycle its last B response arrives. ``CNT_EVENTS`` counts event issues to the array, once per event and per filter group and pass in CONV mode. ``CNT_MACS`` counts effectual products: for each issue, the products whose output lies in the layer times the filters of the issue that exist (below ``out_c``). Multiplier utilization is ``CNT_MACS / (576 * CNT_CYCLES)``.

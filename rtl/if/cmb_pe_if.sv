@@ -1,0 +1,20 @@
+// Operations with their weights from the weight stager to the PE array, never stalled.
+interface cmb_pe_if #(
+  parameter int NUM_PE = cmb_pkg::NUM_PE
+);
+  import cmb_pkg::*;
+
+  logic [NUM_PE-1:0]                                  valid;
+  logic [NUM_PE-1:0]                                  token;       // end-of-tile token, no update
+  logic [NUM_PE-1:0]                                  token_half;
+  cmb_pe_op_t [NUM_PE-1:0]                            op;
+  logic [NUM_PE-1:0][LANES-1:0][MULTS-1:0][7:0]       weight;      // signed INT8, lane l mult m
+
+  modport stage (
+    output valid, token, token_half, op, weight
+  );
+
+  modport pe (
+    input  valid, token, token_half, op, weight
+  );
+endinterface

@@ -1,0 +1,28 @@
+// Work-unit jobs from the tile sequencer to the dispatcher.
+interface cmb_tile_if;
+  import cmb_pkg::*;
+
+  logic          job_valid;
+  logic          job_ready;
+  cmb_tile_job_t job;
+  logic          done;                                   // pulse: every event and token of the job queued
+
+  // COUNTER PULSES
+  logic          stat_event;                             // one event issue to the array
+  logic [15:0]   stat_macs;                              // its effectual products
+  logic          stat_stall_hazard;
+  logic          stat_stall_weight;
+  logic          stat_stall_input;
+
+  modport seq (
+    output job_valid, job,
+    input  job_ready, done,
+    input  stat_event, stat_macs, stat_stall_hazard, stat_stall_weight, stat_stall_input
+  );
+
+  modport disp (
+    input  job_valid, job,
+    output job_ready, done,
+    output stat_event, stat_macs, stat_stall_hazard, stat_stall_weight, stat_stall_input
+  );
+endinterface
