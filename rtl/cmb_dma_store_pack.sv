@@ -1,0 +1,408 @@
+// Event packer of the store engine: turns ring words into row-major event packets.
+module cmb_dma_store_pack
+  import cmb_pkg::*;
+  import cmb_dma_store_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // RING WORDS AND RECORDS
+    input  logic        word_valid,
+    output logic        word_ready,
+    input  store_word_t word,
+    input  logic        rec_valid,
+    output logic        rec_ready,
+    input  store_rec_t  rec,
+
+    // PACKED WORDS
+    output logic         chunk_valid,
+    input  logic         chunk_ready,
+    output store_chunk_t chunk,
+
+    // FINISHED TILES
+    output logic        tile_valid,
+    input  logic        tile_ready,
+    output store_tile_t tile
+);
+
+  localparam int BLOCK_W = EV_CHAN_W - $clog2(PKT_BLOCK);
+
+  // Packets are keyed by column and channel block, which is the row-major order. Channel-major
+  // packets need the key and header swapped and are not built yet.
+  typedef struct packed {
+    logic [EV_COL_W-1:0] col;
+    logic [BLOCK_W-1:0]  block;
+  } pkt_key_t;
+
+  function automatic pkt_key_t key_of(logic [EV_COL_W-1:0] col, logic [BLOCK_W-1:0] block);
+    pkt_key_t key;
+    key.col   = col;
+    key.block = block;
+    return key;
+  endfunction
+
+  function automatic logic [31:0] header_of(pkt_key_t key, logic [11:0] col_base);
+    cmb_pkt_header_t header;
+    header.reserved = '0;
+    header.chan     = {key.block, 5'd0};
+    header.col      = col_base + 12'(key.col);
+    return header;
+  endfunction
+
+  // Values of events first to last - 1, from byte 0.
+  function automatic logic [7:0][7:0] run_values(cmb_event_t [7:0] ev, logic [3:0] first,
+                                                 logic [3:0] last);
+    logic [7:0][7:0] values;
+    logic [3:0]      index;
+    for (int k = 0; k < 8; k++) begin
+      index     = first + 4'(k);
+      values[k] = (index < last) ? ev[index[2:0]].value : '0;
+    end
+    return values;
+  endfunction
+
+  function automatic logic [31:0] run_mask(cmb_event_t [7:0] ev, logic [3:0] first,
+                                           logic [3:0] last);
+    logic [31:0] mask;
+    mask = '0;
+    for (int j = 0; j < 8; j++) begin
+      if ((4'(j) >= first) && (4'(j) < last)) begin
+        mask = mask | (32'd1 << ev[j].chan[4:0]);
+      end
+    end
+    return mask;
+  endfunction
+
+  // COMPACTION STAGE
+  cmb_event_t [7:0] in_events;
+  logic       [7:0] in_live;
+  cmb_event_t [7:0] packed_events;
+  logic       [3:0] packed_count;
+
+  logic             comp_valid_q;
+  cmb_event_t [7:0] comp_events_q;
+  logic       [3:0] comp_count_q;
+  store_tag_t       comp_tag_q;
+  logic             comp_advance;
+
+  assign in_events = word.data;
+
+  always_comb begin
+    logic [3:0] position;
+    position      = '0;
+    packed_events = '0;
+    for (int i = 0; i < 8; i++) begin
+      in_live[i] = (in_events[i] != NULL_EVENT);
+    end
+    for (int i = 0; i < 8; i++) begin
+      for (int j = 0; j < 8; j++) begin
+        if (in_live[i] && (position == 4'(j))) begin
+          packed_events[j] = in_events[i];
+        end
+      end
+      position = position + 4'(in_live[i]);
+    end
+    packed_count = position;
+  end
+
+  assign word_ready = !comp_valid_q || comp_advance;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      comp_valid_q  <= 1'b0;
+      comp_events_q <= '0;
+      comp_count_q  <= '0;
+      comp_tag_q    <= '0;
+    end else if (word_ready) begin
+      comp_valid_q <= word_valid;
+      if (word_valid) begin
+        comp_events_q <= packed_events;
+        comp_count_q  <= packed_count;
+        comp_tag_q    <= word.tag;
+      end
+    end
+  end
+
+  // RUN STAGE
+  pkt_key_t   [ 7:0]      comp_keys;
+  logic       [ 7:0]      run_start;
+  logic       [15:0][3:0] start_at;  // position of the k-th run start
+  logic       [ 3:0]      start_count;
+
+  logic                   prev_valid_q;  // last event of the segment so far
+  pkt_key_t               prev_key_q;
+
+  logic                   run_valid_q;
+  cmb_event_t [ 7:0]      run_events_q;
+  logic       [15:0][3:0] run_start_at_q;
+  logic       [ 3:0]      run_starts_q;
+  store_tag_t             run_tag_q;
+  logic                   run_advance;
+
+  always_comb begin
+    logic [3:0] rank;
+    for (int j = 0; j < 8; j++) begin
+      comp_keys[j] = key_of(comp_events_q[j].col, comp_events_q[j].chan[EV_CHAN_W-1-:BLOCK_W]);
+    end
+    run_start[0] = !(prev_valid_q && (comp_keys[0] == prev_key_q)) && (comp_count_q != '0);
+    for (int j = 1; j < 8; j++) begin
+      run_start[j] = (comp_keys[j] != comp_keys[j-1]) && (4'(j) < comp_count_q);
+    end
+    rank     = '0;
+    start_at = {16{comp_count_q}};
+    for (int j = 0; j < 8; j++) begin
+      for (int k = 0; k < 8; k++) begin
+        if (run_start[j] && (rank == 4'(k))) begin
+          start_at[k] = 4'(j);
+        end
+      end
+      rank = rank + 4'(run_start[j]);
+    end
+    start_count = rank;
+  end
+
+  assign comp_advance = comp_valid_q && (!run_valid_q || run_advance);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prev_valid_q   <= 1'b0;
+      prev_key_q     <= '0;
+      run_valid_q    <= 1'b0;
+      run_events_q   <= '0;
+      run_start_at_q <= '0;
+      run_starts_q   <= '0;
+      run_tag_q      <= '0;
+    end else begin
+      if (comp_advance) begin
+        if (comp_count_q != '0) begin
+          prev_key_q   <= comp_keys[comp_count_q[2:0]-3'd1];
+          prev_valid_q <= !comp_tag_q.seg_last;
+        end else if (comp_tag_q.seg_last) begin
+          prev_valid_q <= 1'b0;
+        end
+      end
+      if (!run_valid_q || run_advance) begin
+        run_valid_q <= comp_valid_q;
+        if (comp_valid_q) begin
+          run_events_q   <= comp_events_q;
+          run_start_at_q <= start_at;
+          run_starts_q   <= start_count;
+          run_tag_q      <= comp_tag_q;
+        end
+      end
+    end
+  end
+
+  // PACKET STAGE
+  // Each step closes at most two packets: the open one (with the runs that continue it) and one
+  // run wholly inside the word. The run after them stays open.
+  logic                                      acc_open_q;
+  pkt_key_t                                  acc_key_q;
+  logic         [           31:0]            acc_mask_q;
+  logic         [           31:0][      7:0] acc_values_q;
+  logic         [            5:0]            acc_count_q;
+  logic         [            2:0]            pair_q;  // pairs of runs already taken from the word
+  logic         [            2:0][LEN_W-1:0] seg_len_q;
+
+  logic         [            3:0]            runs_left;
+  logic         [            3:0]            cont_len;
+  logic         [            3:0]            x_first;
+  logic         [            3:0]            y_first;
+  logic         [            3:0]            z_first;
+  logic                                      final_word;
+  logic                                      close_open;
+  logic                                      close_x;
+  logic                                      consume;
+  logic                                      tile_end;
+  logic                                      need_out;
+  logic                                      step;
+
+  logic         [            7:0][      7:0] cont_values;
+  logic         [           31:0][      7:0] joined_values;
+  logic         [           31:0]            joined_mask;
+  logic         [            5:0]            joined_count;
+  logic         [            7:0][      7:0] x_values;
+  logic         [           31:0]            x_mask;
+  logic         [            3:0]            x_count;
+  pkt_key_t                                  x_key;
+  logic         [            7:0][      7:0] y_values;
+  logic         [           31:0]            y_mask;
+  logic         [            3:0]            y_count;
+  pkt_key_t                                  y_key;
+
+  logic         [CHUNK_LEN_W-1:0]            len_open;
+  logic         [CHUNK_LEN_W-1:0]            len_x;
+  logic         [CHUNK_LEN_W-1:0]            x_index;
+  logic         [            9:0][     31:0] open_words;
+  logic         [            3:0][     31:0] x_words;
+  store_chunk_t                              next_chunk;
+  logic         [      LEN_W-1:0]            step_words;
+
+  logic                                      chunk_valid_q;
+  store_chunk_t                              chunk_q;
+
+  always_comb begin
+    runs_left  = run_starts_q - {pair_q, 1'b0};
+    cont_len   = (pair_q == '0) ? run_start_at_q[0] : '0;
+    x_first    = run_start_at_q[{pair_q, 1'b0}];
+    y_first    = run_start_at_q[{pair_q, 1'b1}];
+    z_first    = run_start_at_q[{pair_q, 1'b0}+4'd2];
+    final_word = run_tag_q.seg_last;
+
+    close_open = acc_open_q && ((runs_left != '0) || final_word);
+    close_x    = (runs_left >= 4'd2) || ((runs_left == 4'd1) && final_word);
+    consume    = !((runs_left >= 4'd3) || ((runs_left == 4'd2) && final_word));
+    tile_end   = consume && run_tag_q.rec_last;
+  end
+
+  // Run contents
+  always_comb begin
+    cont_values = run_values(run_events_q, 4'd0, cont_len);
+    joined_values = acc_values_q | (256'(cont_values) << {acc_count_q, 3'd0});
+    joined_mask = acc_mask_q | run_mask(run_events_q, 4'd0, cont_len);
+    joined_count = acc_count_q + 6'(cont_len);
+
+    x_values = run_values(run_events_q, x_first, y_first);
+    x_mask = run_mask(run_events_q, x_first, y_first);
+    x_count = y_first - x_first;
+    x_key = key_of(run_events_q[x_first[2:0]].col,
+                   run_events_q[x_first[2:0]].chan[EV_CHAN_W-1-:BLOCK_W]);
+
+    y_values = run_values(run_events_q, y_first, z_first);
+    y_mask = run_mask(run_events_q, y_first, z_first);
+    y_count = z_first - y_first;
+    y_key = key_of(run_events_q[y_first[2:0]].col,
+                   run_events_q[y_first[2:0]].chan[EV_CHAN_W-1-:BLOCK_W]);
+  end
+
+  // Chunk of packed words
+  always_comb begin
+    len_open = close_open ? CHUNK_LEN_W'(6'd2 + ((joined_count + 6'd3) >> 2)) : '0;
+    len_x    = close_x ? CHUNK_LEN_W'(4'd2 + ((x_count + 4'd3) >> 2)) : '0;
+
+    open_words[0] = header_of(acc_key_q, rec.col_base);
+    open_words[1] = joined_mask;
+    for (int i = 0; i < 8; i++) begin
+      open_words[2+i] = joined_values[4*i+:4];
+    end
+    x_words[0] = header_of(x_key, rec.col_base);
+    x_words[1] = x_mask;
+    x_words[2] = x_values[3:0];
+    x_words[3] = x_values[7:4];
+
+    next_chunk.words = '0;
+    for (int k = 0; k < CHUNK_WORDS; k++) begin
+      x_index = CHUNK_LEN_W'(k) - len_open;
+      if (CHUNK_LEN_W'(k) < len_open) begin
+        next_chunk.words[k] = (k < 10) ? open_words[k] : '0;
+      end else if (x_index < len_x) begin
+        next_chunk.words[k] = x_words[x_index[1:0]];
+      end
+    end
+    next_chunk.len      = len_open + len_x;
+    next_chunk.tile_end = tile_end;
+    next_chunk.job_end  = tile_end && rec.job_last;
+    step_words          = LEN_W'(len_open) + LEN_W'(len_x);
+  end
+
+  assign need_out = close_open || close_x || tile_end;
+  assign step     = run_valid_q && rec_valid && (!need_out || !chunk_valid_q || chunk_ready)
+                    && (!tile_end || tile_ready);
+  assign run_advance = step && consume;
+
+  // Open packet
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      acc_open_q   <= 1'b0;
+      acc_key_q    <= '0;
+      acc_mask_q   <= '0;
+      acc_values_q <= '0;
+      acc_count_q  <= '0;
+      pair_q       <= '0;
+    end else if (step) begin
+      pair_q <= consume ? '0 : pair_q + 3'd1;
+      if (runs_left == '0) begin
+        acc_open_q   <= acc_open_q && !final_word;
+        acc_mask_q   <= final_word ? '0 : joined_mask;
+        acc_values_q <= final_word ? '0 : joined_values;
+        acc_count_q  <= final_word ? '0 : joined_count;
+      end else if ((runs_left == 4'd1) && final_word) begin
+        acc_open_q   <= 1'b0;
+        acc_mask_q   <= '0;
+        acc_values_q <= '0;
+        acc_count_q  <= '0;
+      end else if (runs_left == 4'd1) begin
+        acc_open_q   <= 1'b1;
+        acc_key_q    <= x_key;
+        acc_mask_q   <= x_mask;
+        acc_values_q <= 256'(x_values);
+        acc_count_q  <= 6'(x_count);
+      end else begin
+        acc_open_q   <= 1'b1;
+        acc_key_q    <= y_key;
+        acc_mask_q   <= y_mask;
+        acc_values_q <= 256'(y_values);
+        acc_count_q  <= 6'(y_count);
+      end
+    end
+  end
+
+  // Segment lengths
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      seg_len_q <= '0;
+    end else if (step) begin
+      if (tile_end) begin
+        seg_len_q <= '0;
+      end else begin
+        seg_len_q <= {tile.right_words, tile.body_words, tile.left_words};
+      end
+    end
+  end
+
+  always_comb begin
+    tile.slot        = rec.slot;
+    tile.layer_first = rec.layer_first;
+    tile.job_last    = rec.job_last;
+    tile.has_tile    = rec.has_tile;
+    tile.row         = rec.row;
+    tile.strip       = rec.strip;
+    tile.slice       = rec.slice;
+    tile.left_words  = seg_len_q[SEG_LEFT];
+    tile.body_words  = seg_len_q[SEG_BODY];
+    tile.right_words = seg_len_q[SEG_RIGHT];
+    unique case (run_tag_q.seg)
+      SEG_LEFT: tile.left_words = seg_len_q[SEG_LEFT] + step_words;
+      SEG_BODY: tile.body_words = seg_len_q[SEG_BODY] + step_words;
+      default:  tile.right_words = seg_len_q[SEG_RIGHT] + step_words;
+    endcase
+  end
+
+  assign tile_valid = step && tile_end;
+  assign rec_ready  = step && tile_end;
+
+  // Output register
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chunk_valid_q <= 1'b0;
+      chunk_q       <= '0;
+    end else begin
+      if (chunk_valid_q && chunk_ready) begin
+        chunk_valid_q <= 1'b0;
+      end
+      if (step && need_out) begin
+        chunk_valid_q <= 1'b1;
+        chunk_q       <= next_chunk;
+      end
+    end
+  end
+
+  assign chunk_valid = chunk_valid_q;
+  assign chunk       = chunk_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_pack;  // an empty word needs no flag of its own here
+  assign unused_pack = run_tag_q.empty;
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
