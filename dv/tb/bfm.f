@@ -1,0 +1,4 @@
+dv/tb/cmb_axi_checker.sv
+dv/tb/cmb_axi_mem.sv
+dv/tb/cmb_apb_bfm.sv
+dv/tb/tb_bfm_selftest.sv
