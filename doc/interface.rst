@@ -850,7 +850,9 @@ Errors
 
 An error stops the command that met it. The DMA stops issuing, still takes every outstanding read beat and write response and sends the write data of every write address already issued. Then the block sets ``STATUS.HALTED``, ``ERR_CAUSE`` and ``ERR_ADDR`` and ``IRQ_STATUS.ERROR``. The failing command does not complete and the tail stays on it. What it had written to DRAM is undefined, and no later command runs.
 
-Software recovers by writing ``CTRL.CLEAR``. The failing command is then counted as completed (the tail moves past it), ``HALTED`` and ``ERR_*`` are cleared, and the ring resumes with the next command. The scratchpad and accumulators hold nothing that affects the next command.
+Software recovers by writing ``CTRL.CLEAR``. The failing command is then counted as completed (the tail moves past it), ``HALTED`` and ``ERR_*`` are cleared, and the ring resumes with the next command. ``LAST_TAG`` and the counters keep their values. The scratchpad and accumulators hold nothing that affects the next command.
+
+An error found without an AXI transfer (a descriptor check, a bad opcode, a parameter or an overflow found on chip) reports channel 0xF and address zero.
 
 .. list-table:: Error causes
    :header-rows: 1
@@ -869,7 +871,7 @@ Software recovers by writing ``CTRL.CLEAR``. The failing command is then counted
      - an opcode not in the table
    * - 0x10
      - ``ERR_DESC_MODE``
-     - a mode, kernel size, stride, padding, pooling or activation value not listed, INT4 with FC, a nonzero reserved field, or ``relu6_code`` of zero under ReLU6
+     - a mode, kernel size, stride, padding, pooling or activation value not listed, INT4 with FC, a nonzero reserved field, or ``relu6_code`` of zero or above 127 under ReLU6
    * - 0x11
      - ``ERR_DESC_SHAPE``
      - ``out_h`` or ``out_w`` not equal to ``floor((in + 2 pad - K) / S) + 1``, or a size of zero
@@ -896,7 +898,7 @@ Software recovers by writing ``CTRL.CLEAR``. The failing command is then counted
      - channel-major with E above 1, pooling with an odd tile, or 3x3 pooling in PW mode with E above 1
    * - 0x19
      - ``ERR_DESC_GROUPS``
-     - ``E * G`` above 16, ``pe_filters`` above 36, or ``in_slices`` of zero
+     - ``E * G`` above 16, ``pe_filters`` above 36, more than 255 output-channel slices, or ``in_slices`` of zero
    * - 0x1A
      - ``ERR_DESC_MERGE``
      - a MERGE descriptor with a bad op or sizes
@@ -915,7 +917,7 @@ The descriptor checks run on the fetched descriptor before the layer reads anyth
 Abort
 ~~~~~
 
-Writing ``CTRL.ABORT`` stops the block without a reset. It sets ``STATUS.ABORTING``, fetches no further command and lets the DMA finish its outstanding AXI transfers as on an error. Then every unit is flushed, ``RING_TAIL`` is set to ``RING_HEAD``, ``CTRL.ENABLE`` is cleared, ``ABORTING`` and ``BUSY`` clear and ``IRQ_STATUS.ABORTED`` is set. Commands that had not completed are dropped, and what they wrote is undefined.
+Writing ``CTRL.ABORT`` stops the block without a reset. It sets ``STATUS.ABORTING``, fetches no further command and lets the DMA finish its outstanding AXI transfers as on an error. Then every unit is flushed, ``RING_TAIL`` is set to ``RING_HEAD``, ``CTRL.ENABLE`` is cleared, ``ABORTING`` and ``BUSY`` clear and ``IRQ_STATUS.ABORTED`` is set. Commands that had not completed are dropped, and what they wrote is undefined. An abort while halted also clears ``HALTED`` and keeps ``ERR_CAUSE`` and ``ERR_ADDR``.
 
 Shared resources
 ----------------
@@ -929,4 +931,4 @@ Shared resources
 Counters
 --------
 
-``CNT_CYCLES`` runs from the cycle the LAYER command is fetched to the cycle its last B response arrives. ``CNT_EVENTS`` counts event issues to the array, once per event and per filter group and pass in CONV mode. ``CNT_MACS`` counts effectual products: for each issue, the products whose output lies in the layer times the filters of the issue that exist (below ``out_c``). Multiplier utilization is ``CNT_MACS / (576 * CNT_CYCLES)``.
+``CNT_CYCLES`` counts the cycles from the one in which the LAYER command's fetch is issued to the one in which its last B response arrives, both included. ``CNT_EVENTS`` counts event issues to the array, once per event and per filter group and pass in CONV mode. ``CNT_MACS`` counts effectual products: for each issue, the products whose output lies in the layer times the filters of the issue that exist (below ``out_c``). Multiplier utilization is ``CNT_MACS / (576 * CNT_CYCLES)``.

@@ -75,7 +75,6 @@ package cmb_pkg;
   localparam int CMD_BYTES = 16;
 
   typedef enum logic [7:0] {
-    OP_NOP       = 8'h00,
     OP_LAYER     = 8'h01,
     OP_MERGE     = 8'h02,
     OP_BARRIER   = 8'h03,

@@ -15,6 +15,7 @@ module cmb_ram_1r1w #(
 );
 
   logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] read_word;
 
   always_ff @(posedge clk) begin
     if (we) begin
@@ -23,18 +24,26 @@ module cmb_ram_1r1w #(
   end
 
   // READ
+  // An address past a depth that is not a power of two reads as zero, so that simulation and
+  // the netlist agree.
+  if (DEPTH == (1 << ADDR_W)) begin : g_full_range
+    assign read_word = mem[raddr];
+  end else begin : g_part_range
+    assign read_word = (32'(raddr) < DEPTH) ? mem[raddr] : '0;
+  end
+
   // Both forms return the word as it was before a write in the same cycle.
   if (REGISTERED_READ) begin : g_registered
 
     always_ff @(posedge clk) begin
       if (re) begin
-        rdata <= mem[raddr];
+        rdata <= read_word;
       end
     end
 
   end else begin : g_combinational
 
-    assign rdata = mem[raddr];
+    assign rdata = read_word;
 
     // verilator lint_off UNUSEDSIGNAL
     logic unused_re;  // the read enable matters only when registered

@@ -1,0 +1,114 @@
+// Dispatcher model: takes tile jobs, issues their events as counter pulses and reports done.
+// The model keeps its state in variables updated in order within the clocked process.
+/* verilator lint_off BLKSEQ */
+module cmdproc_disp_model
+  import cmb_pkg::*;
+(
+    input logic            clk,
+    input logic            rst_n,
+    input logic            flush,
+          cmb_tile_if.disp tile
+);
+
+  typedef struct {
+    cmb_tile_job_t job;
+    longint        cycle;
+  } tile_entry_t;
+
+  // SETTINGS
+  int unsigned ready_percent = 60;
+  int unsigned max_delay = 10;
+
+  // LOG AND TOTALS
+  tile_entry_t log_q              [$];
+  longint      cycle;
+  longint      sum_events;
+  longint      sum_macs;
+  longint      sum_hazard;
+  longint      sum_input;
+  longint      sum_weight;
+
+  function automatic void clear_totals();
+    sum_events = 0;
+    sum_macs   = 0;
+    sum_hazard = 0;
+    sum_input  = 0;
+    sum_weight = 0;
+  endfunction
+
+  logic        busy;
+  int          events_left;
+  int          delay;
+  logic        ready_q;
+  logic        done_q;
+  logic        event_q;
+  logic [15:0] macs_q;
+  logic        hazard_q;
+  logic        input_q;
+  logic        weight_q;
+
+  assign tile.job_ready         = ready_q;
+  assign tile.done              = done_q;
+  assign tile.stat_event        = event_q;
+  assign tile.stat_macs         = macs_q;
+  assign tile.stat_stall_hazard = hazard_q;
+  assign tile.stat_stall_input  = input_q;
+  assign tile.stat_stall_weight = weight_q;
+
+  always @(posedge clk) begin
+    logic        done_next;
+    logic        event_next;
+    logic [15:0] macs_next;
+    logic        hazard_next;
+    logic        input_next;
+    logic        weight_next;
+
+    cycle++;
+    done_next   = 1'b0;
+    event_next  = 1'b0;
+    macs_next   = '0;
+    hazard_next = 1'b0;
+    input_next  = 1'b0;
+    weight_next = 1'b0;
+
+    if (!rst_n || flush) begin
+      busy = 1'b0;
+    end else begin
+      if (tile.job_valid && tile.job_ready) begin
+        log_q.push_back('{job: tile.job, cycle: cycle});
+        busy        = 1'b1;
+        events_left = int'(tile.job.events);
+        delay       = $urandom_range(1, max_delay);
+      end else if (busy) begin
+        // stalls come at random, events one a cycle, done after the last one
+        hazard_next = ($urandom_range(9) == 0);
+        input_next  = ($urandom_range(9) == 0);
+        weight_next = ($urandom_range(9) == 0);
+        if (events_left > 0) begin
+          event_next = 1'b1;
+          macs_next  = 16'($urandom_range(0, 576));
+          events_left--;
+        end else if (delay > 0) begin
+          delay--;
+        end else begin
+          done_next = 1'b1;
+          busy      = 1'b0;
+        end
+        sum_events += longint'(event_next);
+        sum_macs += longint'(macs_next);
+        sum_hazard += longint'(hazard_next);
+        sum_input += longint'(input_next);
+        sum_weight += longint'(weight_next);
+      end
+    end
+
+    ready_q  <= rst_n && !flush && !busy && ($urandom_range(99) < ready_percent);
+    done_q   <= done_next;
+    event_q  <= event_next;
+    macs_q   <= macs_next;
+    hazard_q <= hazard_next;
+    input_q  <= input_next;
+    weight_q <= weight_next;
+  end
+
+endmodule

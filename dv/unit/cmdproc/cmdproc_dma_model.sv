@@ -1,0 +1,246 @@
+// DMA model: serves fetches from a memory array and completes other jobs after random delays.
+// The model keeps its state in variables updated in order within the clocked process.
+/* verilator lint_off BLKSEQ */
+module cmdproc_dma_model
+  import cmb_pkg::*;
+(
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              store_release,  // fire handed the store its last record
+    output logic              store_active,   // a store job is held, so fire may hand over records
+           cmb_dma_ctl_if.dma dma
+);
+
+  localparam int KINDS = 6;
+
+  typedef struct {
+    cmb_dma_job_t job;
+    longint       cycle;
+    logic [15:0]  events;  // event count returned by an event load
+  } job_entry_t;
+
+  typedef struct {
+    logic         busy;
+    cmb_dma_job_t job;
+    int           delay;
+    int           beat;
+    logic [15:0]  events;
+    logic         released;  // store only: fire has handed over its records
+    logic         fail;
+  } slot_t;
+
+  // SETTINGS
+  int unsigned ready_percent = 70;
+  int unsigned done_percent = 75;
+  int unsigned max_delay = 12;
+  int unsigned beat_gap_percent = 20;
+
+  // LOG
+  job_entry_t log_q[$];
+  longint cycle;
+  int unsigned flushes;
+  int unsigned flushes_busy;  // flushes seen while not idle
+  longint last_store_done_cycle;  // cycle in which the DUT sees the done
+
+  // ERROR INJECTION
+  bit fail_armed;
+  cmb_job_e fail_kind;
+  int unsigned fail_skip;  // jobs of that kind that still pass
+  cmb_err_e fail_cause;
+  cmb_chan_e fail_chan;
+  logic [AXI_AW-1:0] fail_addr;
+
+  // MEMORY
+  // The memory holds whole beats, so address bits 3:0 are not used.
+  // verilator lint_off UNUSEDSIGNAL
+  logic [AXI_DW-1:0] mem[logic [AXI_AW-5:0]];
+
+  function automatic void write_beat(input logic [AXI_AW-1:0] addr, input logic [AXI_DW-1:0] data);
+    mem[addr[AXI_AW-1:4]] = data;
+  endfunction
+
+  function automatic logic [AXI_DW-1:0] read_beat(input logic [AXI_AW-1:0] addr);
+    if (mem.exists(addr[AXI_AW-1:4])) return mem[addr[AXI_AW-1:4]];
+    return '0;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic void arm_error(input cmb_job_e kind, input int unsigned skip,
+                                    input cmb_err_e cause, input cmb_chan_e chan,
+                                    input logic [AXI_AW-1:0] addr);
+    fail_armed = 1'b1;
+    fail_kind  = kind;
+    fail_skip  = skip;
+    fail_cause = cause;
+    fail_chan  = chan;
+    fail_addr  = addr;
+  endfunction
+
+  // STATE
+  slot_t                      slots         [KINDS];
+  cmb_dma_done_t              done_list     [    $];
+  logic                       error_pending;
+  logic                       error_shown;
+  int                         error_wait;
+
+  // OUTPUT REGISTERS
+  logic          [ KINDS-1:0] busy_q;
+  logic                       ready_q;
+  logic                       idle_q;
+  logic                       error_q;
+  logic                       fetch_valid_q;
+  logic          [AXI_DW-1:0] fetch_data_q;
+  logic                       fetch_last_q;
+  logic                       done_valid_q;
+  cmb_dma_done_t              done_out_q;
+
+  assign dma.job_ready   = ready_q && !busy_q[int'(dma.job.kind)];
+  assign dma.fetch_valid = fetch_valid_q;
+  assign dma.fetch_data  = fetch_data_q;
+  assign dma.fetch_last  = fetch_last_q;
+  assign dma.done_valid  = done_valid_q;
+  assign dma.done        = done_out_q;
+  assign dma.error       = error_q;
+  assign dma.error_cause = error_q ? fail_cause : ERR_NONE;
+  assign dma.error_chan  = error_q ? fail_chan : CHAN_NONE;
+  assign dma.error_addr  = error_q ? fail_addr : '0;
+  assign dma.idle        = idle_q;
+  assign store_active    = busy_q[JOB_ESTORE];
+
+  function automatic void clear_slots();
+    foreach (slots[k]) begin
+      slots[k].busy     = 1'b0;
+      slots[k].released = 1'b0;
+      slots[k].fail     = 1'b0;
+    end
+    done_list.delete();
+    error_pending = 1'b0;
+  endfunction
+
+  function automatic void take_job(input cmb_dma_job_t job);
+    job_entry_t entry;
+    cmb_job_e   k;
+    k                 = job.kind;
+    entry.job         = job;
+    entry.cycle       = cycle;
+    entry.events      = 16'($urandom_range(0, 300));
+    slots[k].busy     = 1'b1;
+    slots[k].job      = job;
+    slots[k].delay    = $urandom_range(1, max_delay);
+    slots[k].beat     = 0;
+    slots[k].events   = entry.events;
+    slots[k].released = 1'b0;
+    slots[k].fail     = 1'b0;
+    if (fail_armed && (job.kind == fail_kind)) begin
+      if (fail_skip == 0) begin
+        slots[k].fail = 1'b1;
+        fail_armed    = 1'b0;
+      end else begin
+        fail_skip--;
+      end
+    end
+    log_q.push_back(entry);
+  endfunction
+
+  always @(posedge clk) begin
+    logic                       beat_valid;
+    logic          [AXI_DW-1:0] beat_data;
+    logic                       beat_last;
+    logic                       show_done;
+    cmb_dma_done_t              done_next;
+
+    cycle++;
+    beat_valid = 1'b0;
+    beat_data  = '0;
+    beat_last  = 1'b0;
+    show_done  = 1'b0;
+    done_next  = '0;
+
+    if (!rst_n) begin
+      clear_slots();
+      fail_armed  = 1'b0;
+      error_shown = 1'b0;
+    end else if (dma.flush) begin
+      flushes++;
+      if (!dma.idle) flushes_busy++;
+      clear_slots();
+      error_shown = 1'b0;
+    end else begin
+      if (dma.job_valid && dma.job_ready) take_job(dma.job);
+      if (store_release && slots[JOB_ESTORE].busy) slots[JOB_ESTORE].released = 1'b1;
+
+      // fetch beats in order, then the done
+      if (slots[JOB_FETCH].busy) begin
+        if (slots[JOB_FETCH].delay > 0) begin
+          slots[JOB_FETCH].delay--;
+        end else if (slots[JOB_FETCH].fail) begin
+          slots[JOB_FETCH].busy = 1'b0;
+          error_pending         = 1'b1;
+          error_wait            = $urandom_range(1, 6);
+        end else if (slots[JOB_FETCH].beat < int'(slots[JOB_FETCH].job.beats)) begin
+          if ($urandom_range(99) >= beat_gap_percent) begin
+            beat_valid = 1'b1;
+            beat_data  = read_beat(slots[JOB_FETCH].job.addr + AXI_AW'(16 * slots[JOB_FETCH].beat));
+            slots[JOB_FETCH].beat++;
+            beat_last = (slots[JOB_FETCH].beat == int'(slots[JOB_FETCH].job.beats));
+            if (beat_last) slots[JOB_FETCH].delay = $urandom_range(1, 4);
+          end
+        end else begin
+          done_list.push_back('{kind: JOB_FETCH, tag: slots[JOB_FETCH].job.tag, events: '0,
+                              error: 1'b0});
+          slots[JOB_FETCH].busy = 1'b0;
+        end
+      end
+
+      // other jobs; a store also waits for fire's records
+      for (int k = 1; k < KINDS; k++) begin
+        if (slots[k].busy && ((k != int'(JOB_ESTORE)) || slots[k].released || slots[k].fail)) begin
+          if (slots[k].delay > 0) begin
+            slots[k].delay--;
+          end else if (slots[k].fail) begin
+            slots[k].busy = 1'b0;
+            error_pending = 1'b1;
+            error_wait    = $urandom_range(1, 6);
+          end else begin
+            done_list.push_back('{kind: cmb_job_e'(k), tag: slots[k].job.tag,
+                                events: (k == int'(JOB_ELOAD)) ? slots[k].events : '0, error: 1'b0
+                                });
+            slots[k].busy = 1'b0;
+          end
+        end
+      end
+
+      // the error shows once nothing is in flight and holds until the flush
+      if (error_pending) begin
+        if (error_wait > 0) begin
+          error_wait--;
+        end else begin
+          error_pending = 1'b0;
+          error_shown   = 1'b1;
+        end
+      end
+
+      if ((done_list.size() > 0) && ($urandom_range(99) < done_percent)) begin
+        show_done = 1'b1;
+        done_next = done_list.pop_front();
+        if (done_next.kind == JOB_ESTORE) last_store_done_cycle = cycle + 1;
+      end
+    end
+
+    fetch_valid_q <= beat_valid;
+    fetch_data_q  <= beat_data;
+    fetch_last_q  <= beat_last;
+    done_valid_q  <= show_done;
+    done_out_q    <= done_next;
+    for (int k = 0; k < KINDS; k++) busy_q[k] <= slots[k].busy;
+    error_q <= error_shown;
+    ready_q <= rst_n && !dma.flush && !error_pending && !error_shown && ($urandom_range(
+        99
+    ) < ready_percent);
+    idle_q  <= rst_n && (dma.flush || (!slots[0].busy && !slots[1].busy && !slots[2].busy
+                                        && !slots[3].busy && !slots[4].busy && !slots[5].busy
+                                        && (done_list.size() == 0) && !error_pending
+                                        && !show_done));
+  end
+
+endmodule

@@ -1,0 +1,1787 @@
+// Unit testbench of the command processor.
+// The reference model computes in int and longint and narrows into the job fields.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+module tb_cmdproc;
+  import cmb_pkg::*;
+
+  // REGISTER MAP
+  localparam logic [11:0] R_ID = 12'h000;
+  localparam logic [11:0] R_CTRL = 12'h004;
+  localparam logic [11:0] R_STATUS = 12'h008;
+  localparam logic [11:0] R_RING_BASE_LO = 12'h010;
+  localparam logic [11:0] R_RING_BASE_HI = 12'h014;
+  localparam logic [11:0] R_RING_SIZE = 12'h018;
+  localparam logic [11:0] R_RING_HEAD = 12'h01C;
+  localparam logic [11:0] R_RING_TAIL = 12'h020;
+  localparam logic [11:0] R_IRQ_STATUS = 12'h024;
+  localparam logic [11:0] R_IRQ_ENABLE = 12'h028;
+  localparam logic [11:0] R_ERR_CAUSE = 12'h02C;
+  localparam logic [11:0] R_ERR_ADDR_LO = 12'h030;
+  localparam logic [11:0] R_ERR_ADDR_HI = 12'h034;
+  localparam logic [11:0] R_LAST_TAG = 12'h038;
+  localparam logic [11:0] R_CNT_CYCLES = 12'h040;
+  localparam logic [11:0] R_CNT_EVENTS = 12'h044;
+  localparam logic [11:0] R_CNT_MACS_LO = 12'h048;
+  localparam logic [11:0] R_CNT_MACS_HI = 12'h04C;
+  localparam logic [11:0] R_CNT_STALL_HAZARD = 12'h050;
+  localparam logic [11:0] R_CNT_STALL_INPUT = 12'h054;
+  localparam logic [11:0] R_CNT_STALL_OUTPUT = 12'h058;
+  localparam logic [11:0] R_CNT_STALL_WEIGHT = 12'h05C;
+  localparam logic [11:0] R_CNT_LAYERS = 12'h060;
+
+  localparam int NUM_REGS = 23;
+  localparam logic [11:0] REG_ADDR[NUM_REGS] = '{
+      R_ID,
+      R_CTRL,
+      R_STATUS,
+      R_RING_BASE_LO,
+      R_RING_BASE_HI,
+      R_RING_SIZE,
+      R_RING_HEAD,
+      R_RING_TAIL,
+      R_IRQ_STATUS,
+      R_IRQ_ENABLE,
+      R_ERR_CAUSE,
+      R_ERR_ADDR_LO,
+      R_ERR_ADDR_HI,
+      R_LAST_TAG,
+      R_CNT_CYCLES,
+      R_CNT_EVENTS,
+      R_CNT_MACS_LO,
+      R_CNT_MACS_HI,
+      R_CNT_STALL_HAZARD,
+      R_CNT_STALL_INPUT,
+      R_CNT_STALL_OUTPUT,
+      R_CNT_STALL_WEIGHT,
+      R_CNT_LAYERS
+  };
+  localparam logic [31:0] REG_RESET[NUM_REGS] = '{
+      32'h434D_4201,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0,
+      0
+  };
+
+  localparam logic [31:0] CTRL_ENABLE = 32'h1;
+  localparam logic [31:0] CTRL_ABORT = 32'h2;
+  localparam logic [31:0] CTRL_CLEAR = 32'h4;
+  localparam logic [31:0] ST_BUSY = 32'h1;
+  localparam logic [31:0] ST_HALTED = 32'h2;
+  localparam logic [31:0] ST_ABORTING = 32'h4;
+  localparam logic [31:0] IRQ_CMD = 32'h1;
+  localparam logic [31:0] IRQ_ERROR = 32'h2;
+  localparam logic [31:0] IRQ_ABORTED = 32'h4;
+
+  localparam logic [39:0] RING_ADDR = 40'h01_0000_1000;
+  localparam logic [39:0] DESC_AREA = 40'h02_0000_0000;
+
+  // CLOCK AND RESET
+  // Cycles are numbered by the models: cycle n is the one that ends at the n-th rising edge.
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // DUT AND MODELS
+  cmb_apb_if apb ();
+  cmb_dma_ctl_if dma ();
+  cmb_tile_if tile ();
+  cmb_fire_if fire ();
+  cmb_desc_t desc;
+  cmb_geom_t geom;
+  logic      flush;
+  logic      irq;
+  logic      store_active;
+
+  cmb_cmdproc dut (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .apb  (apb),
+      .dma  (dma),
+      .tile (tile),
+      .fire (fire),
+      .desc (desc),
+      .geom (geom),
+      .flush(flush),
+      .irq  (irq)
+  );
+
+  cmdproc_dma_model u_dma (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .store_release(fire.done),
+      .store_active (store_active),
+      .dma          (dma)
+  );
+
+  cmdproc_disp_model u_disp (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .flush(flush),
+      .tile (tile)
+  );
+
+  cmdproc_fire_model u_fire (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .store_active(store_active),
+      .fire        (fire)
+  );
+
+  // RESULTS
+  int    test_errors;
+  int    passed;
+  int    failed;
+  string test_name;
+
+  function automatic void check(input bit ok, input string what);
+    if (!ok) begin
+      $display("[%0t] %s: FAIL %s", $time, test_name, what);
+      test_errors++;
+    end
+  endfunction
+
+  function automatic void check_eq(input longint actual, input longint expected, input string what);
+    check(actual == expected, $sformatf("%s: got 0x%0h, expected 0x%0h", what, actual, expected));
+  endfunction
+
+  task automatic begin_test(input string name);
+    test_name   = name;
+    test_errors = 0;
+    $display("[%0t] test %s", $time, name);
+  endtask
+
+  task automatic end_test();
+    if (test_errors == 0) begin
+      passed++;
+      $display("[%0t] %s: PASS", $time, test_name);
+    end else begin
+      failed++;
+      $display("[%0t] %s: FAILED with %0d errors", $time, test_name, test_errors);
+    end
+  endtask
+
+  // APB DRIVER
+  // Requests change on the falling edge, so they never race the DUT's sampling edge.
+  initial begin
+    apb.psel    = 1'b0;
+    apb.penable = 1'b0;
+    apb.pwrite  = 1'b0;
+    apb.paddr   = '0;
+    apb.pwdata  = '0;
+    apb.pstrb   = '0;
+    apb.pprot   = '0;
+  end
+
+  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
+    int waited;
+    @(negedge clk);
+    apb.psel    = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite  = write;
+    apb.paddr   = addr;
+    apb.pwdata  = write ? wdata : '0;
+    apb.pstrb   = write ? strb : '0;
+    @(negedge clk);
+    apb.penable = 1'b1;
+    waited      = 0;
+    forever begin
+      @(posedge clk);
+      if (apb.pready === 1'b1) break;
+      waited++;
+      if (waited > 100) begin
+        check(0, $sformatf("APB access to %03h never completed", addr));
+        break;
+      end
+    end
+    rdata  = apb.prdata;
+    slverr = apb.pslverr;
+    @(negedge clk);
+    apb.psel    = 1'b0;
+    apb.penable = 1'b0;
+    apb.pwrite  = 1'b0;
+  endtask
+
+  task automatic wr(input logic [11:0] addr, input logic [31:0] data,
+                    input logic [3:0] strb = 4'hf);
+    logic [31:0] unused;
+    bit          slverr;
+    apb_access(1'b1, addr, data, strb, unused, slverr);
+    check(!slverr, $sformatf("PSLVERR on write to %03h", addr));
+  endtask
+
+  task automatic rd(input logic [11:0] addr, output logic [31:0] data);
+    bit slverr;
+    apb_access(1'b0, addr, '0, '0, data, slverr);
+    check(!slverr, $sformatf("PSLVERR on read of %03h", addr));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] value, input string what);
+    logic [31:0] data;
+    rd(addr, data);
+    check_eq(data, value, $sformatf("%s (register %03h)", what, addr));
+  endtask
+
+  // RESET
+  task automatic do_reset(input int cycles = 4);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      check(apb.pready === 1'b0, "PREADY high in reset");
+    end
+    rst_n = 1'b1;
+    // rst_n is sampled high at the next edge; PREADY stays low up to that edge
+    check(apb.pready === 1'b0, "PREADY high in the cycle reset ends");
+    u_dma.log_q.delete();
+    u_dma.flushes      = 0;
+    u_dma.flushes_busy = 0;
+    u_disp.log_q.delete();
+    u_fire.log_q.delete();
+    @(negedge clk);
+  endtask
+
+  // LAYER DESCRIPTOR
+  typedef struct {
+    int          mode;
+    int          k;
+    int          s2;
+    int          pad;
+    int          carry;
+    int          int4;
+    int          act;
+    int          pool;
+    int          pool_avg;
+    int          chan_major;
+    int          in_dense;
+    int          relu6;
+    int          in_w;
+    int          in_h;
+    int          in_c;
+    int          out_c;
+    int          out_w;
+    int          out_h;
+    int          tile_w;
+    int          tile_h;
+    int          ge;
+    int          gg;
+    int          pf;
+    int          in_strip_w;
+    int          in_band;
+    int          in_join;
+    int          in_slices;
+    int          out_band;
+    int          ibuf_bank;
+    int          ibuf_log2;
+    int          ring_bank;
+    int          ring_log2;
+    int          weight_sub;
+    int          weight_base;
+    int          param_base;
+    int          weight_words;
+    int          param_words;
+    logic [39:0] weight_addr;
+    logic [39:0] param_addr;
+    logic [39:0] in_ptab;
+    logic [39:0] out_ptab;
+    logic [39:0] out_region;
+    logic [31:0] out_region_bytes;
+    int          poke_word;         // a word to OR poke_value into, or -1
+    logic [31:0] poke_value;
+  } layer_t;
+
+  // A 12x10 3x3 layer in two strips of carry tiles
+  function automatic layer_t base_layer();
+    layer_t l;
+    l.mode = 0;
+    l.k = 3;
+    l.s2 = 0;
+    l.pad = 1;
+    l.carry = 1;
+    l.int4 = 0;
+    l.act = 1;
+    l.pool = 0;
+    l.pool_avg = 0;
+    l.chan_major = 0;
+    l.in_dense = 0;
+    l.relu6 = 0;
+    l.in_w = 12;
+    l.in_h = 10;
+    l.in_c = 16;
+    l.out_c = 64;
+    l.out_w = 12;
+    l.out_h = 10;
+    l.tile_w = 6;
+    l.tile_h = 3;
+    l.ge = 0;
+    l.gg = 0;
+    l.pf = 0;
+    l.in_strip_w = 6;
+    l.in_band = 1;
+    l.in_join = 1;
+    l.in_slices = 1;
+    l.out_band = 1;
+    l.ibuf_bank = 0;
+    l.ibuf_log2 = 1;
+    l.ring_bank = 8;
+    l.ring_log2 = 2;
+    l.weight_sub = 0;
+    l.weight_base = 0;
+    l.param_base = 128;
+    l.weight_words = 16;
+    l.param_words = 1;
+    l.weight_addr = 40'h03_0000_0000;
+    l.param_addr = 40'h03_0001_0000;
+    l.in_ptab = 40'h04_0000_0000;
+    l.out_ptab = 40'h05_0000_0000;
+    l.out_region = 40'h06_0000_0000;
+    l.out_region_bytes = 32'h0010_0000;
+    l.poke_word = -1;
+    l.poke_value = '0;
+    return l;
+  endfunction
+
+  typedef logic [31:0] words_t[32];
+
+  function automatic words_t pack_layer(input layer_t l);
+    words_t w;
+    foreach (w[i]) w[i] = '0;
+    w[0]  = 32'(l.mode) | (32'(l.k) << 2) | (32'(l.s2) << 5) | (32'(l.pad) << 6)
+            | (32'(l.carry) << 8) | (32'(l.int4) << 9) | (32'(l.act) << 10) | (32'(l.pool) << 12)
+            | (32'(l.pool_avg) << 14) | (32'(l.chan_major) << 15) | (32'(l.in_dense) << 16)
+            | (32'(l.relu6) << 24);
+    w[2] = 32'(l.in_w) | (32'(l.in_h) << 16);
+    w[3] = 32'(l.in_c) | (32'(l.out_c) << 16);
+    w[4] = 32'(l.out_w) | (32'(l.out_h) << 16);
+    w[5]  = 32'(l.tile_w) | (32'(l.tile_h) << 8) | (32'(l.ge) << 16) | (32'(l.gg) << 19)
+            | (32'(l.pf) << 24);
+    w[6]  = 32'(l.in_strip_w) | (32'(l.in_band) << 12) | (32'(l.in_join) << 16)
+            | (32'(l.in_slices) << 24);
+    w[7] = 32'(l.out_band);
+    w[10] = 32'(l.ibuf_bank) | (32'(l.ibuf_log2) << 5) | (32'(l.ring_bank) << 8)
+            | (32'(l.ring_log2) << 13);
+    w[11] = 32'(l.weight_sub) | (32'(l.weight_base) << 8) | (32'(l.param_base) << 16);
+    w[12] = 32'(l.weight_words) | (32'(l.param_words) << 16);
+    w[13] = l.weight_addr[31:0];
+    w[14] = 32'(l.weight_addr[39:32]);
+    w[15] = l.param_addr[31:0];
+    w[16] = 32'(l.param_addr[39:32]);
+    w[17] = l.in_ptab[31:0];
+    w[18] = 32'(l.in_ptab[39:32]);
+    w[19] = l.out_ptab[31:0];
+    w[20] = 32'(l.out_ptab[39:32]);
+    w[21] = l.out_region[31:0];
+    w[22] = 32'(l.out_region[39:32]);
+    w[23] = l.out_region_bytes;
+    if (l.poke_word >= 0) w[l.poke_word] = w[l.poke_word] | l.poke_value;
+    return w;
+  endfunction
+
+  function automatic void place_words(input logic [39:0] addr, input words_t w, input int beats);
+    for (int b = 0; b < beats; b++) begin
+      u_dma.write_beat(addr + 40'(16 * b), {w[4*b+3], w[4*b+2], w[4*b+1], w[4*b]});
+    end
+  endfunction
+
+  // COMMAND RING
+  logic [39:0] ring_base;
+  int          ring_size;
+  int          ring_head;
+
+  task automatic ring_init(input logic [39:0] base, input int size);
+    ring_base = base;
+    ring_size = size;
+    ring_head = 0;
+    wr(R_RING_BASE_LO, base[31:0]);
+    wr(R_RING_BASE_HI, 32'(base[39:32]));
+    wr(R_RING_SIZE, 32'(size));
+  endtask
+
+  function automatic logic [39:0] slot_addr(input int slot);
+    return ring_base + 40'(16 * slot);
+  endfunction
+
+  // Writes the command into the slot at the head; the head register is written separately.
+  function automatic int put_cmd(input logic [7:0] opcode, input logic [15:0] tag,
+                                 input logic [39:0] addr);
+    int slot;
+    slot = ring_head;
+    u_dma.write_beat(slot_addr(slot), {32'd0, 24'd0, addr[39:32], addr[31:0], tag, 8'd0, opcode});
+    ring_head = (ring_head + 1) % ring_size;
+    return slot;
+  endfunction
+
+  task automatic push_cmd(input logic [7:0] opcode, input logic [15:0] tag, input logic [39:0] addr,
+                          output int slot);
+    slot = put_cmd(opcode, tag, addr);
+    wr(R_RING_HEAD, 32'(ring_head));
+  endtask
+
+  task automatic wait_tail(input int value, input int limit = 20000);
+    logic [31:0] data;
+    int          polls;
+    polls = 0;
+    forever begin
+      rd(R_RING_TAIL, data);
+      if (data == 32'(value)) break;
+      polls++;
+      if (polls * 4 > limit) begin
+        check(0, $sformatf("RING_TAIL stays %0d, expected %0d", data, value));
+        break;
+      end
+    end
+  endtask
+
+  task automatic wait_status(input logic [31:0] mask, input logic [31:0] value,
+                             input int limit = 20000);
+    logic [31:0] data;
+    int          polls;
+    polls = 0;
+    forever begin
+      rd(R_STATUS, data);
+      if ((data & mask) == value) break;
+      polls++;
+      if (polls * 4 > limit) begin
+        check(0, $sformatf("STATUS %0h never matched %0h under mask %0h", data, value, mask));
+        break;
+      end
+    end
+  endtask
+
+  // REFERENCE MODEL
+  function automatic int cdiv(input int a, input int b);
+    return (a + b - 1) / b;
+  endfunction
+
+  function automatic int imin(input int a, input int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic int imax(input int a, input int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic cmb_geom_t expect_geom(input layer_t l);
+    cmb_geom_t g;
+    int        rows;
+    int        slices;
+    g             = '0;
+    g.passes      = (l.k == 5) ? 4 : (l.k == 7) ? 9 : 1;
+    g.passes_x    = (l.k == 5) ? 2 : (l.k == 7) ? 3 : 1;
+    slices        = cdiv(l.out_c, 576);
+    g.slices      = 8'(slices);
+    g.groups      = 4'(imin(9, cdiv(l.out_c, 64)));
+    g.groups_last = 4'(cdiv(l.out_c - 576 * (slices - 1), 64));
+    g.tile_w3     = 6'(cdiv(l.tile_w, 3));
+    rows          = l.tile_h + ((l.pool == 2) ? 1 : 0);
+    g.group_words = 5'(cdiv(rows, 3) * cdiv(l.tile_w, 3));
+    g.strips      = 16'(cdiv(l.out_w, l.tile_w));
+    g.tiles       = 16'(cdiv(l.out_h, l.tile_h));
+    g.pooled_h    = 16'((l.pool == 1) ? l.out_h / 2 : (l.pool == 2) ? cdiv(l.out_h, 2) : l.out_h);
+    g.pooled_w    = 16'((l.pool == 1) ? l.out_w / 2 : (l.pool == 2) ? cdiv(l.out_w, 2) : l.out_w);
+    g.in_strips   = 16'(cdiv(l.in_w, l.in_strip_w));
+    return g;
+  endfunction
+
+  // Input tile of carry row y: the tile that holds its topmost output.
+  function automatic int carry_tile(input layer_t l, input int y);
+    int s;
+    int a;
+    int top;
+    s   = l.s2 ? 2 : 1;
+    a   = y + l.pad - l.k + 1;
+    top = (a <= 0) ? 0 : cdiv(a, s);
+    return imin(cdiv(l.out_h, l.tile_h) - 1, top / l.tile_h);
+  endfunction
+
+  // Storage tiles of a work unit: output rows after pooling whose window starts in the tile.
+  function automatic int pooled_rows(input layer_t l, input int row0, input int body);
+    int count;
+    count = 0;
+    if (l.pool == 0) return body;
+    for (int py = 0; 2 * py < l.out_h; py++) begin
+      if (l.pool == 1) begin
+        if ((2 * py >= row0) && (2 * py + 1 <= row0 + body - 1)) count++;
+      end else begin
+        if ((2 * py >= row0) && (2 * py <= row0 + body - 1)) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  typedef struct {
+    cmb_dma_job_t  dma_q[$];
+    int            unit_tile[$];  // input tile index of each work unit
+    cmb_tile_job_t tile_q[$];
+    cmb_fire_job_t fire_q[$];
+  } expect_t;
+
+  function automatic void expect_layer(input layer_t l, input logic [39:0] slot,
+                                       input logic [39:0] desc_addr, output expect_t e);
+    cmb_dma_job_t j;
+    cmb_tile_job_t tj;
+    cmb_fire_job_t fj;
+    int s;
+    int strips;
+    int tiles;
+    int slices;
+    int g9;
+    int glast;
+    int unit;
+    int itile;
+    int right_halo;
+    s          = l.s2 ? 2 : 1;
+    strips     = cdiv(l.out_w, l.tile_w);
+    tiles      = cdiv(l.out_h, l.tile_h);
+    slices     = cdiv(l.out_c, 576);
+    g9         = imin(9, cdiv(l.out_c, 64));
+    glast      = cdiv(l.out_c - 576 * (slices - 1), 64);
+    right_halo = l.k - 1 - l.pad - (s - 1);
+
+    j          = '0;
+    j.kind     = JOB_FETCH;
+    j.addr     = slot;
+    j.beats    = 8'd1;
+    e.dma_q.push_back(j);
+    j = '0;
+    j.kind = JOB_FETCH;
+    j.addr = desc_addr;
+    j.beats = 8'd8;
+    e.dma_q.push_back(j);
+    j = '0;
+    j.kind = JOB_WLOAD;
+    j.addr = l.weight_addr;
+    j.words = 16'(l.weight_words);
+    j.image_pes = 5'd16;
+    j.copies = 3'd1;
+    j.sub = l.weight_sub[0];
+    j.dst_addr = 8'(l.weight_base);
+    e.dma_q.push_back(j);
+    j.addr = l.param_addr;
+    j.words = 16'(l.param_words);
+    j.dst_addr = 8'(l.param_base);
+    e.dma_q.push_back(j);
+
+    unit  = 0;
+    itile = 0;
+    for (int sj = 0; sj < strips; sj++) begin
+      for (int t = 0; t < tiles; t++) begin
+        int ext_r;
+        int ext_c;
+        int body_r;
+        int body_c;
+        int out_row;
+        int out_col;
+        int rows;
+        int frame_row;
+        int first;
+        int last;
+        // only the field widths of these reach the jobs
+        // verilator lint_off UNUSEDSIGNAL
+        int cols;
+        int bank;
+        // verilator lint_on UNUSEDSIGNAL
+        ext_r   = (l.pool == 2 && t > 0) ? 1 : 0;
+        ext_c   = (l.pool == 2 && sj > 0) ? 1 : 0;
+        body_r  = imin(l.tile_h, l.out_h - t * l.tile_h);
+        body_c  = imin(l.tile_w, l.out_w - sj * l.tile_w);
+        out_row = t * l.tile_h - ext_r;
+        out_col = sj * l.tile_w - ext_c;
+        rows    = body_r + ext_r;
+        cols    = body_c + ext_c;
+        if (l.carry) begin
+          // a tile that owns no input row gets the empty range where its rows would start
+          first = -1;
+          last  = -1;
+          for (int y = 0; y < l.in_h; y++) begin
+            if (carry_tile(l, y) < t) last = y;
+            if ((carry_tile(l, y) == t) && (first < 0)) first = y;
+            if (carry_tile(l, y) == t) last = y;
+          end
+          if (first < 0) first = last + 1;
+          frame_row = first;
+        end else begin
+          frame_row = out_row * s - l.pad;
+          first     = imax(0, frame_row);
+          last      = imin(l.in_h - 1, (out_row + rows - 1) * s - l.pad + l.k - 1);
+        end
+        bank             = l.ibuf_bank + ((itile % 2) ? (1 << l.ibuf_log2) : 0);
+
+        j                = '0;
+        j.kind           = JOB_ELOAD;
+        j.addr           = l.in_ptab;
+        j.row_first      = 16'(first);
+        j.row_last       = 16'(last);
+        j.strip_first    = 16'(sj * l.in_join);
+        j.strip_join     = 4'(l.in_join);
+        j.strips         = 16'(cdiv(l.in_w, l.in_strip_w));
+        j.slices         = 8'(l.in_slices);
+        j.rows           = 16'(l.in_h);
+        j.frame_row      = 16'(frame_row);
+        j.frame_col      = 16'(out_col * s - l.pad);
+        j.left_band      = (l.pad > 0);
+        j.right_band     = (right_halo > 0);
+        j.buf_bank       = 5'(bank);
+        j.buf_banks_log2 = 3'(l.ibuf_log2);
+        e.dma_q.push_back(j);
+
+        for (int sl = 0; sl < slices; sl++) begin
+          tj                = '0;
+          tj.half           = unit[0];
+          tj.first_of_layer = (unit == 0);
+          tj.buf_bank       = 5'(bank);
+          tj.buf_banks_log2 = 3'(l.ibuf_log2);
+          tj.frame_row      = 16'(frame_row);
+          tj.frame_col      = 16'(out_col * s - l.pad);
+          tj.out_row        = 16'(out_row);
+          tj.out_col        = 16'(out_col);
+          tj.rows           = 8'(rows);
+          tj.cols           = 8'(cols);
+          tj.slice          = 8'(sl);
+          tj.groups         = 4'((sl == slices - 1) ? glast : g9);
+          tj.spill          = l.carry && (t != tiles - 1);
+          e.tile_q.push_back(tj);
+          e.unit_tile.push_back(itile);
+
+          fj = '0;
+          fj.half    = unit[0];
+          fj.out_row = 16'(out_row);
+          fj.out_col = 16'(out_col);
+          fj.rows    = 8'(rows);
+          fj.cols    = 8'(cols);
+          fj.slice   = 8'(sl);
+          fj.groups  = 4'((sl == slices - 1) ? glast : g9);
+          fj.strip   = 16'(sj);
+          e.fire_q.push_back(fj);
+
+          j                = '0;
+          j.kind           = JOB_ESTORE;
+          j.addr           = l.out_region;
+          j.records        = 8'(pooled_rows(l, t * l.tile_h, body_r));
+          j.first_of_layer = (unit == 0);
+          e.dma_q.push_back(j);
+          unit++;
+        end
+        itile++;
+      end
+    end
+  endfunction
+
+  // Compares the logs of one layer with the model; job tags are the DUT's own choice.
+  task automatic check_layer_jobs(input expect_t e, input int dma_from);
+    logic   [15:0] eload_events[$];
+    longint        eload_cycle [$];
+    int            d;
+    int            u;
+    int            n;
+    d = dma_from;
+    check_eq(u_dma.log_q.size() - dma_from, e.dma_q.size(), "DMA jobs of the layer");
+    n = imin(u_dma.log_q.size() - dma_from, e.dma_q.size());
+    for (int i = 0; i < n; i++) begin
+      cmb_dma_job_t a;
+      cmb_dma_job_t x;
+      a     = u_dma.log_q[d+i].job;
+      x     = e.dma_q[i];
+      x.tag = a.tag;
+      if (a.kind == JOB_ELOAD) begin
+        eload_events.push_back(u_dma.log_q[d+i].events);
+        eload_cycle.push_back(u_dma.log_q[d+i].cycle);
+      end
+      if (a !== x) begin
+        check(0, $sformatf("DMA job %0d: got %p, expected %p", i, a, x));
+      end
+    end
+    check_eq(u_disp.log_q.size(), e.tile_q.size(), "tile jobs of the layer");
+    check_eq(u_fire.log_q.size(), e.fire_q.size(), "fire jobs of the layer");
+    n = imin(u_disp.log_q.size(), e.tile_q.size());
+    for (u = 0; u < n; u++) begin
+      cmb_tile_job_t x;
+      x = e.tile_q[u];
+      if (e.unit_tile[u] < eload_events.size()) x.events = eload_events[e.unit_tile[u]];
+      if (u_disp.log_q[u].job !== x) begin
+        check(0, $sformatf("tile job %0d: got %p, expected %p", u, u_disp.log_q[u].job, x));
+      end
+      if (e.unit_tile[u] < eload_cycle.size()) begin
+        check(u_disp.log_q[u].cycle > eload_cycle[e.unit_tile[u]], $sformatf(
+              "tile job %0d before its input load", u));
+      end
+    end
+    // the store of a unit is offered once fire has its job
+    u = 0;
+    for (int i = d; i < u_dma.log_q.size(); i++) begin
+      if (u_dma.log_q[i].job.kind == JOB_ESTORE) begin
+        if (u < u_fire.log_q.size()) begin
+          check(u_dma.log_q[i].cycle > u_fire.log_q[u].cycle, $sformatf(
+                "store of unit %0d before its fire job", u));
+        end
+        u++;
+      end
+    end
+    n = imin(u_fire.log_q.size(), e.fire_q.size());
+    for (u = 0; u < n; u++) begin
+      if (u_fire.log_q[u].job !== e.fire_q[u]) begin
+        check(0, $sformatf("fire job %0d: got %p, expected %p", u, u_fire.log_q[u].job, e.fire_q[u]
+              ));
+      end
+      if (u < u_disp.log_q.size()) begin
+        check(u_fire.log_q[u].cycle > u_disp.log_q[u].cycle, $sformatf(
+              "fire job %0d before its tile job", u));
+      end
+    end
+  endtask
+
+  // Runs a layer from an empty ring slot to its completion and checks every job, the
+  // geometry and the counters.
+  task automatic run_layer(input layer_t l, input logic [15:0] tag, input logic [39:0] desc_addr);
+    expect_t        e;
+    words_t         w;
+    int             slot;
+    int             dma_from;
+    longint         fetch_cycle;
+    logic    [31:0] layers_before;
+    logic    [31:0] data;
+    logic    [31:0] macs_hi;
+    w = pack_layer(l);
+    place_words(desc_addr, w, 8);
+    rd(R_CNT_LAYERS, layers_before);
+    u_disp.log_q.delete();
+    u_fire.log_q.delete();
+    u_disp.clear_totals();
+    u_fire.sum_output = 0;
+    dma_from = u_dma.log_q.size();
+    push_cmd(OP_LAYER, tag, desc_addr, slot);
+    wait_tail((slot + 1) % ring_size, 200000);
+    expect_layer(l, slot_addr(slot), desc_addr, e);
+    check_layer_jobs(e, dma_from);
+
+    // outputs held for the units
+    check(
+        desc === cmb_desc_t'({w[31], w[30], w[29], w[28], w[27], w[26], w[25], w[24], w[23],
+                                w[22], w[21], w[20], w[19], w[18], w[17], w[16], w[15], w[14],
+                                w[13], w[12], w[11], w[10], w[9], w[8], w[7], w[6], w[5], w[4],
+                                w[3], w[2], w[1], w[0]}),
+        "desc output differs from DRAM");
+    check(geom === expect_geom(l), $sformatf("geom %p, expected %p", geom, expect_geom(l)));
+
+    // counters
+    fetch_cycle = (u_dma.log_q.size() > dma_from) ? u_dma.log_q[dma_from].cycle : 0;
+    expect_reg(R_LAST_TAG, 32'(tag), "LAST_TAG after the layer");
+    expect_reg(R_CNT_LAYERS, layers_before + 1, "CNT_LAYERS");
+    expect_reg(R_CNT_CYCLES, 32'(u_dma.last_store_done_cycle - fetch_cycle + 1), "CNT_CYCLES");
+    expect_reg(R_CNT_EVENTS, 32'(u_disp.sum_events), "CNT_EVENTS");
+    expect_reg(R_CNT_MACS_LO, u_disp.sum_macs[31:0], "CNT_MACS_LO");
+    rd(R_CNT_MACS_HI, macs_hi);
+    check_eq(macs_hi, u_disp.sum_macs[63:32], "CNT_MACS_HI");
+    expect_reg(R_CNT_STALL_HAZARD, 32'(u_disp.sum_hazard), "CNT_STALL_HAZARD");
+    expect_reg(R_CNT_STALL_INPUT, 32'(u_disp.sum_input), "CNT_STALL_INPUT");
+    expect_reg(R_CNT_STALL_WEIGHT, 32'(u_disp.sum_weight), "CNT_STALL_WEIGHT");
+    expect_reg(R_CNT_STALL_OUTPUT, 32'(u_fire.sum_output), "CNT_STALL_OUTPUT");
+    rd(R_STATUS, data);
+    check_eq(data, 0, "STATUS after the layer");
+  endtask
+
+  // Expects the command in the slot to halt the ring with the cause and channel given.
+  task automatic expect_halt(input int slot, input cmb_err_e cause, input cmb_chan_e chan,
+                             input logic [39:0] addr, input string what);
+    logic [31:0] data;
+    wait_status(ST_HALTED, ST_HALTED);
+    rd(R_STATUS, data);
+    check_eq(data, ST_HALTED, {what, ": STATUS"});
+    expect_reg(R_ERR_CAUSE, {16'(slot), 4'd0, 4'(chan), 8'(cause)}, {what, ": ERR_CAUSE"});
+    expect_reg(R_ERR_ADDR_LO, addr[31:0], {what, ": ERR_ADDR_LO"});
+    expect_reg(R_ERR_ADDR_HI, 32'(addr[39:32]), {what, ": ERR_ADDR_HI"});
+    expect_reg(R_RING_TAIL, 32'(slot), {what, ": RING_TAIL stays on the failing command"});
+    rd(R_IRQ_STATUS, data);
+    check(data[1], {what, ": IRQ_STATUS.ERROR"});
+  endtask
+
+  // CLEAR counts the failing command as completed.
+  task automatic clear_error(input int slot, input string what);
+    logic [31:0] data;
+    wr(R_IRQ_STATUS, IRQ_ERROR);
+    wr(R_CTRL, CTRL_ENABLE | CTRL_CLEAR);
+    wait_tail((slot + 1) % ring_size, 200);
+    rd(R_STATUS, data);
+    check_eq(data & ST_HALTED, 0, {what, ": HALTED after CLEAR"});
+    expect_reg(R_ERR_CAUSE, 0, {what, ": ERR_CAUSE after CLEAR"});
+  endtask
+
+  // TESTS
+  task automatic t_reset_values();
+    logic [31:0] data;
+    begin_test("reset_values");
+    do_reset();
+    for (int i = 0; i < NUM_REGS; i++) begin
+      rd(REG_ADDR[i], data);
+      check_eq(data, REG_RESET[i], $sformatf("reset value of %03h", REG_ADDR[i]));
+    end
+    check(irq === 1'b0, "irq after reset");
+    check(flush === 1'b0, "flush after reset");
+    check(dma.job_valid === 1'b0, "job offered after reset");
+    end_test();
+  endtask
+
+  // An access whose access phase is the first cycle after the one in which reset is released
+  task automatic t_first_cycle_access();
+    begin_test("first_cycle_access");
+    for (int kind = 0; kind < 2; kind++) begin
+      @(negedge clk);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      // setup phase in the cycle in which rst_n rises
+      rst_n       = 1'b1;
+      apb.psel    = 1'b1;
+      apb.penable = 1'b0;
+      apb.pwrite  = (kind == 1);
+      apb.paddr   = (kind == 1) ? R_IRQ_ENABLE : R_ID;
+      apb.pwdata  = 32'h5;
+      apb.pstrb   = (kind == 1) ? 4'hf : 4'h0;
+      check(apb.pready === 1'b0, "PREADY high in the cycle reset ends");
+      @(negedge clk);
+      apb.penable = 1'b1;
+      @(posedge clk);
+      check(apb.pready === 1'b1, "PREADY low in the first access after reset");
+      check(apb.pslverr === 1'b0, "PSLVERR in the first access after reset");
+      if (kind == 0) check_eq(apb.prdata, 32'h434D_4201, "ID read in the first access");
+      @(negedge clk);
+      apb.psel    = 1'b0;
+      apb.penable = 1'b0;
+      apb.pwrite  = 1'b0;
+      if (kind == 1) expect_reg(R_IRQ_ENABLE, 32'h5, "IRQ_ENABLE written in the first access");
+    end
+    end_test();
+  endtask
+
+  task automatic t_register_access();
+    logic [31:0] data;
+    logic [31:0] saved[NUM_REGS];
+    bit slverr;
+    logic [11:0] unmapped[8] = '{
+        12'h00C,
+        12'h03C,
+        12'h064,
+        12'h068,
+        12'h0FC,
+        12'h400,
+        12'h800,
+        12'hFFC
+    };
+    begin_test("register_access");
+    do_reset();
+
+    // control bits act before any ring is set up, so that nothing is fetched
+    wr(R_CTRL, CTRL_ENABLE | CTRL_CLEAR);
+    expect_reg(R_CTRL, CTRL_ENABLE, "CTRL.CLEAR reads zero");
+    wr(R_CTRL, 32'hFFFF_FFF8);
+    expect_reg(R_CTRL, 32'h0, "CTRL upper bits read zero");
+
+    // read-write fields and their masks
+    wr(R_RING_BASE_LO, 32'hFFFF_FFFF);
+    expect_reg(R_RING_BASE_LO, 32'hFFFF_FFF0, "RING_BASE_LO bits 3:0 read zero");
+    wr(R_RING_BASE_HI, 32'hFFFF_FFFF);
+    expect_reg(R_RING_BASE_HI, 32'h0000_00FF, "RING_BASE_HI is 8 bits");
+    wr(R_RING_SIZE, 32'hFFFF_FFFF);
+    expect_reg(R_RING_SIZE, 32'h0000_FFFF, "RING_SIZE is 16 bits");
+    wr(R_RING_HEAD, 32'h0001_2345);
+    expect_reg(R_RING_HEAD, 32'h0000_2345, "RING_HEAD is 16 bits");
+    wr(R_IRQ_ENABLE, 32'hFFFF_FFFF);
+    expect_reg(R_IRQ_ENABLE, 32'h7, "IRQ_ENABLE is 3 bits");
+    wr(R_IRQ_ENABLE, 32'h0);
+
+    // byte strobes
+    wr(R_RING_BASE_LO, 32'h1234_5670);
+    wr(R_RING_BASE_LO, 32'hAABB_CCDD, 4'b0100);
+    expect_reg(R_RING_BASE_LO, 32'h12BB_5670, "RING_BASE_LO with PSTRB 0100");
+    wr(R_RING_SIZE, 32'h0000_0040);
+    wr(R_RING_HEAD, 32'h0000_0021);
+    wr(R_RING_HEAD, 32'h0000_FF05, 4'b0001);
+    expect_reg(R_RING_HEAD, 32'h0000_0005, "RING_HEAD with PSTRB 0001");
+    wr(R_RING_HEAD, 32'h0000_0100, 4'b0000);
+    expect_reg(R_RING_HEAD, 32'h0000_0005, "RING_HEAD with no strobe");
+    wr(R_IRQ_ENABLE, 32'h0000_0007, 4'b1110);
+    expect_reg(R_IRQ_ENABLE, 32'h0, "IRQ_ENABLE with byte 0 not strobed");
+
+    // ring rules
+    wr(R_RING_HEAD, 32'h0000_0040);
+    expect_reg(R_RING_HEAD, 32'h0000_0005, "RING_HEAD at RING_SIZE is ignored");
+    wr(R_RING_HEAD, 32'h0000_003F);
+    expect_reg(R_RING_HEAD, 32'h0000_003F, "RING_HEAD at RING_SIZE - 1");
+    wr(R_RING_BASE_LO, 32'h0000_1000);
+    expect_reg(R_RING_HEAD, 32'h0, "RING_BASE_LO write clears RING_HEAD");
+    expect_reg(R_RING_TAIL, 32'h0, "RING_BASE_LO write clears RING_TAIL");
+
+    // read-only registers ignore writes without error
+    for (int i = 0; i < NUM_REGS; i++) rd(REG_ADDR[i], saved[i]);
+    foreach (REG_ADDR[i]) begin
+      if (REG_ADDR[i] inside {R_ID, R_STATUS, R_RING_TAIL, R_ERR_CAUSE, R_ERR_ADDR_LO,
+                              R_ERR_ADDR_HI, R_LAST_TAG, R_CNT_CYCLES, R_CNT_EVENTS,
+                              R_CNT_MACS_LO, R_CNT_MACS_HI, R_CNT_STALL_HAZARD,
+                              R_CNT_STALL_INPUT, R_CNT_STALL_OUTPUT, R_CNT_STALL_WEIGHT,
+                              R_CNT_LAYERS}) begin
+        wr(REG_ADDR[i], 32'hFFFF_FFFF);
+        expect_reg(REG_ADDR[i], saved[i], "read-only register after a write");
+      end
+    end
+
+    // unmapped addresses
+    for (int i = 0; i < NUM_REGS; i++) rd(REG_ADDR[i], saved[i]);
+    foreach (unmapped[i]) begin
+      apb_access(1'b0, unmapped[i], '0, '0, data, slverr);
+      check(slverr, $sformatf("no PSLVERR on read of unmapped %03h", unmapped[i]));
+      check_eq(data, 0, $sformatf("PRDATA of unmapped %03h", unmapped[i]));
+      apb_access(1'b1, unmapped[i], 32'hFFFF_FFFF, 4'hf, data, slverr);
+      check(slverr, $sformatf("no PSLVERR on write to unmapped %03h", unmapped[i]));
+    end
+    for (int i = 0; i < NUM_REGS; i++) begin
+      expect_reg(REG_ADDR[i], saved[i], "register after unmapped writes");
+    end
+
+    // address bits 1:0 are ignored
+    expect_reg(12'h003, 32'h434D_4201, "ID at offset 3");
+
+    // W1C and the interrupt level; an abort while idle sets ABORTED
+    wr(R_CTRL, CTRL_ABORT);
+    wait_status(ST_BUSY | ST_ABORTING, 0, 200);
+    expect_reg(R_IRQ_STATUS, IRQ_ABORTED, "IRQ_STATUS.ABORTED after an idle abort");
+    check(irq === 1'b0, "irq with IRQ_ENABLE clear");
+    wr(R_IRQ_ENABLE, IRQ_ABORTED);
+    @(negedge clk);
+    check(irq === 1'b1, "irq with ABORTED enabled");
+    wr(R_IRQ_STATUS, 32'h0);
+    expect_reg(R_IRQ_STATUS, IRQ_ABORTED, "W1C write of zero");
+    wr(R_IRQ_STATUS, IRQ_ABORTED, 4'b1110);
+    expect_reg(R_IRQ_STATUS, IRQ_ABORTED, "W1C write with byte 0 not strobed");
+    wr(R_IRQ_STATUS, IRQ_CMD | IRQ_ERROR);
+    expect_reg(R_IRQ_STATUS, IRQ_ABORTED, "W1C of other bits");
+    wr(R_IRQ_STATUS, IRQ_ABORTED);
+    expect_reg(R_IRQ_STATUS, 32'h0, "W1C of ABORTED");
+    @(negedge clk);
+    check(irq === 1'b0, "irq after W1C");
+    wr(R_IRQ_ENABLE, 32'h0);
+    end_test();
+  endtask
+
+  task automatic t_ring_wrap();
+    int          slot;
+    int          fetches;
+    int          expect_slot[$];
+    logic [31:0] data;
+    begin_test("ring_wrap");
+    do_reset();
+    ring_init(RING_ADDR, 3);
+    wr(R_IRQ_ENABLE, IRQ_CMD);
+    wr(R_CTRL, CTRL_ENABLE);
+    for (int round = 0; round < 4; round++) begin
+      int n;
+      n = (round == 0) ? 2 : 1 + (round % 2);
+      for (int c = 0; c < n; c++) begin
+        slot = put_cmd((c % 2) ? OP_BARRIER : OP_INTERRUPT, 16'(16'h100 + 2 * round + c), '0);
+        expect_slot.push_back(slot);
+      end
+      wr(R_RING_HEAD, 32'(ring_head));
+      wait_tail(ring_head, 2000);
+      expect_reg(R_LAST_TAG, 32'(16'h100 + 2 * round + n - 1), "LAST_TAG after a batch");
+      expect_reg(R_RING_HEAD, 32'(ring_head), "RING_HEAD unchanged by the block");
+    end
+    rd(R_IRQ_STATUS, data);
+    check_eq(data & IRQ_CMD, IRQ_CMD, "IRQ_STATUS.CMD after INTERRUPT commands");
+    check(irq === 1'b1, "irq with CMD enabled");
+
+    // every command slot is fetched once, in ring order with wrap
+    fetches = 0;
+    foreach (u_dma.log_q[i]) begin
+      if (u_dma.log_q[i].job.kind == JOB_FETCH) begin
+        if (fetches < expect_slot.size()) begin
+          check_eq(u_dma.log_q[i].job.addr, slot_addr(expect_slot[fetches]), $sformatf(
+                   "fetch %0d address", fetches));
+          check_eq(u_dma.log_q[i].job.beats, 1, "command fetch beats");
+        end
+        fetches++;
+      end else begin
+        check(0, "a job other than a fetch for BARRIER or INTERRUPT");
+      end
+    end
+    check_eq(fetches, expect_slot.size(), "command fetches");
+    check(expect_slot[2] == 2 && expect_slot[3] == 0, "test did not wrap the ring");
+    wr(R_RING_HEAD, 32'd3);
+    expect_reg(R_RING_HEAD, 32'(ring_head), "RING_HEAD of RING_SIZE ignored");
+    end_test();
+  endtask
+
+  // INTERRUPT raises irq only once the layer before it has completed, and with the tail
+  // and the tag already showing the INTERRUPT as completed.
+  task automatic t_barrier_interrupt_order();
+    layer_t        l;
+    int            slot_barrier;
+    int            slot_irq;
+    longint        irq_cycle;
+    longint        barrier_fetch;
+    longint        irq_fetch;
+    logic   [15:0] tail_at_irq;
+    logic   [15:0] tag_at_irq;
+    words_t        w;
+    begin_test("barrier_interrupt_order");
+    do_reset();
+    ring_init(RING_ADDR, 8);
+    wr(R_IRQ_ENABLE, IRQ_CMD);
+    wr(R_CTRL, CTRL_ENABLE);
+    l = base_layer();
+    w = pack_layer(l);
+    place_words(DESC_AREA, w, 8);
+    void'(put_cmd(OP_LAYER, 16'h0011, DESC_AREA));
+    slot_barrier = put_cmd(OP_BARRIER, 16'h0022, '0);
+    slot_irq     = put_cmd(OP_INTERRUPT, 16'h0033, '0);
+    irq_cycle    = -1;
+    fork
+      begin
+        wr(R_RING_HEAD, 32'(ring_head));
+      end
+      begin
+        int limit;
+        limit = 0;
+        while (irq !== 1'b1 && limit < 100000) begin
+          @(negedge clk);
+          limit++;
+        end
+        // seen at the falling edge, so it is high in the cycle after the last rising edge
+        if (irq === 1'b1) irq_cycle = u_dma.cycle + 1;
+        tail_at_irq = dut.u_regs.ring_tail_q;
+        tag_at_irq  = dut.u_regs.last_tag_q;
+      end
+    join
+    check(irq_cycle >= 0, "irq never rose");
+    check_eq(tail_at_irq, slot_irq + 1, "RING_TAIL when irq rises");
+    check_eq(tag_at_irq, 16'h0033, "LAST_TAG when irq rises");
+    check(u_dma.last_store_done_cycle < irq_cycle, "irq before the layer's last store");
+    barrier_fetch = -1;
+    irq_fetch     = -1;
+    foreach (u_dma.log_q[i]) begin
+      if (u_dma.log_q[i].job.kind == JOB_FETCH && u_dma.log_q[i].job.addr == slot_addr(
+              slot_barrier
+          ))
+        barrier_fetch = u_dma.log_q[i].cycle;
+      if (u_dma.log_q[i].job.kind == JOB_FETCH && u_dma.log_q[i].job.addr == slot_addr(slot_irq))
+        irq_fetch = u_dma.log_q[i].cycle;
+    end
+    check(barrier_fetch > u_dma.last_store_done_cycle,
+          "BARRIER fetched before the layer completed");
+    check(irq_fetch > barrier_fetch, "INTERRUPT fetched before the BARRIER completed");
+    end_test();
+  endtask
+
+  task automatic t_bad_opcode();
+    logic [7:0] opcodes[3] = '{8'h00, 8'h05, 8'hFF};
+    int         slot;
+    begin_test("bad_opcode");
+    do_reset();
+    ring_init(RING_ADDR, 4);
+    wr(R_CTRL, CTRL_ENABLE);
+    foreach (opcodes[i]) begin
+      push_cmd(opcodes[i], 16'(16'h0A0 + i), '0, slot);
+      expect_halt(slot, ERR_BAD_OPCODE, CHAN_NONE, '0, $sformatf("opcode %02h", opcodes[i]));
+      clear_error(slot, $sformatf("opcode %02h", opcodes[i]));
+    end
+    check_eq(u_dma.flushes, 3, "one flush per error");
+    check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
+    push_cmd(OP_INTERRUPT, 16'h0BEE, '0, slot);
+    wait_tail(ring_head, 2000);
+    expect_reg(R_LAST_TAG, 32'h0BEE, "a clean command after CLEAR");
+    end_test();
+  endtask
+
+  // One field of a valid descriptor broken at a time
+  typedef struct {
+    string    name;
+    layer_t   layer;
+    cmb_err_e code;
+  } desc_case_t;
+
+  function automatic void add_case(ref desc_case_t cases[$], input string name, input layer_t l,
+                                   input cmb_err_e code);
+    desc_case_t c;
+    c.name  = name;
+    c.layer = l;
+    c.code  = code;
+    cases.push_back(c);
+  endfunction
+
+  function automatic void desc_cases(ref desc_case_t cases[$]);
+    layer_t b;
+    layer_t l;
+    b   = base_layer();
+    // mode, kernel, stride, padding, pooling, activation and reserved fields
+    l   = b;
+    l.k = 4;
+    add_case(cases, "CONV kernel 4", l, ERR_DESC_MODE);
+    l = b;
+    l.pad = 3;
+    add_case(cases, "pad above K-1", l, ERR_DESC_MODE);
+    l = b;
+    l.pool = 3;
+    add_case(cases, "pooling 3", l, ERR_DESC_MODE);
+    l = b;
+    l.act = 3;
+    add_case(cases, "activation 3", l, ERR_DESC_MODE);
+    l = b;
+    l.act = 2;
+    l.relu6 = 0;
+    add_case(cases, "ReLU6 code zero", l, ERR_DESC_MODE);
+    l = b;
+    l.mode = 3;
+    l.k = 1;
+    l.pad = 0;
+    l.int4 = 1;
+    add_case(cases, "INT4 with FC", l, ERR_DESC_MODE);
+    l = b;
+    l.mode = 2;
+    l.k = 5;
+    add_case(cases, "DW kernel 5", l, ERR_DESC_MODE);
+    l = b;
+    l.poke_word = 1;
+    l.poke_value = 32'h1;
+    add_case(cases, "reserved word 1", l, ERR_DESC_MODE);
+    l = b;
+    l.poke_word = 0;
+    l.poke_value = 32'h0010_0000;
+    add_case(cases, "reserved bit in word 0", l, ERR_DESC_MODE);
+    l = b;
+    l.poke_word = 14;
+    l.poke_value = 32'h100;
+    add_case(cases, "reserved bits of word 14", l, ERR_DESC_MODE);
+    l = b;
+    l.poke_word = 31;
+    l.poke_value = 32'h8000_0000;
+    add_case(cases, "reserved word 31", l, ERR_DESC_MODE);
+    // output size and zero sizes
+    l = b;
+    l.out_h = 9;
+    add_case(cases, "out_h not from in_h", l, ERR_DESC_SHAPE);
+    l = b;
+    l.out_w = 13;
+    add_case(cases, "out_w not from in_w", l, ERR_DESC_SHAPE);
+    l = b;
+    l.in_c = 0;
+    add_case(cases, "in_c zero", l, ERR_DESC_SHAPE);
+    l = b;
+    l.out_c = 4097;
+    add_case(cases, "out_c over 4096", l, ERR_DESC_SHAPE);
+    // accumulator capacity
+    l = b;
+    l.out_c = 576;
+    l.tile_w = 12;
+    l.in_strip_w = 12;
+    add_case(cases, "9 groups x 4 words", l, ERR_DESC_ACC);
+    l = b;
+    l.carry = 0;
+    l.out_c = 128;
+    l.tile_h = 9;
+    l.tile_w = 24;
+    add_case(cases, "2 groups x 24 words", l, ERR_DESC_ACC);
+    // input frame
+    l = b;
+    l.carry = 0;
+    l.tile_h = 31;
+    add_case(cases, "halo tile of 33 rows", l, ERR_DESC_TILE);
+    l = b;
+    l.k = 5;
+    l.pad = 0;
+    l.out_w = 8;
+    l.out_h = 6;
+    l.tile_w = 3;
+    l.in_strip_w = 3;
+    l.tile_h = 30;
+    add_case(cases, "carry tile of 34 rows", l, ERR_DESC_TILE);
+    l = b;
+    l.s2 = 1;
+    l.out_w = 6;
+    l.out_h = 5;
+    l.tile_w = 64;
+    l.in_strip_w = 128;
+    l.carry = 0;
+    add_case(cases, "tile of 129 columns", l, ERR_DESC_TILE);
+    // carry geometry
+    l = b;
+    l.tile_h = 4;
+    add_case(cases, "carry tile_h not a multiple of 3", l, ERR_DESC_CARRY);
+    l = b;
+    l.k = 7;
+    l.pad = 3;
+    add_case(cases, "carry tile_h below K-1", l, ERR_DESC_CARRY);
+    l = b;
+    l.pool = 1;
+    l.tile_w = 6;
+    add_case(cases, "carry tile_h odd under 2x2 pooling", l, ERR_DESC_CARRY);
+    l = b;
+    l.pool = 2;
+    l.tile_h = 6;
+    add_case(cases, "carry with 3x3 pooling", l, ERR_DESC_CARRY);
+    l = b;
+    l.out_c = 640;
+    add_case(cases, "carry with two slices", l, ERR_DESC_CARRY);
+    // strips and bands
+    l = b;
+    l.in_strip_w = 5;
+    add_case(cases, "strip width", l, ERR_DESC_STRIP);
+    l = b;
+    l.in_band = 0;
+    add_case(cases, "band below the left halo", l, ERR_DESC_STRIP);
+    l = b;
+    l.pad = 0;
+    l.out_w = 10;
+    l.out_h = 8;
+    add_case(cases, "band below the right halo", l, ERR_DESC_STRIP);
+    // weights and parameters
+    l = b;
+    l.weight_base = 250;
+    l.param_base = 0;
+    l.param_words = 1;
+    add_case(cases, "weights past word 255", l, ERR_DESC_WEIGHTS);
+    l = b;
+    l.param_base = 10;
+    add_case(cases, "parameters over the weights", l, ERR_DESC_WEIGHTS);
+    l = b;
+    l.param_base = 255;
+    l.param_words = 2;
+    add_case(cases, "parameters past word 255", l, ERR_DESC_WEIGHTS);
+    // buffers
+    l = b;
+    l.ibuf_bank = 26;
+    add_case(cases, "input buffers past bank 27", l, ERR_DESC_BUFFER);
+    l = b;
+    l.ring_bank = 2;
+    add_case(cases, "ring over the input buffers", l, ERR_DESC_BUFFER);
+    l = b;
+    l.ring_bank = 24;
+    l.ring_log2 = 3;
+    add_case(cases, "ring past bank 27", l, ERR_DESC_BUFFER);
+    // order and pooling
+    l = b;
+    l.carry = 0;
+    l.pool = 1;
+    l.tile_h = 4;
+    l.tile_w = 5;
+    l.in_strip_w = 5;
+    add_case(cases, "odd tile under pooling", l, ERR_DESC_ORDER);
+    // groups and slices
+    l = b;
+    l.in_slices = 0;
+    add_case(cases, "in_slices zero", l, ERR_DESC_GROUPS);
+    l = b;
+    l.mode = 1;
+    l.k = 1;
+    l.pad = 0;
+    l.carry = 0;
+    l.ge = 2;
+    l.gg = 9;
+    l.pf = 4;
+    l.in_band = 0;
+    l.out_w = 12;
+    l.out_h = 10;
+    add_case(cases, "PW E x G of 18", l, ERR_DESC_GROUPS);
+    // two failing checks report the first of the table
+    l = b;
+    l.act = 3;
+    l.out_h = 9;
+    add_case(cases, "mode and shape", l, ERR_DESC_MODE);
+    l = b;
+    l.out_h = 9;
+    l.out_c = 576;
+    l.tile_w = 12;
+    add_case(cases, "shape and capacity", l, ERR_DESC_SHAPE);
+    l = b;
+    l.carry = 0;
+    l.tile_h = 31;
+    l.out_c = 128;
+    add_case(cases, "capacity and frame", l, ERR_DESC_ACC);
+    l = b;
+    l.tile_h = 32;
+    add_case(cases, "frame and carry", l, ERR_DESC_TILE);
+    l = b;
+    l.tile_h = 4;
+    l.in_strip_w = 5;
+    add_case(cases, "carry and strip", l, ERR_DESC_CARRY);
+    l = b;
+    l.in_strip_w = 5;
+    l.weight_base = 250;
+    add_case(cases, "strip and weights", l, ERR_DESC_STRIP);
+    l = b;
+    l.param_base = 10;
+    l.ring_bank = 2;
+    add_case(cases, "weights and buffers", l, ERR_DESC_WEIGHTS);
+    l = b;
+    l.carry = 0;
+    l.pool = 1;
+    l.tile_h = 4;
+    l.tile_w = 5;
+    l.in_strip_w = 5;
+    l.ring_bank = 2;
+    add_case(cases, "buffers and order", l, ERR_DESC_BUFFER);
+    l = b;
+    l.carry = 0;
+    l.pool = 1;
+    l.tile_h = 4;
+    l.tile_w = 5;
+    l.in_strip_w = 5;
+    l.in_slices = 0;
+    add_case(cases, "order and groups", l, ERR_DESC_ORDER);
+    // modes that pass the checks but are not built
+    l = b;
+    l.mode = 1;
+    l.k = 1;
+    l.pad = 0;
+    l.carry = 0;
+    l.ge = 1;
+    l.gg = 16;
+    l.pf = 4;
+    l.in_band = 0;
+    l.out_w = 12;
+    l.out_h = 10;
+    add_case(cases, "PW layer", l, ERR_DESC_MODE);
+    l = b;
+    l.mode = 2;
+    l.carry = 0;
+    l.ibuf_bank = 16;
+    l.ring_bank = 20;
+    add_case(cases, "DW layer", l, ERR_DESC_MODE);
+    l = b;
+    l.in_dense = 1;
+    add_case(cases, "dense input", l, ERR_DESC_MODE);
+  endfunction
+
+  task automatic t_desc_errors();
+    desc_case_t        cases    [$];
+    int                slot;
+    int                dma_from;
+    logic       [39:0] addr;
+    words_t            w;
+    begin_test("desc_errors");
+    do_reset();
+    ring_init(RING_ADDR, 16);
+    wr(R_CTRL, CTRL_ENABLE);
+    desc_cases(cases);
+    foreach (cases[i]) begin
+      addr = DESC_AREA + 40'(128 * i);
+      place_words(addr, pack_layer(cases[i].layer), 8);
+      dma_from = u_dma.log_q.size();
+      push_cmd(OP_LAYER, 16'(i), addr, slot);
+      expect_halt(slot, cases[i].code, CHAN_NONE, '0, cases[i].name);
+      for (int k = dma_from; k < u_dma.log_q.size(); k++) begin
+        check(u_dma.log_q[k].job.kind == JOB_FETCH, {
+              cases[i].name, ": job issued after a bad descriptor"});
+      end
+      check(u_disp.log_q.size() == 0, {cases[i].name, ": tile job after a bad descriptor"});
+      clear_error(slot, cases[i].name);
+    end
+    check_eq(u_dma.flushes, cases.size(), "one flush per descriptor error");
+    check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
+
+    // merge descriptors: a bad op is refused, a good one is not built
+    foreach (w[i]) w[i] = '0;
+    w[0] = 32'h3;
+    w[1] = 32'h0008_0008;
+    w[2] = 32'd64;
+    w[3] = 32'h0100_0008;
+    place_words(DESC_AREA, w, 4);
+    push_cmd(OP_MERGE, 16'h0E01, DESC_AREA, slot);
+    expect_halt(slot, ERR_DESC_MERGE, CHAN_NONE, '0, "merge with op 3");
+    check_eq(u_dma.log_q[u_dma.log_q.size()-1].job.beats, 4, "merge descriptor beats");
+    clear_error(slot, "merge with op 3");
+    w[0] = 32'h0;
+    place_words(DESC_AREA + 40'h80, w, 4);
+    push_cmd(OP_MERGE, 16'h0E02, DESC_AREA + 40'h80, slot);
+    expect_halt(slot, ERR_DESC_MODE, CHAN_NONE, '0, "merge not built");
+    clear_error(slot, "merge not built");
+    push_cmd(OP_BARRIER, 16'h0E03, '0, slot);
+    wait_tail(ring_head, 2000);
+    expect_reg(R_LAST_TAG, 32'h0E03, "a clean command after the errors");
+    end_test();
+  endtask
+
+  task automatic t_layers();
+    layer_t        l;
+    logic   [31:0] counters[NUM_REGS];
+    begin_test("layers");
+    do_reset();
+    ring_init(RING_ADDR, 8);
+    wr(R_CTRL, CTRL_ENABLE);
+
+    // two strips of 3-row carry tiles at stride 1
+    l = base_layer();
+    run_layer(l, 16'h1001, DESC_AREA);
+
+    // two strips of carry tiles at stride 2, from the other weight sub-bank
+    l = base_layer();
+    l.s2 = 1;
+    l.in_h = 13;
+    l.out_w = 6;
+    l.out_h = 7;
+    l.tile_w = 3;
+    l.tile_h = 3;
+    l.in_strip_w = 6;
+    l.weight_sub = 1;
+    run_layer(l, 16'h1002, DESC_AREA + 40'h100);
+
+    // halo tiles, two slices, 2x2 pooling, two storage strips per consumer strip
+    l = base_layer();
+    l.carry = 0;
+    l.in_w = 8;
+    l.in_h = 9;
+    l.out_w = 8;
+    l.out_h = 9;
+    l.out_c = 640;
+    l.tile_w = 2;
+    l.tile_h = 2;
+    l.pool = 1;
+    l.in_strip_w = 1;
+    l.in_join = 2;
+    l.weight_words = 200;
+    l.param_base = 200;
+    l.param_words = 10;
+    l.in_slices = 3;
+    run_layer(l, 16'h1003, DESC_AREA + 40'h200);
+
+    // 5x5 halo tiles with 3x3 pooling, whose tiles overlap by a row and a column
+    l = base_layer();
+    l.carry = 0;
+    l.k = 5;
+    l.pad = 2;
+    l.in_w = 10;
+    l.in_h = 11;
+    l.out_w = 10;
+    l.out_h = 11;
+    l.tile_w = 4;
+    l.tile_h = 4;
+    l.pool = 2;
+    l.in_strip_w = 4;
+    l.in_band = 2;
+    l.weight_words = 64;
+    l.ibuf_bank = 4;
+    l.ibuf_log2 = 0;
+    run_layer(l, 16'h1004, DESC_AREA + 40'h300);
+
+    // 5x5 carry tiles, whose first input tile is taller than the others
+    l = base_layer();
+    l.k = 5;
+    l.pad = 1;
+    l.in_w = 14;
+    l.in_h = 14;
+    l.out_w = 12;
+    l.out_h = 12;
+    l.tile_h = 6;
+    l.tile_w = 6;
+    l.in_strip_w = 6;
+    l.in_band = 3;
+    run_layer(l, 16'h1005, DESC_AREA + 40'h400);
+
+    // counters hold their values across a command that is not a layer
+    for (int i = 0; i < NUM_REGS; i++) begin
+      if (REG_ADDR[i] >= R_CNT_CYCLES) rd(REG_ADDR[i], counters[i]);
+    end
+    void'(put_cmd(OP_BARRIER, 16'h1006, '0));
+    wr(R_RING_HEAD, 32'(ring_head));
+    wait_tail(ring_head, 2000);
+    for (int i = 0; i < NUM_REGS; i++) begin
+      if (REG_ADDR[i] >= R_CNT_CYCLES)
+        expect_reg(REG_ADDR[i], counters[i], "counter after a BARRIER");
+    end
+    end_test();
+  endtask
+
+  task automatic t_abort();
+    layer_t        l;
+    int            slot;
+    int            fetches;
+    logic   [31:0] data;
+    begin_test("abort");
+    do_reset();
+    ring_init(RING_ADDR, 8);
+    wr(R_CTRL, CTRL_ENABLE);
+    l = base_layer();
+    place_words(DESC_AREA, pack_layer(l), 8);
+    void'(put_cmd(OP_LAYER, 16'h2001, DESC_AREA));
+    void'(put_cmd(OP_INTERRUPT, 16'h2002, '0));
+    void'(put_cmd(OP_LAYER, 16'h2003, DESC_AREA));
+    wr(R_RING_HEAD, 32'(ring_head));
+
+    // abort in the middle of the first layer, while an event load is in flight
+    u_dma.max_delay = 40;
+    for (int i = 0; i < 20000 && !(u_disp.log_q.size() >= 2 && u_dma.busy_q[JOB_ELOAD]); i++) begin
+      @(negedge clk);
+    end
+    check(u_disp.log_q.size() >= 2 && u_dma.busy_q[JOB_ELOAD], "no event load in flight to abort");
+    wr(R_CTRL, CTRL_ENABLE | CTRL_ABORT);
+    u_dma.max_delay = 12;
+    fetches = 0;
+    foreach (u_dma.log_q[i]) if (u_dma.log_q[i].job.kind == JOB_FETCH) fetches++;
+    rd(R_STATUS, data);
+    check((data & ST_ABORTING) != 0 || (data & ST_BUSY) == 0, "ABORTING not shown");
+    wait_status(ST_BUSY | ST_ABORTING, 0, 2000);
+    expect_reg(R_RING_TAIL, 32'(ring_head), "RING_TAIL after abort");
+    expect_reg(R_CTRL, 0, "CTRL.ENABLE after abort");
+    expect_reg(R_IRQ_STATUS, IRQ_ABORTED, "IRQ_STATUS after abort");
+    check_eq(u_dma.flushes, 1, "flushes after abort");
+    check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
+    foreach (u_dma.log_q[i]) if (u_dma.log_q[i].job.kind == JOB_FETCH) fetches--;
+    check_eq(fetches, 0, "fetches after the abort");
+    expect_reg(R_LAST_TAG, 0, "LAST_TAG after abort");
+
+    // abort while halted drops the failing command too
+    wr(R_IRQ_STATUS, IRQ_ABORTED);
+    wr(R_CTRL, CTRL_ENABLE);
+    push_cmd(8'h77, 16'h2004, '0, slot);
+    expect_halt(slot, ERR_BAD_OPCODE, CHAN_NONE, '0, "bad opcode before abort");
+    wr(R_CTRL, CTRL_ABORT | CTRL_CLEAR);
+    wait_status(ST_BUSY | ST_ABORTING | ST_HALTED, 0, 2000);
+    expect_reg(R_RING_TAIL, 32'(ring_head), "RING_TAIL after abort while halted");
+    rd(R_IRQ_STATUS, data);
+    check(data[2], "IRQ_STATUS.ABORTED after abort while halted");
+
+    // the ring runs clean after re-enabling
+    wr(R_IRQ_STATUS, 32'h7);
+    wr(R_CTRL, CTRL_ENABLE);
+    u_disp.log_q.delete();
+    u_fire.log_q.delete();
+    run_layer(l, 16'h2005, DESC_AREA);
+    end_test();
+  endtask
+
+  task automatic t_dma_error();
+    layer_t l;
+    layer_t l2;
+    int     slot;
+    int     last_job;
+    begin_test("dma_error");
+    do_reset();
+    ring_init(RING_ADDR, 8);
+    wr(R_IRQ_ENABLE, IRQ_ERROR);
+    wr(R_CTRL, CTRL_ENABLE);
+
+    // an event load fails in the middle of a layer
+    l = base_layer();
+    place_words(DESC_AREA, pack_layer(l), 8);
+    u_dma.arm_error(JOB_ELOAD, 2, ERR_AXI_SLVERR, CHAN_EVT_RD, 40'hA5_1234_5670);
+    push_cmd(OP_LAYER, 16'h3001, DESC_AREA, slot);
+    expect_halt(slot, ERR_AXI_SLVERR, CHAN_EVT_RD, 40'hA5_1234_5670, "event load SLVERR");
+    check(irq === 1'b1, "irq on error");
+    last_job = u_dma.log_q.size() - 1;
+    check(u_dma.log_q[last_job].job.kind == JOB_ELOAD, "a job issued after the failing load");
+    check_eq(u_dma.flushes, 1, "flushes after the error");
+    check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
+    check_eq(u_disp.log_q.size(), 2 * 1, "tile jobs before the failing load");
+    clear_error(slot, "event load SLVERR");
+
+    // a descriptor fetch fails
+    u_dma.arm_error(JOB_FETCH, 1, ERR_AXI_DECERR, CHAN_CMD, 40'h00_0000_2000);
+    push_cmd(OP_LAYER, 16'h3002, DESC_AREA, slot);
+    expect_halt(slot, ERR_AXI_DECERR, CHAN_CMD, 40'h00_0000_2000, "descriptor DECERR");
+    clear_error(slot, "descriptor DECERR");
+    check_eq(u_dma.flushes, 2, "flushes after the second error");
+    check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
+
+    // the next layer runs clean
+    wr(R_IRQ_ENABLE, 32'h0);
+    l2 = base_layer();
+    l2.s2 = 1;
+    l2.in_h = 13;
+    l2.out_w = 6;
+    l2.out_h = 7;
+    l2.tile_w = 3;
+    l2.in_strip_w = 6;
+    run_layer(l2, 16'h3003, DESC_AREA + 40'h100);
+    end_test();
+  endtask
+
+  // A W1C write and a new status event on the same bit in one cycle leave the bit set. The
+  // gap between the abort and the clearing write is swept until the two meet.
+  longint mon_cycle;
+  longint set_cycle;
+  longint clear_cycle;
+
+  // The stamps are plain variables that the test task reads after the edge.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    mon_cycle++;
+    if (dut.irq_aborted_set === 1'b1) set_cycle = mon_cycle;
+    if (apb.psel && apb.penable && apb.pwrite && apb.pready && (apb.paddr == R_IRQ_STATUS)
+        && apb.pstrb[0] && apb.pwdata[2])
+      clear_cycle = mon_cycle;
+  end
+  /* verilator lint_on BLKSEQ */
+
+  task automatic t_w1c_collision();
+    logic [31:0] data;
+    int          met;
+    begin_test("w1c_collision");
+    do_reset();
+    met = 0;
+    for (int gap = 0; gap < 8; gap++) begin
+      set_cycle   = -1;
+      clear_cycle = -1;
+      wr(R_CTRL, CTRL_ABORT);
+      repeat (gap) @(negedge clk);
+      wr(R_IRQ_STATUS, IRQ_ABORTED);
+      wait_status(ST_BUSY | ST_ABORTING, 0, 200);
+      rd(R_IRQ_STATUS, data);
+      check(set_cycle > 0 && clear_cycle > 0, "abort or clear not seen");
+      if (set_cycle == clear_cycle) met++;
+      check_eq(
+          data & IRQ_ABORTED, (set_cycle >= clear_cycle) ? IRQ_ABORTED : 0, $sformatf(
+          "ABORTED with the set in cycle %0d and the clear in cycle %0d", set_cycle, clear_cycle));
+      wr(R_IRQ_STATUS, IRQ_ABORTED);
+    end
+    check(met > 0, "no gap made the set and the clear meet");
+    end_test();
+  endtask
+
+  // A parameter error found by fire halts the ring with ERR_PARAM.
+  task automatic t_fire_error();
+    layer_t l;
+    int     slot;
+    begin_test("fire_error");
+    do_reset();
+    ring_init(RING_ADDR, 8);
+    wr(R_CTRL, CTRL_ENABLE);
+    l = base_layer();
+    place_words(DESC_AREA, pack_layer(l), 8);
+    u_fire.arm_error(1);
+    push_cmd(OP_LAYER, 16'h4001, DESC_AREA, slot);
+    expect_halt(slot, ERR_PARAM, CHAN_NONE, '0, "fire parameter error");
+    check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
+    end_test();
+  endtask
+
+  // A reset in the middle of a layer leaves every register at its reset value.
+  task automatic t_reset_mid_layer();
+    layer_t        l;
+    logic   [31:0] data;
+    begin_test("reset_mid_layer");
+    do_reset();
+    ring_init(RING_ADDR, 8);
+    wr(R_CTRL, CTRL_ENABLE);
+    l = base_layer();
+    place_words(DESC_AREA, pack_layer(l), 8);
+    void'(put_cmd(OP_LAYER, 16'h5001, DESC_AREA));
+    wr(R_RING_HEAD, 32'(ring_head));
+    for (int i = 0; i < 20000 && u_disp.log_q.size() < 2; i++) @(negedge clk);
+    do_reset(3);
+    for (int i = 0; i < NUM_REGS; i++) begin
+      rd(REG_ADDR[i], data);
+      check_eq(data, REG_RESET[i], $sformatf("value of %03h after a reset in mid-layer", REG_ADDR[i]
+               ));
+    end
+    repeat (50) @(negedge clk);
+    check_eq(u_dma.log_q.size() + u_disp.log_q.size() + u_fire.log_q.size(), 0,
+             "jobs after reset without commands");
+    ring_init(RING_ADDR, 8);
+    wr(R_CTRL, CTRL_ENABLE);
+    run_layer(l, 16'h5002, DESC_AREA);
+    end_test();
+  endtask
+
+  // ENABLE cleared during a layer lets the layer finish and fetches nothing more.
+  task automatic t_disable();
+    layer_t l;
+    int     fetches;
+    begin_test("disable");
+    do_reset();
+    ring_init(RING_ADDR, 8);
+    wr(R_CTRL, CTRL_ENABLE);
+    l = base_layer();
+    place_words(DESC_AREA, pack_layer(l), 8);
+    void'(put_cmd(OP_LAYER, 16'h6001, DESC_AREA));
+    void'(put_cmd(OP_BARRIER, 16'h6002, '0));
+    wr(R_RING_HEAD, 32'(ring_head));
+    for (int i = 0; i < 20000 && u_disp.log_q.size() < 2; i++) @(negedge clk);
+    // ring registers ignore writes while busy, RING_HEAD does not
+    wr(R_RING_BASE_LO, 32'h0000_5000);
+    wr(R_RING_BASE_HI, 32'h0000_0033);
+    wr(R_RING_SIZE, 32'h0000_0003);
+    wr(R_RING_HEAD, 32'(ring_head));
+    expect_reg(R_RING_BASE_LO, RING_ADDR[31:0], "RING_BASE_LO written while busy");
+    expect_reg(R_RING_BASE_HI, 32'(RING_ADDR[39:32]), "RING_BASE_HI written while busy");
+    expect_reg(R_RING_SIZE, 32'd8, "RING_SIZE written while busy");
+    expect_reg(R_RING_HEAD, 32'(ring_head), "RING_HEAD written while busy");
+    wr(R_CTRL, 32'h0);
+    wait_tail(1, 100000);
+    wait_status(ST_BUSY, 0, 2000);
+    repeat (100) @(negedge clk);
+    expect_reg(R_RING_TAIL, 1, "RING_TAIL while disabled");
+    expect_reg(R_LAST_TAG, 16'h6001, "LAST_TAG of the layer that finished");
+    fetches = 0;
+    foreach (u_dma.log_q[i]) if (u_dma.log_q[i].job.kind == JOB_FETCH) fetches++;
+    check_eq(fetches, 2, "fetches while disabled");
+    wr(R_CTRL, CTRL_ENABLE);
+    wait_tail(2, 2000);
+    expect_reg(R_LAST_TAG, 16'h6002, "LAST_TAG after re-enabling");
+    end_test();
+  endtask
+
+  // MAIN
+  string only;
+  string skip;
+
+  function automatic bit selected(string name);
+    return (only == "" || only == name) && skip != name;
+  endfunction
+
+  initial begin
+    rst_n  = 1'b0;
+    passed = 0;
+    failed = 0;
+    if (!$value$plusargs("TEST=%s", only)) only = "";
+    if (!$value$plusargs("SKIP=%s", skip)) skip = "";
+    repeat (3) @(negedge clk);
+
+    if (selected("reset_values")) t_reset_values();
+    if (selected("first_cycle_access")) t_first_cycle_access();
+    if (selected("register_access")) t_register_access();
+    if (selected("ring_wrap")) t_ring_wrap();
+    if (selected("barrier_interrupt_order")) t_barrier_interrupt_order();
+    if (selected("bad_opcode")) t_bad_opcode();
+    if (selected("desc_errors")) t_desc_errors();
+    if (selected("layers")) t_layers();
+    if (selected("abort")) t_abort();
+    if (selected("dma_error")) t_dma_error();
+    if (selected("reset_mid_layer")) t_reset_mid_layer();
+    if (selected("disable")) t_disable();
+    if (selected("w1c_collision")) t_w1c_collision();
+    if (selected("fire_error")) t_fire_error();
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0 || passed == 0) $fatal(1, "cmdproc unit tests failed");
+    $display("PASS tb_cmdproc");
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    repeat (4_000_000) @(posedge clk);
+    $fatal(1, "watchdog: simulation ran too long");
+  end
+
+endmodule
