@@ -34,6 +34,9 @@ module cmb_fifo_chk #(
     out_data_q   <= out_data;
   end
 
+  // The reset term sits in the antecedent rather than in a disable clause, because units clear
+  // their FIFOs with a one-cycle reset and the two simulators sample a disable clause differently.
+
   // OCCUPANCY
   a_no_push_when_full :
   assert property (@(posedge clk) disable iff (!rst_n) (count == FULL_COUNT) |-> !in_ready);
@@ -48,12 +51,11 @@ module cmb_fifo_chk #(
   end
 
   a_count_follows :
-  assert property (@(posedge clk) disable iff (!rst_n) tracking_q |-> (count == count_next_q));
+  assert property (@(posedge clk) (rst_n && tracking_q) |-> (count == count_next_q));
 
   // OUTPUT HANDSHAKE
   a_output_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    held_q |-> (out_valid && (out_data === out_data_q)));
+  assert property (@(posedge clk) (rst_n && held_q) |-> (out_valid && (out_data === out_data_q)));
 
 endmodule
 

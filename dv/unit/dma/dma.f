@@ -1,0 +1,5 @@
+-f dv/unit/dma/dma_rtl.f
+dv/tb/cmb_axi_checker.sv
+dv/tb/cmb_axi_mem.sv
+dv/unit/dma/tb_dma.sv
+dv/unit/dma/tb_dma_pe2.sv

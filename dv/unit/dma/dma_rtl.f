@@ -1,0 +1,9 @@
+rtl/cmb_pkg.sv
+rtl/if/cmb_axi_if.sv
+rtl/if/cmb_dma_ctl_if.sv
+rtl/if/cmb_ebank_if.sv
+rtl/if/cmb_wbank_if.sv
+rtl/if/cmb_seg_if.sv
+-f rtl/dma.f
+rtl/chk/cmb_fifo_chk.sv
+rtl/chk/cmb_dma_chk.sv

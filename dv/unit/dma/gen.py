@@ -1,0 +1,486 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import sys
+
+import numpy as np
+
+BEAT = 16
+WGT_BYTES = 36
+EVT_PER_WORD = 8
+EVT_DEPTH = 256
+TILE_ROWS = 32
+TILE_COLS = 128
+
+JOB_FETCH, JOB_WLOAD, JOB_ELOAD = 0, 1, 2
+ERR_AXI_SLVERR, ERR_AXI_DECERR, ERR_IBUF_OVERFLOW = 0x01, 0x02, 0x20
+CHAN_CMD, CHAN_WEIGHT, CHAN_PTR_RD, CHAN_EVT_RD = 0, 1, 2, 3
+
+
+class Memory:
+    """Sparse byte-addressed DRAM image, written out as 16-byte lines."""
+
+    def __init__(self):
+        self.lines = {}
+
+    def write(self, addr, data):
+        for offset, byte in enumerate(bytes(data)):
+            line = (addr + offset) & ~0xF
+            self.lines.setdefault(line, bytearray(BEAT))[(addr + offset) & 0xF] = byte
+
+    def read(self, addr, count):
+        return bytes(self.lines.get((addr + i) & ~0xF, bytearray(BEAT))[(addr + i) & 0xF] for i in range(count))
+
+    def save(self, path):
+        with open(path, "w") as out:
+            expected = None
+            for line in sorted(self.lines):
+                if line != expected:
+                    out.write(f"@{line:010x}\n")
+                out.write(f"{int.from_bytes(self.lines[line], 'little'):032x}\n")
+                expected = line + BEAT
+
+
+class EventList:
+    """A layer's output event list: storage tiles of (strip, slice, row) and their pointer table."""
+
+    def __init__(self, rng, width, strip_w, band, slices, slice_chans, rows, density, chan_major):
+        self.width = width
+        self.strip_w = strip_w
+        self.strips = (width + strip_w - 1) // strip_w
+        self.band = band
+        self.slices = slices
+        self.slice_chans = slice_chans
+        self.rows = rows
+        self.chan_major = chan_major
+        self.values = {}
+        for strip in range(self.strips):
+            for sl in range(slices):
+                for row in range(rows):
+                    cols = self.strip_cols(strip)
+                    shape = (len(cols), slice_chans)
+                    present = rng.random(shape) < density
+                    codes = rng.integers(1, 256, size=shape)
+                    self.values[(strip, sl, row)] = np.where(present, codes, 0).astype(np.uint8)
+        self.tiles = {}
+        self.table = None
+
+    def strip_cols(self, strip):
+        first = strip * self.strip_w
+        return list(range(first, min(first + self.strip_w, self.width)))
+
+    def segments(self, strip):
+        """Columns of the left band, the body and the right band of a strip."""
+        cols = self.strip_cols(strip)
+        if len(cols) >= 2 * self.band:
+            return cols[:self.band], cols[self.band:len(cols) - self.band], cols[len(cols) - self.band:]
+        left = cols[:min(self.band, len(cols))]
+        return left, [], cols[len(left):]
+
+    def value(self, strip, sl, row, col, chan):
+        return int(self.values[(strip, sl, row)][col - strip * self.strip_w, chan - sl * self.slice_chans])
+
+    def packets(self, strip, sl, row, cols):
+        """Packet bytes of one segment and its events (column, channel, value) in stored order."""
+        data = bytearray()
+        events = []
+        lo, hi = sl * self.slice_chans, (sl + 1) * self.slice_chans
+        if not cols:
+            return data, events
+        blocks = []
+        if not self.chan_major:
+            for col in cols:
+                for base in range(lo - lo % 32, hi, 32):
+                    members = [(col, c) for c in range(max(base, lo), min(base + 32, hi))]
+                    blocks.append(((col & 0xFFF) | (base << 12), members, lambda cc, b=base: cc[1] - b))
+        else:
+            for chan in range(lo, hi):
+                for base in range(cols[0], cols[-1] + 1, 32):
+                    members = [(x, chan) for x in range(base, min(base + 32, cols[-1] + 1))]
+                    blocks.append(((base & 0xFFF) | (chan << 12), members, lambda cc, b=base: cc[0] - b))
+        for header, members, bit_of in blocks:
+            mask = 0
+            found = []
+            for col, chan in members:
+                code = self.value(strip, sl, row, col, chan)
+                if code:
+                    mask |= 1 << bit_of((col, chan))
+                    found.append((bit_of((col, chan)), col, chan, code))
+            if not mask:
+                continue
+            found.sort()
+            payload = bytes(code for _, _, _, code in found)
+            payload += bytes(-len(payload) % 4)
+            data += header.to_bytes(4, "little") + mask.to_bytes(4, "little") + payload
+            events += [(col, chan, code) for _, col, chan, code in found]
+        return data, events
+
+    def place(self, mem, region, table):
+        """Writes the storage tiles from region on and the pointer table at table."""
+        addr = region
+        entries = 1 + self.strips * self.slices * self.rows + 1
+        mem.write(table, bytes(16 * entries))
+        for strip in range(self.strips):
+            for sl in range(self.slices):
+                for row in range(self.rows):
+                    parts = [self.packets(strip, sl, row, cols) for cols in self.segments(strip)]
+                    blob = b"".join(p[0] for p in parts)
+                    mem.write(addr, blob + bytes(-len(blob) % BEAT))
+                    lengths = [len(p[0]) // 4 for p in parts]
+                    self.tiles[(strip, sl, row)] = (addr, lengths, [p[1] for p in parts])
+                    entry = (addr.to_bytes(8, "little") + lengths[0].to_bytes(2, "little")
+                             + lengths[1].to_bytes(4, "little") + lengths[2].to_bytes(2, "little"))
+                    index = 1 + (strip * self.slices + sl) * self.rows + row
+                    mem.write(table + 16 * index, entry)
+                    addr += len(blob) + (-len(blob) % BEAT)
+        self.table = table
+        return addr
+
+    def load(self, row_first, row_last, strip_first, join, left_band, right_band, frame_row, frame_col):
+        """Events of one input tile in load order, already in the tile frame."""
+        out = []
+        for y in range(row_first, min(row_last, self.rows - 1) + 1):
+            for sl in range(self.slices):
+                pieces = []
+                if left_band and 0 <= strip_first - 1 < self.strips:
+                    pieces.append(self.tiles[(strip_first - 1, sl, y)][2][2])
+                for strip in range(strip_first, strip_first + join):
+                    if strip < self.strips:
+                        pieces += self.tiles[(strip, sl, y)][2]
+                if right_band and strip_first + join < self.strips:
+                    pieces.append(self.tiles[(strip_first + join, sl, y)][2][0])
+                for events in pieces:
+                    for col, chan, code in events:
+                        row_rel, col_rel = y - frame_row, col - frame_col
+                        if 0 <= row_rel < TILE_ROWS and 0 <= col_rel < TILE_COLS:
+                            out.append((code << 24) | (chan << 12) | (row_rel << 7) | col_rel)
+        return out
+
+
+def buffer_words(events, bank, banks_log2):
+    words = []
+    for i in range(0, len(events), EVT_PER_WORD):
+        group = events[i:i + EVT_PER_WORD]
+        value = sum(e << (32 * k) for k, e in enumerate(group))
+        index = i // EVT_PER_WORD
+        words.append(((bank + (index % (1 << banks_log2))) % 32, index >> banks_log2, value))
+    return words
+
+
+class Test:
+    def __init__(self, out_dir, name, seed, num_pe):
+        self.dir = os.path.join(out_dir, name)
+        os.makedirs(self.dir, exist_ok=True)
+        self.rng = np.random.default_rng(seed)
+        self.mem = Memory()
+        self.lines = []
+        self.num_pe = num_pe
+        self.files = 0
+
+    def say(self, *words):
+        """One script line; numbers go out in hex."""
+        self.lines.append(" ".join(f"{w:x}" if isinstance(w, int) else w for w in words))
+
+    def expect_file(self, kind, rows):
+        self.files += 1
+        name = f"{kind}{self.files}.hex"
+        with open(os.path.join(self.dir, name), "w") as out:
+            for row in rows:
+                out.write(" ".join(f"{v:x}" for v in row) + "\n")
+        self.say("check_" + kind, name, len(rows))
+
+    def job(self, kind, tag, addr=0, beats=0, words=0, image_pes=0, copies=0, sub=0, dst=0,
+            row_first=0, row_last=0, strip_first=0, join=0, strips=0, slices=0, rows=0,
+            frame_row=0, frame_col=0, left=0, right=0, buf_bank=0, buf_log2=0):
+        fields = [kind, tag, addr, beats, words, image_pes, copies, sub, dst, row_first, row_last, strip_first,
+                  join, strips, slices, rows, frame_row & 0xFFFF, frame_col & 0xFFFF, left, right, buf_bank,
+                  buf_log2]
+        self.say("job", *fields)
+
+    # JOB BUILDERS
+    def fetch(self, tag, addr, beats):
+        data = self.rng.integers(0, 256, size=beats * BEAT, dtype=np.uint8).tobytes()
+        self.mem.write(addr, data)
+        self.job(JOB_FETCH, tag, addr=addr, beats=beats)
+        return [(int.from_bytes(data[BEAT * i:BEAT * i + BEAT], "little"), int(i == beats - 1))
+                for i in range(beats)]
+
+    def wload(self, tag, addr, words, image_pes, copies, sub, dst):
+        pes = image_pes or 16
+        data = self.rng.integers(0, 256, size=pes * words * WGT_BYTES, dtype=np.uint8).tobytes()
+        self.mem.write(addr, data)
+        self.job(JOB_WLOAD, tag, addr=addr, words=words, image_pes=image_pes, copies=copies, sub=sub, dst=dst)
+        expect = {}
+        for p in range(pes):
+            for i in range(words):
+                word = int.from_bytes(data[WGT_BYTES * (p * words + i):WGT_BYTES * (p * words + i + 1)], "little")
+                for k in range(copies):
+                    if p + k * pes < self.num_pe:
+                        expect[(p + k * pes, sub, (dst + i) & 0xFF)] = word
+        return [(pe, s, a, w) for (pe, s, a), w in sorted(expect.items())]
+
+    def eload(self, tag, lst, row_first, row_last, strip_first, join, left, right, frame_row, frame_col,
+              buf_bank, buf_log2):
+        self.job(JOB_ELOAD, tag, addr=lst.table, row_first=row_first, row_last=row_last,
+                 strip_first=strip_first, join=join, strips=lst.strips, slices=lst.slices, rows=lst.rows,
+                 frame_row=frame_row, frame_col=frame_col, left=left, right=right, buf_bank=buf_bank,
+                 buf_log2=buf_log2)
+        events = lst.load(row_first, row_last, strip_first, join, left, right, frame_row, frame_col)
+        return events, buffer_words(events, buf_bank, buf_log2)
+
+    def finish(self):
+        self.mem.save(os.path.join(self.dir, "mem.hex"))
+        with open(os.path.join(self.dir, "script.txt"), "w") as out:
+            out.write("\n".join(self.lines + ["end"]) + "\n")
+
+
+# TESTS
+def check_eload(t, tag, lst, **kw):
+    events, words = t.eload(tag, lst, **kw)
+    assert len(events) <= (EVT_DEPTH * EVT_PER_WORD) << kw["buf_log2"], "the load overflows its buffer"
+    t.say("wait")
+    t.say("expect_done", tag, len(events), 0)
+    t.expect_file("evt", words)
+    t.say("clear")
+    return events
+
+
+def test_fetch_4k(t):
+    t.say("latency", 20, 60)
+    t.say("rgap", 20)
+    beats = t.fetch(1, 0x1F80, 40)
+    t.say("wait")
+    t.say("expect_done", 1, 0, 0)
+    t.expect_file("fetch", beats)
+    t.say("clear")
+    beats = t.fetch(2, 0x3FFF0, 255)
+    t.say("wait")
+    t.say("expect_done", 2, 0, 0)
+    t.expect_file("fetch", beats)
+
+
+def test_outstanding(t):
+    t.say("latency", 250, 250)
+    t.say("clear_counters")
+    t.say("rate_begin")
+    rows = t.wload(1, 0x20000, 250, 16, 1, 0, 0)
+    t.say("wait")
+    t.say("rate_end", 900)
+    t.say("expect_max_reads", 16)
+    t.say("expect_done", 1, 0, 0)
+    t.expect_file("wgt", rows)
+
+
+def test_density(t, chan_major):
+    t.say("chan_major", int(chan_major))
+    t.say("latency", 30, 120)
+    t.say("rgap", 10)
+    t.say("evt_stall", 20)
+    tag = 1
+    region = 0x100000
+    for density in (0.0, 0.03, 0.5, 1.0):
+        lst = EventList(t.rng, width=24, strip_w=24, band=0, slices=1, slice_chans=64, rows=4,
+                        density=density, chan_major=chan_major)
+        table = region + 0x800
+        region = lst.place(t.mem, region + 0x1000, table)
+        region = (region + 0xFFF) & ~0xFFF
+        check_eload(t, tag, lst, row_first=0, row_last=3, strip_first=0, join=1, left=0, right=0,
+                    frame_row=0, frame_col=0, buf_bank=4, buf_log2=2)
+        tag += 1
+
+
+def test_halo(t):
+    t.say("latency", 10, 200)
+    t.say("rgap", 15)
+    t.say("ar_stall", 20)
+    t.say("evt_stall", 30)
+    # three strips of 10 columns with 2-column bands, 20 rows, 2 slices of 40 channels
+    lst = EventList(t.rng, width=28, strip_w=10, band=2, slices=2, slice_chans=40, rows=20,
+                    density=0.2, chan_major=False)
+    lst.place(t.mem, 0x1FFC00, 0x180000)
+    tag = 1
+    for strip in range(lst.strips):
+        check_eload(t, tag, lst, row_first=0, row_last=19, strip_first=strip, join=1, left=1, right=1,
+                    frame_row=0, frame_col=strip * 10 - 2, buf_bank=0, buf_log2=3)
+        tag += 1
+    # rows past the list and a frame that cuts off rows and columns
+    check_eload(t, tag, lst, row_first=15, row_last=40, strip_first=1, join=1, left=1, right=0,
+                frame_row=17, frame_col=12, buf_bank=9, buf_log2=1)
+    tag += 1
+    # a frame wide enough to show a whole neighbour strip loaded in place of its band
+    check_eload(t, tag, lst, row_first=0, row_last=4, strip_first=1, join=1, left=1, right=1,
+                frame_row=0, frame_col=0, buf_bank=16, buf_log2=2)
+    tag += 1
+    # two storage strips per consumer strip, the right one past the list
+    check_eload(t, tag, lst, row_first=3, row_last=9, strip_first=2, join=2, left=1, right=1,
+                frame_row=3, frame_col=18, buf_bank=2, buf_log2=0)
+
+
+def test_slices(t):
+    t.say("latency", 40, 90)
+    t.say("evt_stall", 10)
+    # 3 strips x 12 slices is more blocks than half the entry buffer holds
+    lst = EventList(t.rng, width=18, strip_w=6, band=1, slices=12, slice_chans=8, rows=3,
+                    density=0.4, chan_major=True)
+    lst.place(t.mem, 0x300000, 0x2FF000)
+    t.say("chan_major", 1)
+    check_eload(t, 1, lst, row_first=0, row_last=2, strip_first=1, join=1, left=1, right=1,
+                frame_row=0, frame_col=5, buf_bank=12, buf_log2=2)
+
+
+def test_dr10(t):
+    t.say("latency", 20, 60)
+    # the table starts a region whose preceding 4 KB answer DECERR
+    t.say("decerr", 0xFF000, 0xFFFFF)
+    lst = EventList(t.rng, width=20, strip_w=10, band=1, slices=1, slice_chans=32, rows=2,
+                    density=0.3, chan_major=False)
+    lst.place(t.mem, 0x110000, 0x100000)
+    check_eload(t, 1, lst, row_first=0, row_last=1, strip_first=0, join=1, left=1, right=1,
+                frame_row=0, frame_col=0, buf_bank=0, buf_log2=0)
+    t.say("expect_no_error")
+
+
+def test_multicast(t):
+    t.say("latency", 10, 80)
+    t.say("rgap", 10)
+    t.say("wgt_stall", 40)
+    rows = t.wload(1, 0x40000 - 0x90, 7, 5, 3, 1, 0x10)
+    t.say("wait")
+    t.say("expect_done", 1, 0, 0)
+    t.expect_file("wgt", rows)
+    t.say("clear")
+    rows = t.wload(2, 0x50000, 13, 0, 1, 0, 0xF8)
+    t.say("wait")
+    t.say("expect_done", 2, 0, 0)
+    t.expect_file("wgt", rows)
+    t.say("clear")
+    rows = t.wload(3, 0x60000, 3, 1, 2, 1, 0)
+    t.say("wait")
+    t.say("expect_done", 3, 0, 0)
+    t.expect_file("wgt", rows)
+
+
+def test_overflow(t):
+    t.say("latency", 10, 50)
+    lst = EventList(t.rng, width=40, strip_w=40, band=0, slices=1, slice_chans=64, rows=2,
+                    density=0.5, chan_major=False)
+    lst.place(t.mem, 0x400000, 0x3FF000)
+    events, _ = t.eload(1, lst, row_first=0, row_last=1, strip_first=0, join=1, left=0, right=0,
+                        frame_row=0, frame_col=0, buf_bank=3, buf_log2=0)
+    assert len(events) > EVT_DEPTH * EVT_PER_WORD
+    t.say("wait")
+    t.say("expect_error", ERR_IBUF_OVERFLOW, CHAN_EVT_RD, 0)
+    t.say("expect_done", 1, "x", 1)
+    t.say("flush")
+    t.say("clear")
+    check_eload(t, 2, lst, row_first=0, row_last=1, strip_first=0, join=1, left=0, right=0,
+                frame_row=0, frame_col=-20, buf_bank=3, buf_log2=2)
+
+
+def test_error(t):
+    t.say("latency", 60, 140)
+    t.say("rgap", 5)
+    t.say("evt_stall", 50)
+    lst = EventList(t.rng, width=100, strip_w=100, band=0, slices=1, slice_chans=128, rows=8,
+                    density=0.5, chan_major=False)
+    lst.place(t.mem, 0x500000, 0x4FF000)
+    t.eload(1, lst, row_first=0, row_last=7, strip_first=0, join=1, left=0, right=0,
+            frame_row=0, frame_col=0, buf_bank=0, buf_log2=3)
+    image = 0x600000
+    t.wload(2, image, 200, 16, 1, 0, 0)
+    # SLVERR inside the fifth burst of the weight image
+    t.say("slverr", image + 0x480, image + 0x48F)
+    t.say("wait")
+    t.say("expect_error", ERR_AXI_SLVERR, CHAN_WEIGHT, image + 0x400)
+    t.say("expect_done", 1, "x", 1)
+    t.say("expect_done", 2, "x", 1)
+    t.say("expect_drained")
+    # a job offered between the error and the flush is neither taken nor kept
+    t.fetch(5, 0x10000, 4)
+    t.say("hold", 200)
+    t.say("expect_queued", 1)
+    t.say("flush")
+    t.say("clear_errors")
+    t.say("clear")
+    t.say("evt_stall", 0)
+    rows = t.wload(3, image, 20, 16, 1, 1, 0x40)
+    events, words = t.eload(4, lst, row_first=2, row_last=3, strip_first=0, join=1, left=0, right=0,
+                            frame_row=2, frame_col=0, buf_bank=8, buf_log2=3)
+    t.say("wait")
+    t.say("expect_done", 3, 0, 0)
+    t.say("expect_done", 4, len(events), 0)
+    t.expect_file("wgt", rows)
+    t.expect_file("evt", words)
+    t.say("expect_no_error")
+
+
+def test_rate(t):
+    t.say("latency", 250, 250)
+    lst = EventList(t.rng, width=128, strip_w=128, band=0, slices=1, slice_chans=128, rows=32,
+                    density=0.03, chan_major=False)
+    lst.place(t.mem, 0x700000, 0x6FF000)
+    t.say("rate_begin")
+    events = check_eload(t, 1, lst, row_first=0, row_last=31, strip_first=0, join=1, left=0, right=0,
+                         frame_row=0, frame_col=0, buf_bank=0, buf_log2=3)
+    t.say("rate_end", 850)
+    assert len(events) <= 8 * EVT_DEPTH * EVT_PER_WORD
+
+
+def test_reset(t):
+    t.say("latency", 100, 200)
+    t.say("rgap", 10)
+    t.say("evt_stall", 30)
+    lst = EventList(t.rng, width=64, strip_w=32, band=2, slices=1, slice_chans=64, rows=12,
+                    density=0.3, chan_major=False)
+    lst.place(t.mem, 0x800000, 0x7FF000)
+    t.eload(1, lst, row_first=0, row_last=11, strip_first=0, join=1, left=0, right=1,
+            frame_row=0, frame_col=0, buf_bank=0, buf_log2=3)
+    t.wload(2, 0x900000, 100, 16, 1, 0, 0)
+    t.fetch(3, 0xA00000, 200)
+    t.say("hold", 500)
+    t.say("reset", 3)
+    # jobs offered from the first cycle after reset
+    beats = t.fetch(4, 0xA10000, 24)
+    events, words = t.eload(5, lst, row_first=4, row_last=7, strip_first=1, join=1, left=1, right=0,
+                            frame_row=4, frame_col=30, buf_bank=20, buf_log2=1)
+    t.say("wait")
+    t.say("expect_done", 4, 0, 0)
+    t.say("expect_done", 5, len(events), 0)
+    t.expect_file("fetch", beats)
+    t.expect_file("evt", words)
+    t.say("expect_no_error")
+
+
+TESTS = {
+    "fetch_4k": test_fetch_4k,
+    "outstanding": test_outstanding,
+    "density_row": lambda t: test_density(t, False),
+    "density_chan": lambda t: test_density(t, True),
+    "halo": test_halo,
+    "slices": test_slices,
+    "dr10": test_dr10,
+    "multicast": test_multicast,
+    "overflow": test_overflow,
+    "error": test_error,
+    "rate": test_rate,
+    "reset": test_reset,
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description="DMA unit test cases: DRAM images, job scripts, expected results")
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--num-pe", type=int, default=16)
+    parser.add_argument("tests", nargs="*", default=sorted(TESTS))
+    args = parser.parse_args()
+    for name in args.tests:
+        if name not in TESTS:
+            sys.exit(f"unknown test {name}")
+        test = Test(args.out, name, args.seed, args.num_pe)
+        TESTS[name](test)
+        test.finish()
+
+
+if __name__ == "__main__":
+    main()

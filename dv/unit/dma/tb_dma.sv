@@ -1,0 +1,543 @@
+`timescale 1ns / 1ps
+
+module tb_dma
+  import cmb_pkg::cmb_desc_t, cmb_pkg::cmb_geom_t;
+#(
+    parameter int NUM_PE = 16
+);
+
+  import cmb_pkg::*;
+
+  localparam longint unsigned TIMEOUT = 400_000;
+
+  logic      clk;
+  logic      rst_n;
+  logic      flush;
+  cmb_desc_t desc;
+  cmb_geom_t geom;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  // DUT
+  cmb_axi_if axi ();
+  cmb_dma_ctl_if ctl ();
+  cmb_ebank_if evt_wr ();
+  cmb_ebank_if evt_rd ();
+  cmb_wbank_if #(.NUM_PE(NUM_PE)) wgt_wr ();
+  cmb_seg_if seg ();
+
+  cmb_dma #(
+      .NUM_PE(NUM_PE)
+  ) dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .flush (flush),
+      .desc  (desc),
+      .geom  (geom),
+      .axi   (axi),
+      .ctl   (ctl),
+      .evt_wr(evt_wr),
+      .evt_rd(evt_rd),
+      .wgt_wr(wgt_wr),
+      .seg   (seg)
+  );
+
+  // MEMORY
+  cmb_axi_mem mem (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_axi_awid   (axi.awid),
+      .s_axi_awaddr (axi.awaddr),
+      .s_axi_awlen  (axi.awlen),
+      .s_axi_awsize (axi.awsize),
+      .s_axi_awburst(axi.awburst),
+      .s_axi_awvalid(axi.awvalid),
+      .s_axi_awready(axi.awready),
+      .s_axi_wdata  (axi.wdata),
+      .s_axi_wstrb  (axi.wstrb),
+      .s_axi_wlast  (axi.wlast),
+      .s_axi_wvalid (axi.wvalid),
+      .s_axi_wready (axi.wready),
+      .s_axi_bid    (axi.bid),
+      .s_axi_bresp  (axi.bresp),
+      .s_axi_bvalid (axi.bvalid),
+      .s_axi_bready (axi.bready),
+      .s_axi_arid   (axi.arid),
+      .s_axi_araddr (axi.araddr),
+      .s_axi_arlen  (axi.arlen),
+      .s_axi_arsize (axi.arsize),
+      .s_axi_arburst(axi.arburst),
+      .s_axi_arvalid(axi.arvalid),
+      .s_axi_arready(axi.arready),
+      .s_axi_rid    (axi.rid),
+      .s_axi_rdata  (axi.rdata),
+      .s_axi_rresp  (axi.rresp),
+      .s_axi_rlast  (axi.rlast),
+      .s_axi_rvalid (axi.rvalid),
+      .s_axi_rready (axi.rready)
+  );
+
+  // CYCLES
+  longint unsigned cycle;
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  // EVENT BANKS
+  int unsigned                  evt_stall;
+  logic                         evt_gate;
+  logic        [EVT_WORD_W-1:0] evt_written[logic [EVT_BANK_W+EVT_AW-1:0]];
+
+  assign evt_wr.ready = evt_wr.valid && evt_gate;
+
+  always @(posedge clk) begin
+    evt_gate <= ($urandom_range(99) >= evt_stall);
+    if (rst_n && evt_wr.valid && evt_wr.ready) begin
+      if (!evt_wr.write) fail("event buffer port used for a read");
+      if (evt_written.exists({evt_wr.bank, evt_wr.addr}))
+        fail($sformatf("event bank %0d word %0d written twice", evt_wr.bank, evt_wr.addr));
+      evt_written[{evt_wr.bank, evt_wr.addr}] = evt_wr.wdata;
+    end
+  end
+
+  // The store engine's ring reads get zero data two cycles after the grant.
+  logic [1:0] ring_pipe;
+
+  assign evt_rd.ready  = evt_rd.valid;
+  assign evt_rd.rvalid = ring_pipe[1];
+  assign evt_rd.rdata  = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) ring_pipe <= '0;
+    else ring_pipe <= {ring_pipe[0], evt_rd.valid && evt_rd.ready && !evt_rd.write};
+  end
+
+  assign seg.valid = 1'b0;
+  assign seg.seg   = '0;
+
+  // WEIGHT BANKS
+  int unsigned                  wgt_stall;
+  logic                         wgt_gate;
+  logic        [WGT_WORD_W-1:0] wgt_written[logic [15:0]];
+
+  assign wgt_wr.ready = wgt_wr.valid && wgt_gate;
+
+  always @(posedge clk) begin
+    wgt_gate <= ($urandom_range(99) >= wgt_stall);
+    if (rst_n && wgt_wr.valid && wgt_wr.ready) begin
+      for (int pe = 0; pe < NUM_PE; pe++) begin
+        if (wgt_wr.pe_mask[pe])
+          wgt_written[{4'(pe), 3'(wgt_wr.sub), 1'b0, wgt_wr.addr}] = wgt_wr.wdata;
+      end
+    end
+  end
+
+  // FETCHED BEATS
+  logic [AXI_DW:0] fetched[$];
+
+  always @(posedge clk) begin
+    if (rst_n && ctl.fetch_valid) fetched.push_back({ctl.fetch_last, ctl.fetch_data});
+  end
+
+  // JOBS AND COMPLETIONS
+  cmb_dma_job_t  job_queue  [$];
+  int unsigned   jobs_taken;
+  int unsigned   dones;
+  cmb_dma_done_t done_seen  [logic [3:0]];
+  logic          error_seen;
+
+  // A job is active from its hand-over to its completion, and the DMA must
+  // not report idle in between.
+  always @(posedge clk) begin
+    if (rst_n && !flush && ctl.idle && (jobs_taken != dones))
+      fail($sformatf("idle with %0d jobs taken and %0d completed", jobs_taken, dones));
+
+    if (!rst_n || flush) begin
+      ctl.job_valid <= 1'b0;
+      ctl.job       <= '0;
+      if (flush) job_queue.delete();
+    end else begin
+      if (ctl.job_valid && ctl.job_ready) begin
+        void'(job_queue.pop_front());
+        jobs_taken++;
+      end
+      ctl.job_valid <= (job_queue.size() != 0);
+      ctl.job       <= (job_queue.size() != 0) ? job_queue[0] : '0;
+    end
+
+    if (rst_n && ctl.done_valid) begin
+      if (done_seen.exists(ctl.done.tag))
+        fail($sformatf("second completion for tag %0d", ctl.done.tag));
+      done_seen[ctl.done.tag] = ctl.done;
+      dones++;
+    end
+    if (rst_n && ctl.error) error_seen = 1'b1;
+  end
+
+  // SCRIPT
+  string           dir;
+  int              script;
+  int              failures;
+  longint unsigned rate_cycle;
+  longint unsigned rate_beats;
+
+  function automatic string path(string name);
+    return {dir, "/", name};
+  endfunction
+
+  task automatic fail(string message);
+    failures++;
+    $error("%s", message);
+  endtask
+
+  task automatic wait_until_done();
+    longint unsigned start = cycle;
+    while (!((job_queue.size() == 0 && !ctl.job_valid && dones == jobs_taken)
+             || (ctl.error && dones == jobs_taken && ctl.idle))) begin
+      @(posedge clk);
+      if (cycle - start > TIMEOUT) begin
+        fail($sformatf(
+             "timeout: %0d jobs taken, %0d done, %0d queued", jobs_taken, dones, job_queue.size()));
+        return;
+      end
+    end
+  endtask
+
+  task automatic check_evt(string name, int rows);
+    int fd = $fopen(path(name), "r");
+    logic [EVT_BANK_W-1:0] bank;
+    logic [EVT_AW-1:0] addr;
+    logic [EVT_WORD_W-1:0] data;
+    if (fd == 0) begin
+      fail({"cannot open ", name});
+      return;
+    end
+    for (int i = 0; i < rows; i++) begin
+      if ($fscanf(fd, "%h %h %h", bank, addr, data) != 3) begin
+        fail({"bad line in ", name});
+        break;
+      end
+      if (!evt_written.exists({bank, addr}))
+        fail($sformatf("%s: bank %0d word %0d not written", name, bank, addr));
+      else if (evt_written[{bank, addr}] !== data)
+        fail($sformatf(
+             "%s: bank %0d word %0d is %h, expected %h",
+             name,
+             bank,
+             addr,
+             evt_written[{
+               bank, addr
+             }],
+             data
+             ));
+    end
+    $fclose(fd);
+    if (evt_written.size() != rows)
+      fail($sformatf("%s: %0d words written, expected %0d", name, evt_written.size(), rows));
+    else $display("%s: %0d event words match", name, rows);
+  endtask
+
+  task automatic check_wgt(string name, int rows);
+    int fd = $fopen(path(name), "r");
+    logic [3:0] pe;
+    logic sub;
+    logic [WGT_AW-1:0] addr;
+    logic [WGT_WORD_W-1:0] data;
+    if (fd == 0) begin
+      fail({"cannot open ", name});
+      return;
+    end
+    for (int i = 0; i < rows; i++) begin
+      if ($fscanf(fd, "%h %h %h %h", pe, sub, addr, data) != 4) begin
+        fail({"bad line in ", name});
+        break;
+      end
+      if (!wgt_written.exists({pe, 3'(sub), 1'b0, addr}))
+        fail($sformatf("%s: PE %0d sub %0d word %0d not written", name, pe, sub, addr));
+      else if (wgt_written[{pe, 3'(sub), 1'b0, addr}] !== data)
+        fail($sformatf("%s: PE %0d sub %0d word %0d differs", name, pe, sub, addr));
+    end
+    $fclose(fd);
+    if (wgt_written.size() != rows)
+      fail($sformatf("%s: %0d words written, expected %0d", name, wgt_written.size(), rows));
+    else $display("%s: %0d weight words match", name, rows);
+  endtask
+
+  task automatic check_fetch(string name, int rows);
+    int fd = $fopen(path(name), "r");
+    logic [AXI_DW-1:0] data;
+    logic last;
+    if (fd == 0) begin
+      fail({"cannot open ", name});
+      return;
+    end
+    if (fetched.size() != rows)
+      fail($sformatf("%s: %0d beats fetched, expected %0d", name, fetched.size(), rows));
+    for (int i = 0; i < rows && i < fetched.size(); i++) begin
+      if ($fscanf(fd, "%h %h", data, last) != 2) begin
+        fail({"bad line in ", name});
+        break;
+      end
+      if (fetched[i] !== {last, data}) fail($sformatf("%s: beat %0d differs", name, i));
+    end
+    $fclose(fd);
+    $display("%s: %0d fetched beats checked", name, rows);
+  endtask
+
+  task automatic expect_done(string tag_text, string events_text, string error_text);
+    logic [ 3:0] tag;
+    logic [15:0] events;
+    logic        error;
+    void'($sscanf(tag_text, "%h", tag));
+    void'($sscanf(error_text, "%h", error));
+    if (!done_seen.exists(tag)) begin
+      fail($sformatf("no completion for tag %0d", tag));
+      return;
+    end
+    if (done_seen[tag].error !== error)
+      fail($sformatf(
+           "tag %0d: completion error flag %0b, expected %0b", tag, done_seen[tag].error, error));
+    if (events_text != "x") begin
+      void'($sscanf(events_text, "%h", events));
+      if (done_seen[tag].events !== events)
+        fail($sformatf("tag %0d: %0d events, expected %0d", tag, done_seen[tag].events, events));
+    end
+  endtask
+
+  task automatic expect_error(logic [7:0] cause, logic [3:0] chan, logic [AXI_AW-1:0] addr);
+    longint unsigned start = cycle;
+    while (!ctl.error) begin
+      @(posedge clk);
+      if (cycle - start > TIMEOUT) begin
+        fail("timeout waiting for the error");
+        return;
+      end
+    end
+    if (ctl.error_cause !== cmb_err_e'(cause) || ctl.error_chan !== cmb_chan_e'(chan) || ctl.error_addr !== addr)
+      fail($sformatf(
+           "error cause %h channel %0d address %h, expected %h %0d %h",
+           ctl.error_cause,
+           ctl.error_chan,
+           ctl.error_addr,
+           cause,
+           chan,
+           addr
+           ));
+    else $display("error cause %h channel %0d address %h as expected", cause, chan, addr);
+  endtask
+
+  task automatic do_flush();
+    longint unsigned start = cycle;
+    while (!ctl.idle) begin
+      @(posedge clk);
+      if (cycle - start > TIMEOUT) begin
+        fail("timeout waiting for idle before flush");
+        return;
+      end
+    end
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    @(posedge clk);
+    if (ctl.error) fail("error still shown after flush");
+    error_seen = 1'b0;
+    jobs_taken = 0;
+    dones      = 0;
+  endtask
+
+  // Reset in the middle of traffic drops every job and transfer, in the
+  // memory model too, as the block and its memory side reset together.
+  task automatic do_reset(int cycles);
+    rst_n <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    job_queue.delete();
+    evt_written.delete();
+    wgt_written.delete();
+    fetched.delete();
+    done_seen.delete();
+    jobs_taken = 0;
+    dones      = 0;
+    error_seen = 1'b0;
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic run_script();
+    string               command;
+    string               a;
+    string               b;
+    string               c;
+    logic         [63:0] v       [22];
+    cmb_dma_job_t        job;
+
+    forever begin
+      if ($fscanf(script, "%s", command) != 1) begin
+        fail("script ends without end");
+        return;
+      end
+      case (command)
+        "end":            return;
+        "latency": begin
+          void'($fscanf(script, "%h %h", v[0], v[1]));
+          mem.set_latency(int'(v[0]), int'(v[1]));
+        end
+        "rgap": begin
+          void'($fscanf(script, "%h", v[0]));
+          mem.set_rvalid_gap(int'(v[0]));
+        end
+        "ar_stall": begin
+          void'($fscanf(script, "%h", v[0]));
+          mem.set_backpressure(int'(v[0]), 0, 0);
+        end
+        "evt_stall": begin
+          void'($fscanf(script, "%h", v[0]));
+          evt_stall = int'(v[0]);
+        end
+        "wgt_stall": begin
+          void'($fscanf(script, "%h", v[0]));
+          wgt_stall = int'(v[0]);
+        end
+        "decerr", "slverr": begin
+          void'($fscanf(script, "%h %h", v[0], v[1]));
+          mem.inject_error(v[0], v[1], 1'b0, (command == "decerr") ? 2'b11 : 2'b10);
+        end
+        "clear_errors":   mem.clear_errors();
+        "clear_counters": mem.clear_counters();
+        "chan_major": begin
+          void'($fscanf(script, "%h", v[0]));
+          desc.ctrl.chan_major = v[0][0];
+        end
+        "job": begin
+          for (int i = 0; i < 22; i++) void'($fscanf(script, "%h", v[i]));
+          job                = '0;
+          job.kind           = cmb_job_e'(v[0]);
+          job.tag            = 4'(v[1]);
+          job.addr           = AXI_AW'(v[2]);
+          job.beats          = 8'(v[3]);
+          job.words          = 16'(v[4]);
+          job.image_pes      = 5'(v[5]);
+          job.copies         = 3'(v[6]);
+          job.sub            = v[7][0];
+          job.dst_addr       = WGT_AW'(v[8]);
+          job.row_first      = 16'(v[9]);
+          job.row_last       = 16'(v[10]);
+          job.strip_first    = 16'(v[11]);
+          job.strip_join     = 4'(v[12]);
+          job.strips         = 16'(v[13]);
+          job.slices         = 8'(v[14]);
+          job.rows           = 16'(v[15]);
+          job.frame_row      = 16'(v[16]);
+          job.frame_col      = 16'(v[17]);
+          job.left_band      = v[18][0];
+          job.right_band     = v[19][0];
+          job.buf_bank       = EVT_BANK_W'(v[20]);
+          job.buf_banks_log2 = 3'(v[21]);
+          job_queue.push_back(job);
+        end
+        "wait":           wait_until_done();
+        "expect_done": begin
+          void'($fscanf(script, "%s %s %s", a, b, c));
+          expect_done(a, b, c);
+        end
+        "check_evt", "check_wgt", "check_fetch": begin
+          void'($fscanf(script, "%s %h", a, v[0]));
+          if (command == "check_evt") check_evt(a, int'(v[0]));
+          else if (command == "check_wgt") check_wgt(a, int'(v[0]));
+          else check_fetch(a, int'(v[0]));
+        end
+        "clear": begin
+          evt_written.delete();
+          wgt_written.delete();
+          fetched.delete();
+        end
+        "expect_error": begin
+          void'($fscanf(script, "%h %h %h", v[0], v[1], v[2]));
+          expect_error(8'(v[0]), 4'(v[1]), AXI_AW'(v[2]));
+        end
+        "expect_no_error": begin
+          if (error_seen || ctl.error) fail("an error was reported");
+        end
+        "expect_drained": begin
+          if (mem.reads_outstanding() != 0)
+            fail($sformatf(
+                 "%0d reads still outstanding with the error shown", mem.reads_outstanding()));
+          if (!ctl.idle) fail("not idle with the error shown");
+        end
+        "flush":          do_flush();
+        "reset": begin
+          void'($fscanf(script, "%h", v[0]));
+          do_reset(int'(v[0]));
+        end
+        "hold": begin
+          void'($fscanf(script, "%h", v[0]));
+          repeat (int'(v[0])) @(posedge clk);
+        end
+        "expect_queued": begin
+          void'($fscanf(script, "%h", v[0]));
+          if (job_queue.size() != int'(v[0]))
+            fail($sformatf("%0d jobs still queued, expected %0d", job_queue.size(), v[0]));
+        end
+        "rate_begin": begin
+          rate_cycle = cycle;
+          rate_beats = mem.read_beats;
+        end
+        "rate_end": begin
+          longint unsigned beats = mem.read_beats - rate_beats;
+          longint unsigned cycles = cycle - rate_cycle;
+          void'($fscanf(script, "%h", v[0]));
+          $display("read rate: %0d beats in %0d cycles (%0d per mille)", beats, cycles,
+                   beats * 1000 / cycles);
+          if (beats * 1000 < v[0] * cycles) fail($sformatf("read rate below %0d per mille", v[0]));
+        end
+        "expect_max_reads": begin
+          void'($fscanf(script, "%h", v[0]));
+          $display("most reads outstanding: %0d", mem.max_reads);
+          if (mem.max_reads != int'(v[0]))
+            fail($sformatf("most reads outstanding %0d, expected %0d", mem.max_reads, v[0]));
+        end
+        default: begin
+          fail({"unknown script command ", command});
+          return;
+        end
+      endcase
+    end
+  endtask
+
+  initial begin
+    rst_n      = 1'b0;
+    flush      = 1'b0;
+    desc       = '0;
+    geom       = '0;
+    ctl.flush  = 1'b0;
+    evt_stall  = 0;
+    wgt_stall  = 0;
+    failures   = 0;
+    jobs_taken = 0;
+    dones      = 0;
+    error_seen = 1'b0;
+    if (!$value$plusargs("DIR=%s", dir)) begin
+      $error("no +DIR= given");
+      $finish;
+    end
+    mem.load_hex(path("mem.hex"));
+    script = $fopen(path("script.txt"), "r");
+    if (script == 0) begin
+      $error("cannot open %s", path("script.txt"));
+      $finish;
+    end
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    run_script();
+    repeat (20) @(posedge clk);
+    // Assertion failures are the simulator's to report and count in its exit code.
+    if (failures == 0) $display("tb_dma %s: script checks passed", dir);
+    else $error("tb_dma %s: %0d script checks failed", dir, failures);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,200 @@
+// Assertions of the DMA: AXI manager rules on the read side, handshakes and error behaviour.
+module cmb_dma_chk
+  import cmb_pkg::AXI_IDW, cmb_pkg::AXI_AW, cmb_pkg::EVT_BANK_W, cmb_pkg::EVT_AW, cmb_pkg::EVT_WORD_W;
+  import cmb_pkg::WGT_AW, cmb_pkg::WGT_WORD_W, cmb_pkg::cmb_dma_job_t, cmb_pkg::cmb_err_e;
+  import cmb_pkg::cmb_chan_e;
+#(
+    parameter int NUM_PE = 16,
+    parameter int OUT_W  = 5
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // AXI READ ADDRESS
+    input logic               arvalid,
+    input logic               arready,
+    input logic [AXI_IDW-1:0] arid,
+    input logic [ AXI_AW-1:0] araddr,
+    input logic [        7:0] arlen,
+    input logic [        2:0] arsize,
+    input logic [        1:0] arburst,
+    input logic               rready,
+    input logic               awvalid,
+    input logic [  OUT_W-1:0] outstanding,
+
+    // JOBS AND COMPLETIONS
+    input logic         job_valid,
+    input logic         job_ready,
+    input cmb_dma_job_t job,
+    input logic         done_valid,
+    input logic         fetch_valid,
+    input logic         fetch_last,
+
+    // ERRORS
+    input logic                   error_q,      // first error taken, not yet flushed
+    input logic                   error,
+    input cmb_err_e               error_cause,
+    input cmb_chan_e              error_chan,
+    input logic      [AXI_AW-1:0] error_addr,
+    input logic                   idle,
+
+    // SCRATCHPAD WRITES
+    input logic                  evt_valid,
+    input logic                  evt_ready,
+    input logic [EVT_BANK_W-1:0] evt_bank,
+    input logic [    EVT_AW-1:0] evt_addr,
+    input logic [EVT_WORD_W-1:0] evt_wdata,
+    input logic                  wgt_valid,
+    input logic                  wgt_ready,
+    input logic [    NUM_PE-1:0] wgt_pe_mask,
+    input logic                  wgt_sub,
+    input logic [    WGT_AW-1:0] wgt_addr,
+    input logic [WGT_WORD_W-1:0] wgt_wdata
+);
+
+  import cmb_pkg::*;
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // A burst stays in its 4 KB page while its last beat index does not pass 255.
+  function automatic logic crosses_4k(logic [7:0] page_beat, logic [7:0] len);
+    return (9'(page_beat) + 9'(len)) > 9'd255;
+  endfunction
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (disable iff (1'b0) !rst_n |=> !arvalid && !rready);
+
+  // READ BURSTS
+  a_ar_held :
+  assert property (arvalid && !arready |=> arvalid);
+
+  a_ar_stable :
+  assert property (arvalid && !arready |=> $stable({arid, araddr, arlen, arsize, arburst}));
+
+  a_ar_size :
+  assert property (arvalid |-> (arsize == 3'd4) && (arburst == 2'b01));
+
+  a_ar_length :
+  assert property (arvalid |-> (int'(arlen) < MAX_BURST));
+
+  a_ar_aligned :
+  assert property (arvalid |-> (araddr[3:0] == '0));
+
+  a_ar_4k :
+  assert property (arvalid |-> !crosses_4k(araddr[11:4], arlen));
+
+  a_ar_channel :
+  assert property (arvalid |-> (arid <= AXI_IDW'(CHAN_DENSE_RD)));
+
+  a_outstanding :
+  assert property (outstanding <= OUT_W'(MAX_OUTSTANDING));
+
+  // NOTHING NEW AFTER AN ERROR
+  // A request already offered stays until taken, as AXI requires.
+  a_no_ar_after_error :
+  assert property (error_q && !arvalid && !flush |=> !arvalid);
+
+  a_no_aw_after_error :
+  assert property (error_q && $past(error_q) && !awvalid && !flush |=> !awvalid);
+
+  a_reads_drain :
+  assert property (error && !flush |-> (outstanding == '0));
+
+  // ERROR REPORT
+  a_error_held :
+  assert property (error && !flush |=> error && $stable({error_cause, error_chan, error_addr}));
+
+  a_error_cleared :
+  assert property (flush |=> !error);
+
+  a_error_cause :
+  assert property (error |-> (error_cause != ERR_NONE));
+
+  a_idle_quiet :
+  assert property (idle |-> (outstanding == '0) && !done_valid);
+
+  // JOB PORT
+  a_job_held :
+  assert property (job_valid && !job_ready && !flush |=> job_valid && $stable(job));
+
+  a_job_built :
+  assert property (job_valid |-> (job.kind != JOB_DLOAD) && (job.kind != JOB_DSTORE));
+
+  a_fetch_last :
+  assert property (fetch_last |-> fetch_valid);
+
+  // SCRATCHPAD HANDSHAKES
+  a_evt_held :
+  assert property (evt_valid && !evt_ready |=> evt_valid && $stable(
+      {evt_bank, evt_addr, evt_wdata}
+  ));
+
+  a_wgt_held :
+  assert property (wgt_valid && !wgt_ready && !error_q |=> wgt_valid && $stable(
+      {wgt_pe_mask, wgt_sub, wgt_addr, wgt_wdata}
+  ));
+
+  a_wgt_mask :
+  assert property (wgt_valid |-> (wgt_pe_mask != '0));
+
+  // Every written event word holds its events first and null fillers after.
+  for (genvar e = 1; e < EVT_PER_WORD; e++) begin : g_evt_fill
+    a_evt_packed :
+    assert property (evt_valid |-> (evt_wdata[32*e+:32] == '0) || (evt_wdata[32*(e-1)+:32] != '0));
+  end
+
+  a_evt_not_empty :
+  assert property (evt_valid |-> (evt_wdata[31:0] != '0));
+
+  // Not for the simulator's own use: the point is seen in every error test.
+  c_error_with_reads :
+  cover property (error_q && (outstanding > OUT_W'(1)));
+
+endmodule
+
+bind cmb_dma cmb_dma_chk #(
+    .NUM_PE(NUM_PE),
+    .OUT_W ($clog2(cmb_pkg::MAX_OUTSTANDING + 1))
+) u_cmb_dma_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .flush      (flush),
+    .arvalid    (axi.arvalid),
+    .arready    (axi.arready),
+    .arid       (axi.arid),
+    .araddr     (axi.araddr),
+    .arlen      (axi.arlen),
+    .arsize     (axi.arsize),
+    .arburst    (axi.arburst),
+    .rready     (axi.rready),
+    .awvalid    (axi.awvalid),
+    .outstanding(rd_outstanding),
+    .job_valid  (ctl.job_valid),
+    .job_ready  (ctl.job_ready),
+    .job        (ctl.job),
+    .done_valid (ctl.done_valid),
+    .fetch_valid(ctl.fetch_valid),
+    .fetch_last (ctl.fetch_last),
+    .error_q    (error_q),
+    .error      (ctl.error),
+    .error_cause(ctl.error_cause),
+    .error_chan (ctl.error_chan),
+    .error_addr (ctl.error_addr),
+    .idle       (ctl.idle),
+    .evt_valid  (evt_wr.valid),
+    .evt_ready  (evt_wr.ready),
+    .evt_bank   (evt_wr.bank),
+    .evt_addr   (evt_wr.addr),
+    .evt_wdata  (evt_wr.wdata),
+    .wgt_valid  (wgt_wr.valid),
+    .wgt_ready  (wgt_wr.ready),
+    .wgt_pe_mask(wgt_wr.pe_mask),
+    .wgt_sub    (wgt_wr.sub),
+    .wgt_addr   (wgt_wr.addr),
+    .wgt_wdata  (wgt_wr.wdata)
+);

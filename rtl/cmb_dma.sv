@@ -1,0 +1,366 @@
+// DMA: AXI4 manager with the read engines, the store engine, job routing and error reporting.
+module cmb_dma
+  import cmb_pkg::cmb_desc_t, cmb_pkg::cmb_geom_t;
+#(
+    parameter int NUM_PE = cmb_pkg::NUM_PE
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              flush,
+    input cmb_desc_t         desc,
+    input cmb_geom_t         geom,
+          cmb_axi_if.mgr     axi,
+          cmb_dma_ctl_if.dma ctl,
+          cmb_ebank_if.req   evt_wr,
+          cmb_ebank_if.req   evt_rd,
+          cmb_wbank_if.req   wgt_wr,
+          cmb_seg_if.dma     seg
+);
+
+  import cmb_pkg::*;
+
+  localparam int NUM_CH = 5;  // read channel c uses AXI ID c
+  localparam int CH_CMD = 0;
+  localparam int CH_WGT = 1;
+  localparam int CH_PTR = 2;
+  localparam int CH_EVT = 3;
+  localparam int CH_DNS = 4;
+  localparam int NUM_DONE = 4;
+  localparam int OUT_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam logic [2:0] SIZE_16B = 3'd4;
+  localparam logic [1:0] BURST_INCR = 2'b01;
+
+  // JOBS
+  cmb_dma_job_t                             job;
+  logic                                     job_taken;
+  logic                                     fetch_start;
+  logic                                     wload_start;
+  logic                                     eload_start;
+  logic                                     store_job_valid;
+  logic                                     store_job_ready;
+  logic                                     fetch_busy;
+  logic                                     wload_busy;
+  logic                                     eload_busy;
+
+  // READ ARBITER
+  logic          [  NUM_CH-1:0]             req_valid;
+  logic          [  NUM_CH-1:0]             req_ready;
+  logic          [  NUM_CH-1:0][AXI_AW-1:0] req_addr;
+  logic          [  NUM_CH-1:0][       7:0] req_len;
+  logic          [  NUM_CH-1:0]             beat_valid;
+  logic          [  NUM_CH-1:0]             beat_ready;
+  logic          [  AXI_DW-1:0]             beat_data;
+  logic                                     rd_error;
+  cmb_err_e                                 rd_error_cause;
+  cmb_chan_e                                rd_error_chan;
+  logic          [  AXI_AW-1:0]             rd_error_addr;
+  logic          [   OUT_W-1:0]             rd_outstanding;
+  logic                                     rd_idle;
+  logic                                     rd_stop;
+
+  // DONES
+  logic          [NUM_DONE-1:0]             done_req;
+  logic          [NUM_DONE-1:0]             done_grant;
+  cmb_dma_done_t [NUM_DONE-1:0]             done_src;
+  cmb_dma_done_t                            done_pick;
+  logic                                     done_valid_q;
+  cmb_dma_done_t                            done_q;
+
+  // ERRORS
+  logic                                     eload_error;
+  logic                                     store_error;
+  cmb_err_e                                 store_error_cause;
+  cmb_chan_e                                store_error_chan;
+  logic          [  AXI_AW-1:0]             store_error_addr;
+  logic                                     store_stop;
+  logic                                     store_idle;
+  logic                                     error_q;
+  logic                                     error_shown_q;
+  cmb_err_e                                 error_cause_q;
+  cmb_chan_e                                error_chan_q;
+  logic          [  AXI_AW-1:0]             error_addr_q;
+  logic                                     engines_busy;
+
+  // JOB ROUTING
+  // A job waits at the port while its engine is busy. Nothing is taken
+  // between an error and the flush that clears it.
+  assign job = ctl.job;
+
+  always_comb begin
+    case (job.kind)
+      JOB_FETCH:  job_taken = !fetch_busy;
+      JOB_WLOAD:  job_taken = !wload_busy;
+      JOB_ELOAD:  job_taken = !eload_busy;
+      JOB_ESTORE: job_taken = store_job_ready;
+      default:    job_taken = 1'b0;
+    endcase
+  end
+
+  assign ctl.job_ready   = job_taken && !error_q && !flush;
+  assign fetch_start     = ctl.job_valid && ctl.job_ready && (job.kind == JOB_FETCH);
+  assign wload_start     = ctl.job_valid && ctl.job_ready && (job.kind == JOB_WLOAD);
+  assign eload_start     = ctl.job_valid && ctl.job_ready && (job.kind == JOB_ELOAD);
+  assign store_job_valid = ctl.job_valid && (job.kind == JOB_ESTORE) && !error_q && !flush;
+
+  // READ ARBITER
+  assign rd_stop         = error_q || eload_error || store_error;
+
+  cmb_dma_rd #(
+      .NUM_CH(NUM_CH)
+  ) u_rd (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (flush),
+      .stop       (rd_stop),
+      .req_valid  (req_valid),
+      .req_ready  (req_ready),
+      .req_addr   (req_addr),
+      .req_len    (req_len),
+      .beat_valid (beat_valid),
+      .beat_ready (beat_ready),
+      .beat_data  (beat_data),
+      .arid       (axi.arid),
+      .araddr     (axi.araddr),
+      .arlen      (axi.arlen),
+      .arvalid    (axi.arvalid),
+      .arready    (axi.arready),
+      .rid        (axi.rid),
+      .rdata      (axi.rdata),
+      .rresp      (axi.rresp),
+      .rlast      (axi.rlast),
+      .rvalid     (axi.rvalid),
+      .rready     (axi.rready),
+      .error      (rd_error),
+      .error_cause(rd_error_cause),
+      .error_chan (rd_error_chan),
+      .error_addr (rd_error_addr),
+      .outstanding(rd_outstanding),
+      .idle       (rd_idle)
+  );
+
+  assign axi.arsize  = SIZE_16B;
+  assign axi.arburst = BURST_INCR;
+
+  // Dense input reads are not built: the channel never requests.
+  assign req_valid[CH_DNS]  = 1'b0;
+  assign req_addr[CH_DNS]   = '0;
+  assign req_len[CH_DNS]    = '0;
+  assign beat_ready[CH_DNS] = 1'b1;
+
+  // COMMAND FETCH
+  cmb_dma_fetch u_fetch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (flush),
+      .stop       (error_q),
+      .start      (fetch_start),
+      .job        (job),
+      .busy       (fetch_busy),
+      .done_valid (done_req[0]),
+      .done_ready (done_grant[0]),
+      .done       (done_src[0]),
+      .ar_valid   (req_valid[CH_CMD]),
+      .ar_ready   (req_ready[CH_CMD]),
+      .ar_addr    (req_addr[CH_CMD]),
+      .ar_len     (req_len[CH_CMD]),
+      .beat_valid (beat_valid[CH_CMD]),
+      .beat_ready (beat_ready[CH_CMD]),
+      .beat_data  (beat_data),
+      .fetch_valid(ctl.fetch_valid),
+      .fetch_data (ctl.fetch_data),
+      .fetch_last (ctl.fetch_last)
+  );
+
+  // WEIGHT LOAD
+  cmb_dma_wload #(
+      .NUM_PE(NUM_PE)
+  ) u_wload (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (flush),
+      .stop       (error_q),
+      .start      (wload_start),
+      .job        (job),
+      .busy       (wload_busy),
+      .done_valid (done_req[1]),
+      .done_ready (done_grant[1]),
+      .done       (done_src[1]),
+      .ar_valid   (req_valid[CH_WGT]),
+      .ar_ready   (req_ready[CH_WGT]),
+      .ar_addr    (req_addr[CH_WGT]),
+      .ar_len     (req_len[CH_WGT]),
+      .beat_valid (beat_valid[CH_WGT]),
+      .beat_ready (beat_ready[CH_WGT]),
+      .beat_data  (beat_data),
+      .wgt_valid  (wgt_wr.valid),
+      .wgt_ready  (wgt_wr.ready),
+      .wgt_pe_mask(wgt_wr.pe_mask),
+      .wgt_sub    (wgt_wr.sub),
+      .wgt_addr   (wgt_wr.addr),
+      .wgt_wdata  (wgt_wr.wdata)
+  );
+
+  // EVENT LOAD
+  cmb_dma_eload u_eload (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .clear         (flush),
+      .stop          (error_q),
+      .chan_major    (desc.ctrl.chan_major),
+      .start         (eload_start),
+      .job           (job),
+      .busy          (eload_busy),
+      .done_valid    (done_req[2]),
+      .done_ready    (done_grant[2]),
+      .done          (done_src[2]),
+      .error         (eload_error),
+      .ptr_ar_valid  (req_valid[CH_PTR]),
+      .ptr_ar_ready  (req_ready[CH_PTR]),
+      .ptr_ar_addr   (req_addr[CH_PTR]),
+      .ptr_ar_len    (req_len[CH_PTR]),
+      .ptr_beat_valid(beat_valid[CH_PTR]),
+      .ptr_beat_ready(beat_ready[CH_PTR]),
+      .ptr_beat_data (beat_data),
+      .evt_ar_valid  (req_valid[CH_EVT]),
+      .evt_ar_ready  (req_ready[CH_EVT]),
+      .evt_ar_addr   (req_addr[CH_EVT]),
+      .evt_ar_len    (req_len[CH_EVT]),
+      .evt_beat_valid(beat_valid[CH_EVT]),
+      .evt_beat_ready(beat_ready[CH_EVT]),
+      .evt_beat_data (beat_data),
+      .wr_valid      (evt_wr.valid),
+      .wr_ready      (evt_wr.ready),
+      .wr_bank       (evt_wr.bank),
+      .wr_addr       (evt_wr.addr),
+      .wr_data       (evt_wr.wdata)
+  );
+
+  assign evt_wr.write = 1'b1;
+
+  // EVENT STORE
+  assign store_stop   = error_q || rd_error || eload_error;
+
+  cmb_dma_store u_store (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .desc       (desc),
+      .geom       (geom),
+      .job_valid  (store_job_valid),
+      .job_ready  (store_job_ready),
+      .job        (job),
+      .done_valid (done_req[3]),
+      .done_ready (done_grant[3]),
+      .done       (done_src[3]),
+      .seg        (seg),
+      .ring_rd    (evt_rd),
+      .awid       (axi.awid),
+      .awaddr     (axi.awaddr),
+      .awlen      (axi.awlen),
+      .awvalid    (axi.awvalid),
+      .awready    (axi.awready),
+      .wdata      (axi.wdata),
+      .wstrb      (axi.wstrb),
+      .wlast      (axi.wlast),
+      .wvalid     (axi.wvalid),
+      .wready     (axi.wready),
+      .bid        (axi.bid),
+      .bresp      (axi.bresp),
+      .bvalid     (axi.bvalid),
+      .bready     (axi.bready),
+      .stop       (store_stop),
+      .error      (store_error),
+      .error_cause(store_error_cause),
+      .error_chan (store_error_chan),
+      .error_addr (store_error_addr),
+      .idle       (store_idle)
+  );
+
+  assign axi.awsize  = SIZE_16B;
+  assign axi.awburst = BURST_INCR;
+
+  // COMPLETIONS
+  // One completion a cycle. Engines hold theirs until granted.
+  cmb_rr_arb #(
+      .NUM_REQ(NUM_DONE)
+  ) u_done_arb (
+      .clk    (clk),
+      .rst_n  (rst_n && !flush),
+      .req    (done_req),
+      .advance(1'b1),
+      .grant  (done_grant)
+  );
+
+  always_comb begin
+    done_pick = '0;
+    for (int d = 0; d < NUM_DONE; d++) begin
+      if (done_grant[d]) begin
+        done_pick = done_src[d];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      done_valid_q <= 1'b0;
+      done_q       <= '0;
+    end else begin
+      done_valid_q <= |done_req;
+      done_q       <= done_pick;
+    end
+  end
+
+  assign ctl.done_valid = done_valid_q;
+  assign ctl.done       = done_q;
+
+  // ERRORS
+  // The first error wins. It is shown once every read and write in flight has
+  // finished, and it stays until flush.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      error_q       <= 1'b0;
+      error_shown_q <= 1'b0;
+      error_cause_q <= ERR_NONE;
+      error_chan_q  <= CHAN_NONE;
+      error_addr_q  <= '0;
+    end else begin
+      if (!error_q) begin
+        if (rd_error) begin
+          error_q       <= 1'b1;
+          error_cause_q <= rd_error_cause;
+          error_chan_q  <= rd_error_chan;
+          error_addr_q  <= rd_error_addr;
+        end else if (eload_error) begin
+          error_q       <= 1'b1;
+          error_cause_q <= ERR_IBUF_OVERFLOW;
+          error_chan_q  <= CHAN_EVT_RD;
+          error_addr_q  <= '0;
+        end else if (store_error) begin
+          error_q       <= 1'b1;
+          error_cause_q <= store_error_cause;
+          error_chan_q  <= store_error_chan;
+          error_addr_q  <= store_error_addr;
+        end
+      end
+      if (error_q && rd_idle && store_idle) begin
+        error_shown_q <= 1'b1;
+      end
+    end
+  end
+
+  assign ctl.error = error_shown_q;
+  assign ctl.error_cause = error_shown_q ? error_cause_q : ERR_NONE;
+  assign ctl.error_chan = error_shown_q ? error_chan_q : CHAN_NONE;
+  assign ctl.error_addr = error_shown_q ? error_addr_q : '0;
+
+  // IDLE
+  assign engines_busy = fetch_busy || wload_busy || eload_busy;
+  assign ctl.idle     = !engines_busy && rd_idle && store_idle && !done_valid_q && (done_req == '0)
+                        && (!error_q || error_shown_q);
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;  // flush arrives on its own port, and the count is for the checker
+  assign unused_inputs = ctl.flush ^ (|rd_outstanding);
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
