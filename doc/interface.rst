@@ -886,7 +886,7 @@ An error found without an AXI transfer (a descriptor check, a bad opcode, a para
      - carry tiling that breaks a rule of section Input tile
    * - 0x15
      - ``ERR_DESC_STRIP``
-     - ``tile_w * S`` not equal to ``in_join * in_strip_w``, or ``in_band`` below a halo the layer needs
+     - ``tile_w * S`` not equal to ``in_join * in_strip_w``, ``in_band`` below a halo the layer needs, or a list of more than one strip whose strips are narrower than two bands (``in_strip_w < 2 in_band`` for the input, ``tile_w`` divided by the pooling stride below ``2 out_band`` for the output)
    * - 0x16
      - ``ERR_DESC_WEIGHTS``
      - weights or parameters past word 255 of the sub-bank, or overlapping each other

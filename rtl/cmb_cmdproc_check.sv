@@ -372,6 +372,8 @@ module cmb_cmdproc_check
   logic acc_bad;
   logic carry_bad;
   logic strip_bad;
+  logic in_strip_narrow;
+  logic out_strip_narrow;
   logic weights_overlap;
   logic weights_bad;
   logic buffers_overlap;
@@ -401,8 +403,16 @@ module cmb_cmdproc_check
                          || ({5'd0, desc.tile_h} < 13'(ksize) - 13'd1)
                          || (pooled && desc.tile_h[0]) || pool3);
 
+  // A strip narrower than two bands keeps its right band empty, so its neighbours would miss
+  // halo columns. Such strips are refused wherever a list has more than one.
+  assign in_strip_narrow  = (in_strips_q > 16'd1)
+                            && (desc.in_strip_w < {9'd0, desc.in_band, 1'b0});
+  assign out_strip_narrow = (strips_q > 16'd1)
+                            && ((desc.tile_w >> pooled) < {5'd0, desc.out_band, 1'b0});
+
   assign strip_bad = ((16'(desc.tile_w) << stride2) != join_cols_q)
-                     || ({2'b00, desc.in_band} < 4'(pad)) || (band_signed < right_halo_q);
+                     || ({2'b00, desc.in_band} < 4'(pad)) || (band_signed < right_halo_q)
+                     || in_strip_narrow || out_strip_narrow;
 
   assign weights_overlap = (desc.weight_words != '0) && (desc.param_words != '0)
                            && (17'(desc.weight_base) < param_end_q)
