@@ -387,6 +387,10 @@ A layer descriptor is 128 bytes, 32 little-endian words, 16-byte aligned. Reserv
      - ``in_dense``
      - the input is a dense HWC tensor
    * - 0
+     - 17
+     - ``in_chan_major``
+     - the input event list is in channel-major order
+   * - 0
      - 31:24
      - ``relu6_code``
      - the output code of 6.0 under ReLU6, 1 to 127
@@ -622,7 +626,7 @@ A segment is a sequence of event packets. A packet is two 32-bit words and the v
      - values in ascending bit order
      - values in ascending bit order
 
-Columns are absolute layer columns. In row-major order the packets of a segment go by column, then by channel block, and a block never spans two slices. In channel-major order they go by channel, then by column block, where column blocks start at the segment's first column. A packet with an empty mask is never written.
+Columns are absolute layer columns. In row-major order the packets of a segment go by column, then by channel block. A packet holds channels of one slice only, so a block that straddles two slices gives one packet in each storage tile. In channel-major order they go by channel, then by column block, where column blocks start at the segment's first column. A packet with an empty mask is never written.
 
 Tile pointer table
 ~~~~~~~~~~~~~~~~~~
@@ -703,7 +707,7 @@ INT4 weights pack two channels in a word. Word ``c div 2`` (in place of c in the
    * - ``72 k + 71 : 72 k + 64``
      - shift, 0 to 63
 
-A parameter word holds the channels of one PE that fire reads together. In CONV and DW mode word ``s * G9 + g`` holds lanes k = 0 to 3 of group g in slice s. In PW mode word ``9 s + m`` holds lanes k of multiplier m. A multiplier that is not positive stops the layer with ``ERR_PARAM`` when fire loads it.
+A parameter word holds the channels of one PE that fire reads together. In CONV and DW mode word ``s * G9 + g`` holds lanes k = 0 to 3 of group g in slice s. In PW mode word ``9 s + m`` holds lanes k of multiplier m. A multiplier that is not positive, of a channel below ``out_c``, stops the layer with ``ERR_PARAM`` when fire loads it. The slots of channels at or above ``out_c`` are not checked.
 
 Streamed weights
 ~~~~~~~~~~~~~~~~
@@ -713,7 +717,7 @@ A layer whose weights do not fit in one sub-bank streams them. With ``blocks`` a
 Fully connected layers
 ~~~~~~~~~~~~~~~~~~~~~~
 
-An FC layer reads an input vector of ``fc_inputs`` indices. A spatial input event (y, x, c) has index ``(y * in_w + x) * in_c + c``. Output neuron n lives in PE ``(n div 4) mod 16``, lane ``n mod 4``, bank ``(n div 64) mod 9`` and word ``n div 576``, so up to 16,128 neurons fit. Each PE's words hold pointer words from ``fc_ptr_base`` and entry words after ``fc_entry_base``. Pointer word k holds the pointers of inputs ``8 k`` to ``8 k + 7``, pointer i in bits ``36 i + 35`` to ``36 i``: the first entry word (bits 8:0, counted from ``fc_entry_base``) and the number of entry words (bits 17:9). An entry word holds 18 entries of 16 bits in two rows of 9, and entry k of a row feeds multiplier k. An entry is the INT8 weight (bits 7:0), the lane (9:8), the word (14:10) and a valid bit (15). Its bank is its position k in the row. Two entries of one word never name the same lane and bank. Each neuron has its own parameter word slot: word ``9 a + b`` of the parameter image holds lanes 0 to 3 of bank b and word a.
+An FC layer reads an input vector of ``fc_inputs`` indices. A spatial input event (y, x, c) has index ``(y * in_w + x) * in_c + c``. Output neuron n lives in PE ``(n div 4) mod 16``, lane ``n mod 4``, bank ``(n div 64) mod 9`` and word ``n div 576``, so up to 16,128 neurons fit. Each PE's words hold pointer words from ``fc_ptr_base`` and entry words after ``fc_entry_base``. Pointer word k holds the pointers of inputs ``8 k`` to ``8 k + 7``, pointer i in bits ``36 i + 35`` to ``36 i``: the first entry word (bits 8:0, counted from ``fc_entry_base``) and the number of entry words (bits 17:9). An entry word holds 18 entries of 16 bits in two rows of 9, entry k of row r in bits ``16 (9 r + k) + 15`` to ``16 (9 r + k)``, and entry k of a row feeds multiplier k. An entry is the INT8 weight (bits 7:0), the lane (9:8), the word (14:10) and a valid bit (15). Its bank is its position k in the row. Two entries of one word never name the same lane and bank. Each neuron has its own parameter word slot: word ``9 a + b`` of the parameter image holds lanes 0 to 3 of bank b and word a.
 
 Arithmetic
 ----------
@@ -852,7 +856,7 @@ An error stops the command that met it. The DMA stops issuing, still takes every
 
 Software recovers by writing ``CTRL.CLEAR``. The failing command is then counted as completed (the tail moves past it), ``HALTED`` and ``ERR_*`` are cleared, and the ring resumes with the next command. ``LAST_TAG`` and the counters keep their values. The scratchpad and accumulators hold nothing that affects the next command.
 
-An error found without an AXI transfer (a descriptor check, a bad opcode, a parameter or an overflow found on chip) reports channel 0xF and address zero.
+For an AXI error the channel is the AXI ID of the failing burst and the address is that burst's start address. CLEAR while the block is not halted has no effect. An error found without an AXI transfer (a descriptor check, a bad opcode, a parameter or an overflow found on chip) reports channel 0xF and address zero.
 
 .. list-table:: Error causes
    :header-rows: 1
@@ -931,4 +935,4 @@ Shared resources
 Counters
 --------
 
-``CNT_CYCLES`` counts the cycles from the one in which the LAYER command's fetch is issued to the one in which its last B response arrives, both included. ``CNT_EVENTS`` counts event issues to the array, once per event and per filter group and pass in CONV mode. ``CNT_MACS`` counts effectual products: for each issue, the products whose output lies in the layer times the filters of the issue that exist (below ``out_c``). Multiplier utilization is ``CNT_MACS / (576 * CNT_CYCLES)``.
+``CNT_CYCLES`` counts the cycles from the one in which the LAYER command's fetch is issued to the one in which its last B response arrives, both included. ``CNT_EVENTS`` counts event issues to the array, once per event and per filter group and pass in CONV mode. ``CNT_MACS`` counts effectual products: for each issue, the products whose output lies in the work unit's tile (or, under carry, in the next tile) times the filters of the issue that exist (below ``out_c``). An event read again as halo by a second tile counts again there. Multiplier utilization is ``CNT_MACS / (576 * CNT_CYCLES)``.

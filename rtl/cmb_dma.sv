@@ -206,7 +206,7 @@ module cmb_dma
       .rst_n         (rst_n),
       .clear         (flush),
       .stop          (error_q),
-      .chan_major    (desc.ctrl.chan_major),
+      .chan_major    (desc.ctrl.in_chan_major),
       .start         (eload_start),
       .job           (job),
       .busy          (eload_busy),

@@ -115,7 +115,8 @@ package cmb_pkg;
 
   typedef struct packed {
     logic [7:0]  relu6_code;
-    logic [6:0]  reserved;
+    logic [5:0]  reserved;
+    logic        in_chan_major;
     logic        in_dense;
     logic        chan_major;
     logic        pool_avg;

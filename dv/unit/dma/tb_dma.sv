@@ -409,7 +409,7 @@ module tb_dma
         "clear_counters": mem.clear_counters();
         "chan_major": begin
           void'($fscanf(script, "%h", v[0]));
-          desc.ctrl.chan_major = v[0][0];
+          desc.ctrl.in_chan_major = v[0][0];
         end
         "job": begin
           for (int i = 0; i < 22; i++) void'($fscanf(script, "%h", v[i]));

@@ -1,0 +1,964 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from cmb_model import (  # noqa: E402
+    ACT_NONE, ACT_RELU, ACT_RELU6, CHAN_EVT_RD, CHAN_EVT_WR, CTRL_ABORT, CTRL_CLEAR, CTRL_ENABLE, ERR_NONE,
+    ID_VALUE, IRQ_ABORTED, IRQ_CMD, IRQ_ERROR, MODE_CONV, MULTIPLIERS, OP_BARRIER, OP_INTERRUPT, OP_LAYER,
+    POOL_NONE, REG_CNT_LAYERS, REG_CTRL, REG_ERR_ADDR_HI, REG_ERR_ADDR_LO, REG_ERR_CAUSE, REG_ID, REG_IRQ_ENABLE,
+    REG_IRQ_STATUS, REG_LAST_TAG, REG_RING_BASE_HI, REG_RING_BASE_LO, REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL,
+    REG_STATUS, RESP_DECERR, RESP_SLVERR, STATUS_BUSY, STATUS_HALTED, Allocator, Block, Injection, Layer,
+    LayerDesc, Memory, align16, ceil_div, command, conv_sums, hex_lines, store_list,
+)
+
+BASE = 0x12_3400_0000
+CANARY = 0xC5
+DEFAULT_AXI = (4, 60, 2, 30, 20, 20, 20, 10, 10)
+
+
+def conv_desc(*, in_w, in_h, in_c, out_c, tile_w, tile_h, ksize=3, stride=1, pad=1, carry=False, act=ACT_RELU,
+              relu6_code=0, in_strip_w=None, in_band=None, in_join=1, in_slices=1, out_band=0, ibuf_banks_log2=1,
+              pool=POOL_NONE, pool_avg=0):
+    desc = LayerDesc(mode=MODE_CONV, ksize=ksize, stride2=int(stride == 2), pad=pad, carry=int(carry),
+                     act=act, relu6_code=relu6_code, pool=pool, pool_avg=pool_avg,
+                     in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c,
+                     out_w=(in_w + 2 * pad - ksize) // stride + 1, out_h=(in_h + 2 * pad - ksize) // stride + 1,
+                     tile_w=tile_w, tile_h=tile_h, in_join=in_join, in_slices=in_slices, out_band=out_band,
+                     ibuf_bank=0, ibuf_banks_log2=ibuf_banks_log2, ring_bank=16, ring_banks_log2=3)
+    desc.in_strip_w = in_strip_w if in_strip_w is not None else tile_w * stride // in_join
+    desc.in_band = in_band if in_band is not None else max(desc.halo())
+    return desc
+
+
+def random_codes(rng, shape, density):
+    values = rng.integers(1, 128, size=shape) * rng.choice([-1, 1], size=shape)
+    return np.where(rng.random(shape) < density, values, 0).astype(np.int64)
+
+
+def scaled_params(rng, sums, spread=40, shift_low=18, shift_high=26):
+    """Per-channel bias, multiplier and shift that spread the outputs over the INT8 range."""
+    channels = sums.shape[-1]
+    deviation = sums.reshape(-1, channels).astype(np.float64).std(axis=0) + 1.0
+    shift = rng.integers(shift_low, shift_high + 1, size=channels)
+    mult = np.clip(np.round(np.ldexp(spread / deviation, shift)), 1, (1 << 31) - 1).astype(np.int64)
+    bias = np.round(rng.normal(0, deviation / 4)).astype(np.int64)
+    return bias, mult, shift.astype(np.int64)
+
+
+class Case:
+    def __init__(self, name, seed):
+        self.name = name
+        self.rng = np.random.default_rng(seed)
+        self.initial = Memory()
+        self.memory = Memory()
+        self.block = Block(self.memory)
+        self.alloc = Allocator(BASE)
+        self.script = [f"name {name}"]
+        self.files = {}
+        self.later = None
+        self.loads = 0
+        self.tag = 0x100
+        self.ring_base = None
+        self.ring_size = 0
+        self.next_slot = 0
+        self.cycles = 20000
+        self.compared = []
+        self.axi = DEFAULT_AXI
+
+    # DRAM
+    def put(self, address, data):
+        target = self.later if self.later is not None else self.initial
+        target.write_fast(address, data)
+        self.memory.write_fast(address, data)
+
+    def take(self, size, align=16, gap=256):
+        return self.alloc.take(size, align, gap)
+
+    def fill(self, address, size, byte=CANARY, now=False):
+        data = bytes([byte]) * size
+        if now:
+            self.script.append(f"fill {address:x} {size:x} {byte:x}")
+            self.memory.write_fast(address, data)
+        else:
+            self.put(address, data)
+
+    # EVENT LISTS
+    def put_list(self, codes, layout, order=None):
+        """Stores a tensor as an event list, as a producer layer would have."""
+        if order is None:
+            order = [(strip, slice_index, row) for strip in range(layout.strips)
+                     for slice_index in range(layout.slices) for row in range(layout.rows)]
+        probe = store_list(codes, layout, 0, 0, order)
+        region = self.take(max(len(probe.region_bytes), 16))
+        table = self.take(16 * layout.table_entries())
+        stored = store_list(codes, layout, region, table, order)
+        self.put(region, stored.region_bytes)
+        self.put(table, stored.table_bytes)
+        return stored
+
+    # LAYERS
+    def conv(self, *, in_w, in_h, in_c, out_c, tile_w, tile_h, ksize=3, stride=1, pad=1, carry=False,
+             act=ACT_RELU, relu6_code=0, in_strip_w=None, in_band=None, in_join=1, in_slices=1,
+             out_band=0, density=0.3, inputs=None, input_list=None, weights=None, params=None,
+             ibuf_banks_log2=1, pool=POOL_NONE, pool_avg=0, region_bytes=None, region_slack=256,
+             check=True, **overrides):
+        desc = conv_desc(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, tile_w=tile_w, tile_h=tile_h,
+                         ksize=ksize, stride=stride, pad=pad, carry=carry, act=act, relu6_code=relu6_code,
+                         in_strip_w=in_strip_w, in_band=in_band, in_join=in_join, in_slices=in_slices,
+                         out_band=out_band, ibuf_banks_log2=ibuf_banks_log2, pool=pool, pool_avg=pool_avg)
+
+        # inputs
+        if input_list is not None:
+            inputs = input_list.codes
+            in_layout = input_list.layout
+            if (in_layout.strip_w, in_layout.band, in_layout.slices) != (desc.in_strip_w, desc.in_band,
+                                                                        desc.in_slices):
+                raise ValueError("the layer does not describe the list it reads")
+            desc.in_ptab = input_list.table
+        else:
+            if inputs is None:
+                inputs = random_codes(self.rng, (in_h, in_w, in_c), density)
+            in_layout = desc.input_layout()
+            desc.in_ptab = self.put_list(inputs, in_layout).table
+
+        # weights and parameters
+        if weights is None:
+            weights = self.rng.integers(-128, 128, size=(out_c, in_c, ksize, ksize)).astype(np.int64)
+        sums = conv_sums(inputs, weights, stride, pad)
+        if params is None:
+            params = scaled_params(self.rng, sums)
+        bias, mult, shift = (np.asarray(p, dtype=np.int64) for p in params)
+        layer = Layer(desc, weights, bias, mult, shift)
+        weight_image, desc.weight_words = layer.weight_image()
+        param_image, desc.param_words = layer.param_image()
+        desc.weight_base = 0
+        desc.param_base = desc.weight_words
+        desc.weight_addr = self.take(len(weight_image))
+        self.put(desc.weight_addr, weight_image)
+        desc.param_addr = self.take(len(param_image))
+        self.put(desc.param_addr, param_image)
+
+        # output region and table, filled with a canary so that a missing write shows
+        codes = layer.evaluate(inputs)
+        layout = desc.output_layout()
+        used = len(store_list(codes, layout, 0, 0, desc.fire_order()).region_bytes)
+        if region_bytes is None:
+            desc.out_region_bytes = align16(used) + region_slack
+        else:
+            desc.out_region_bytes = region_bytes(used)
+        desc.out_region = self.take(desc.out_region_bytes + region_slack)
+        desc.out_ptab = self.take(16 * layout.table_entries())
+        self.fill(desc.out_region, desc.out_region_bytes)
+        self.fill(desc.out_ptab, 16 * layout.table_entries())
+
+        for name, value in overrides.items():
+            setattr(desc, name, value)
+        if check and desc.check() != ERR_NONE:
+            raise ValueError(f"{self.name}: descriptor fails check {desc.check():#x}")
+        address = self.take(128)
+        self.put(address, desc.pack())
+        self.block.layers[address] = layer
+
+        layer.address = address
+        layer.inputs = inputs
+        layer.codes = codes
+        layer.layout = layout
+        layer.table = desc.out_ptab
+        layer.used = used
+        self.script.append(f"window {desc.out_region:x} {desc.out_region + desc.out_region_bytes:x}")
+        self.script.append(f"window {desc.out_ptab:x} {desc.out_ptab + 16 * layout.table_entries():x}")
+        weight_beats = (len(weight_image) + len(param_image)) // 16
+        self.cycles += 12 * layer.effectual_macs(inputs) // MULTIPLIERS + 4 * weight_beats + 2 * used + 40000
+        return layer
+
+    # RING
+    def program(self, slots=16, irq_enable=7):
+        self.ring_size = slots
+        if self.ring_base is None:
+            self.ring_base = self.take(16 * slots)
+        self.write(REG_RING_BASE_LO, self.ring_base & 0xFFFFFFFF)
+        self.write(REG_RING_BASE_HI, self.ring_base >> 32)
+        self.write(REG_RING_SIZE, slots)
+        self.write(REG_IRQ_ENABLE, irq_enable)
+        self.write(REG_CTRL, CTRL_ENABLE)
+        self.next_slot = 0
+
+    def push(self, opcode, layer=None, tag=None):
+        if tag is None:
+            self.tag += 1
+            tag = self.tag
+        address = layer.address if layer is not None else 0
+        self.put(self.ring_base + 16 * self.next_slot, command(opcode, tag, address))
+        self.next_slot = (self.next_slot + 1) % self.ring_size
+        return tag
+
+    def go(self):
+        if self.later is not None:
+            self.loads += 1
+            name = f"load{self.loads}.hex"
+            self.files[name] = self.later.hex_text()
+            self.script.append(f"load {name}")
+            self.later = None
+        self.write(REG_RING_HEAD, self.next_slot)
+
+    def write_later(self):
+        """Commands placed from here on are loaded by the testbench while the block runs."""
+        self.later = Memory()
+
+    def write(self, offset, value, applies=True):
+        self.script.append(f"write {offset:03x} {value:x}")
+        if applies:
+            self.block.write(offset, value)
+
+    # CHECKS
+    def expect(self, offset, value, mask=0xFFFFFFFF, label="reg"):
+        self.script.append(f"expect {offset:03x} {value & mask:x} {mask:x} {label}")
+
+    def expect_state(self, label):
+        b = self.block
+        self.expect(REG_RING_TAIL, b.tail, 0xFFFF, f"{label}.RING_TAIL")
+        self.expect(REG_LAST_TAG, b.last_tag, 0xFFFF, f"{label}.LAST_TAG")
+        self.expect(REG_IRQ_STATUS, b.irq_status, 0x7, f"{label}.IRQ_STATUS")
+        self.expect(REG_STATUS, b.status(), STATUS_HALTED, f"{label}.STATUS.HALTED")
+        # Channel and address are defined for AXI errors only.
+        cause_mask = 0xFFFFFFFF if b.err_channel_known or b.err_cause == 0 else 0xFFFF00FF
+        self.expect(REG_ERR_CAUSE, b.err_cause, cause_mask, f"{label}.ERR_CAUSE")
+        if b.err_cause == 0:
+            self.expect(REG_ERR_ADDR_LO, 0, label=f"{label}.ERR_ADDR_LO")
+            self.expect(REG_ERR_ADDR_HI, 0, 0xFF, f"{label}.ERR_ADDR_HI")
+        elif b.err_channel_known:
+            self.script.append(f"expect_range {REG_ERR_ADDR_LO:03x} {b.err_low & 0xFFFFFFFF:x} "
+                               f"{b.err_high & 0xFFFFFFFF:x} {label}.ERR_ADDR_LO")
+            self.expect(REG_ERR_ADDR_HI, b.err_high >> 32, 0xFF, f"{label}.ERR_ADDR_HI")
+        self.script.append(f"expect_irq {int(bool(b.irq_status & b.irq_enable))}")
+
+    def wait_irq(self, label):
+        result = self.block.run()
+        if result not in ("interrupt", "error") and not self.block.irq_status & self.block.irq_enable:
+            raise ValueError(f"{self.name}: the model raises no interrupt at {label}")
+        self.script.append(f"wait_irq {self.cycles}")
+        self.expect_state(label)
+        return result
+
+    def wait_idle(self, label):
+        result = self.block.run()
+        while result == "interrupt":
+            result = self.block.run()
+        if result != "idle":
+            raise ValueError(f"{self.name}: the model is not idle at {label}")
+        self.script.append(f"wait_idle {self.cycles}")
+        self.expect(REG_STATUS, self.block.status(), STATUS_BUSY | STATUS_HALTED, f"{label}.STATUS")
+        self.script.append("axi_idle")
+
+    def acknowledge(self, bits):
+        self.write(REG_IRQ_STATUS, bits)
+        self.script.append(f"expect_irq {int(bool(self.block.irq_status & self.block.irq_enable))}")
+
+    def clear(self):
+        self.script.append("clear_inject")
+        self.block.injections.clear()
+        self.acknowledge(IRQ_ERROR)
+        self.write(REG_CTRL, CTRL_ENABLE | CTRL_CLEAR)
+
+    def inject(self, low, high, is_write, resp, channel):
+        self.script.append(f"inject {low:x} {high:x} {int(is_write)} {resp}")
+        self.block.injections.append(Injection(low, high, is_write, resp, channel))
+
+    def counters(self, label, outcome):
+        self.script.append(f"counters {label} {outcome.macs} {outcome.events}")
+
+    def utilization(self, label, outcome, target):
+        self.script.append(f"utilization {label} {outcome.macs} {target}")
+
+    def compare_layer(self, layer, label):
+        """Expected output region and pointer table, as the final memory must hold them."""
+        desc = layer.desc
+        self.compared.append((layer, label))
+        outcome = [o for o in self.block.outcomes if o.layer is layer and o.stored is not None][-1]
+        tiles = outcome.stored.tiles
+        entries = layer.layout.table_entries()
+        region_map = [f"{address:x} {size:x} {strip:x} {slice_index:x} {row:x}"
+                      for strip, slice_index, row, address, size in tiles if size]
+        table_map = [f"{desc.out_ptab:x} 10 ffff ffff ffff"]
+        for strip in range(layer.layout.strips):
+            for slice_index in range(layer.layout.slices):
+                for row in range(layer.layout.rows):
+                    index = layer.layout.entry_index(strip, slice_index, row)
+                    table_map.append(f"{desc.out_ptab + 16 * index:x} 10 {strip:x} {slice_index:x} {row:x}")
+        table_map.append(f"{desc.out_ptab + 16 * (entries - 1):x} 10 ffff ffff ffff")
+        for kind, base, size, mapping in (("region", desc.out_region, desc.out_region_bytes, region_map),
+                                          ("table", desc.out_ptab, 16 * entries, table_map)):
+            name = f"{label}_{kind}"
+            self.files[f"{name}.hex"] = hex_lines(base, self.memory.read(base, size))
+            self.files[f"{name}.map"] = "\n".join(mapping) + "\n"
+            self.script.append(f"compare {name} {base:x} {size:x} {name}.hex {name}.map")
+
+    # OUTPUT
+    def write_files(self, directory):
+        os.makedirs(directory, exist_ok=True)
+        files = dict(self.files)
+        files["dram.hex"] = self.initial.hex_text()
+        axi = " ".join(str(v) for v in self.axi)
+        # Every read must fall inside a region the case placed in DRAM.
+        regions = [f"read_window {low:x} {high:x}" for low, high in self.alloc.regions]
+        head = [self.script[0], f"watchdog {self.cycles * 2}", f"axi {axi}", "load dram.hex"] + regions
+        files["case.txt"] = "\n".join(head + self.script[1:] + ["end"]) + "\n"
+        for name, text in files.items():
+            with open(os.path.join(directory, name), "w") as handle:
+                handle.write(text)
+
+
+class ListRef:
+    """A layer's output list as the next layer reads it."""
+
+    def __init__(self, layer):
+        self.codes = layer.codes
+        self.layout = layer.layout
+        self.table = layer.table
+
+
+def outcome_of(case, layer):
+    return [o for o in case.block.outcomes if o.layer is layer][-1]
+
+
+def single_layer(case, layer, label="layer"):
+    case.program()
+    case.push(OP_LAYER, layer)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq(f"{label}.irq")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle(f"{label}.idle")
+    case.compare_layer(layer, label)
+    case.counters(label, outcome_of(case, layer))
+
+
+# CASES
+def case_conv3x3_s1_p1_relu(case):
+    layer = case.conv(in_w=16, in_h=16, in_c=16, out_c=32, tile_w=16, tile_h=3, carry=True, act=ACT_RELU)
+    single_layer(case, layer)
+
+
+def case_conv3x3_s1_p0_relu6(case):
+    layer = case.conv(in_w=14, in_h=14, in_c=24, out_c=48, tile_w=6, tile_h=3, pad=0, carry=False,
+                      act=ACT_RELU6, relu6_code=48, density=0.4)
+    single_layer(case, layer)
+
+
+def case_conv3x3_s2_p1_carry(case):
+    layer = case.conv(in_w=24, in_h=24, in_c=16, out_c=32, tile_w=12, tile_h=3, stride=2, pad=1, carry=True,
+                      act=ACT_NONE, density=0.35)
+    single_layer(case, layer)
+
+
+def case_conv3x3_s2_p0_edges(case):
+    # Column and row 15 reach no output under stride 2 without padding.
+    inputs = random_codes(case.rng, (16, 16, 8), 0.25)
+    inputs[15, :, :] = random_codes(case.rng, (16, 8), 0.8)
+    inputs[:, 15, :] = random_codes(case.rng, (16, 8), 0.8)
+    layer = case.conv(in_w=16, in_h=16, in_c=8, out_c=16, tile_w=4, tile_h=3, stride=2, pad=0, carry=False,
+                      act=ACT_RELU, inputs=inputs)
+    single_layer(case, layer)
+
+
+def case_conv3x3_two_groups(case):
+    layer = case.conv(in_w=20, in_h=12, in_c=16, out_c=128, tile_w=10, tile_h=3, carry=True, act=ACT_RELU,
+                      out_band=1)
+    single_layer(case, layer)
+
+
+def case_conv3x3_two_slices(case):
+    layer = case.conv(in_w=12, in_h=9, in_c=8, out_c=640, tile_w=6, tile_h=3, carry=False, act=ACT_NONE,
+                      density=0.4)
+    single_layer(case, layer)
+
+
+def case_conv5x5_passes(case):
+    layer = case.conv(in_w=16, in_h=12, in_c=8, out_c=40, ksize=5, pad=2, tile_w=16, tile_h=3, carry=False,
+                      act=ACT_RELU)
+    single_layer(case, layer)
+
+
+def case_conv5x5_carry(case):
+    layer = case.conv(in_w=16, in_h=14, in_c=8, out_c=32, ksize=5, pad=2, tile_w=16, tile_h=6, carry=True,
+                      act=ACT_NONE)
+    single_layer(case, layer)
+
+
+def case_conv7x7_passes(case):
+    layer = case.conv(in_w=12, in_h=10, in_c=4, out_c=16, ksize=7, pad=3, tile_w=12, tile_h=3, carry=False,
+                      act=ACT_RELU)
+    single_layer(case, layer)
+
+
+def case_multistrip_bands(case):
+    layer = case.conv(in_w=40, in_h=12, in_c=32, out_c=32, tile_w=10, tile_h=3, carry=True, act=ACT_RELU,
+                      in_band=1, in_join=1, out_band=1, density=0.3)
+    # The pad entries keep every table read inside the table, so the lines on
+    # either side answer DECERR.
+    table = layer.desc.in_ptab
+    entries = layer.desc.input_layout().table_entries()
+    case.inject(table - 16, table - 1, False, RESP_DECERR, CHAN_EVT_RD)
+    case.inject(table + 16 * entries, table + 16 * entries + 15, False, RESP_DECERR, CHAN_EVT_RD)
+    single_layer(case, layer)
+
+
+def case_join2(case):
+    layer = case.conv(in_w=32, in_h=9, in_c=16, out_c=16, tile_w=16, tile_h=3, carry=True, act=ACT_RELU,
+                      in_strip_w=8, in_join=2, in_band=1, density=0.3)
+    single_layer(case, layer)
+
+
+def case_eventless_tile(case):
+    # Input rows 4 to 6 belong to carry tile 1, so that tile loads no event.
+    inputs = random_codes(case.rng, (12, 12, 16), 0.3)
+    inputs[4:7, :, :] = 0
+    weights = case.rng.integers(-128, 128, size=(16, 16, 3, 3)).astype(np.int64)
+    bias = case.rng.integers(2000, 60000, size=16)
+    mult = np.full(16, 1 << 12)
+    shift = np.full(16, 20)
+    layer = case.conv(in_w=12, in_h=12, in_c=16, out_c=16, tile_w=12, tile_h=3, carry=True, act=ACT_RELU,
+                      inputs=inputs, weights=weights, params=(bias, mult, shift))
+    single_layer(case, layer)
+
+
+def case_forwarding_dense(case):
+    # Channel 3 is dense, so consecutive events update overlapping windows.
+    inputs = random_codes(case.rng, (12, 24, 8), 0.05)
+    inputs[:, :, 3] = random_codes(case.rng, (12, 24), 1.0)
+    inputs[2:5, 4:20, 5] = random_codes(case.rng, (3, 16), 1.0)
+    layer = case.conv(in_w=24, in_h=12, in_c=8, out_c=16, tile_w=24, tile_h=3, carry=True, act=ACT_NONE,
+                      inputs=inputs)
+    single_layer(case, layer)
+
+
+def case_padded_border(case):
+    inputs = np.zeros((12, 12, 16), dtype=np.int64)
+    border = random_codes(case.rng, (12, 12, 16), 0.7)
+    inputs[0, :, :] = border[0]
+    inputs[11, :, :] = border[11]
+    inputs[:, 0, :] = border[:, 0]
+    inputs[:, 11, :] = border[:, 11]
+    layer = case.conv(in_w=12, in_h=12, in_c=16, out_c=16, tile_w=12, tile_h=3, carry=True, act=ACT_NONE,
+                      inputs=inputs)
+    single_layer(case, layer)
+
+
+def case_zero_chain(case):
+    """A layer whose output is all zero feeds an empty list into a second layer."""
+    in_c, mid_c, out_c = 16, 16, 16
+    bias = np.full(mid_c, -(1 << 28))
+    first = case.conv(in_w=12, in_h=9, in_c=in_c, out_c=mid_c, tile_w=12, tile_h=3, carry=True, act=ACT_RELU,
+                      params=(bias, np.full(mid_c, 1 << 10), np.full(mid_c, 16)), out_band=1)
+    if np.count_nonzero(first.codes):
+        raise ValueError("the first layer must give no output")
+    bias2 = case.rng.integers(-30000, 60000, size=out_c)
+    second = case.conv(in_w=12, in_h=9, in_c=mid_c, out_c=out_c, tile_w=12, tile_h=3, carry=True,
+                       act=ACT_RELU, input_list=ListRef(first),
+                       params=(bias2, np.full(out_c, 1 << 14), np.full(out_c, 20)))
+    if not np.count_nonzero(second.codes):
+        raise ValueError("the second layer must fire its biases")
+    case.program()
+    case.push(OP_LAYER, first)
+    case.push(OP_LAYER, second)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("chain.irq")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("chain.idle")
+    case.compare_layer(first, "first")
+    case.compare_layer(second, "second")
+    case.counters("second", outcome_of(case, second))
+
+
+def case_requant_saturation(case):
+    out_c = 32
+    inputs = random_codes(case.rng, (9, 12, 16), 0.4)
+    weights = case.rng.integers(-128, 128, size=(out_c, 16, 3, 3)).astype(np.int64)
+    bias = case.rng.integers(-1000, 1000, size=out_c)
+    mult = case.rng.integers(1 << 20, 1 << 30, size=out_c)
+    shift = case.rng.integers(8, 20, size=out_c)
+    # shift 0 and 63, and a bias that wraps the sum past 2^31
+    mult[0], shift[0] = 1, 0
+    mult[1], shift[1] = (1 << 31) - 1, 63
+    mult[2], shift[2] = (1 << 31) - 1, 62
+    bias[3] = (1 << 31) - 1 - 2000
+    bias[4] = -(1 << 31) + 2000
+    mult[5], shift[5] = 1, 1
+    layer = case.conv(in_w=12, in_h=9, in_c=16, out_c=out_c, tile_w=12, tile_h=3, carry=True, act=ACT_NONE,
+                      inputs=inputs, weights=weights, params=(bias, mult, shift))
+    single_layer(case, layer)
+
+
+def dma_error_case(case, is_write):
+    """A layer meets an AXI error mid-way. After CLEAR the same layer runs clean into its own region."""
+    inputs = random_codes(case.rng, (24, 16, 16), 0.35)
+    weights = case.rng.integers(-128, 128, size=(32, 16, 3, 3)).astype(np.int64)
+    sums = conv_sums(inputs, weights, 1, 1)
+    params = scaled_params(case.rng, sums)
+    failing = case.conv(in_w=16, in_h=24, in_c=16, out_c=32, tile_w=16, tile_h=3, carry=True, act=ACT_RELU,
+                        inputs=inputs, weights=weights, params=params)
+    clean = case.conv(in_w=16, in_h=24, in_c=16, out_c=32, tile_w=16, tile_h=3, carry=True, act=ACT_RELU,
+                      inputs=inputs, weights=weights, params=params)
+    if is_write:
+        stored = store_list(failing.codes, failing.layout, failing.desc.out_region, 0, failing.desc.fire_order())
+        written = [tile for tile in stored.tiles if tile[4]]
+        address = written[len(written) // 2][3]
+        case.inject(address, address + 15, True, RESP_DECERR, CHAN_EVT_WR)
+    else:
+        layout = failing.desc.input_layout()
+        entry = case.memory.read(failing.desc.in_ptab + 16 * layout.entry_index(0, 0, 12), 16)
+        address = int.from_bytes(entry[0:8], "little")
+        case.inject(address, address + 15, False, RESP_SLVERR, CHAN_EVT_RD)
+    case.program()
+    case.push(OP_LAYER, failing)
+    case.push(OP_LAYER, clean)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("error")
+    case.script.append("axi_idle")
+    case.clear()
+    case.wait_irq("after_clear")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(clean, "clean")
+    case.counters("clean", outcome_of(case, clean))
+
+
+def case_dma_read_error(case):
+    dma_error_case(case, False)
+
+
+def case_dma_write_error(case):
+    dma_error_case(case, True)
+
+
+def error_then_interrupt(case, layer):
+    case.program()
+    case.push(OP_LAYER, layer)
+    case.push(OP_INTERRUPT)
+    case.script.append("mark")
+    case.go()
+    case.wait_irq("error")
+    case.script.append("axi_idle")
+    return case
+
+
+def descriptor_error_case(case, layer):
+    error_then_interrupt(case, layer)
+    # The checks run before the layer reads anything but its descriptor.
+    case.script.append("no_data_traffic")
+    case.clear()
+    case.wait_irq("after_clear")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+
+
+def case_desc_error_carry(case):
+    layer = case.conv(in_w=21, in_h=12, in_c=8, out_c=16, tile_w=21, tile_h=4, carry=True, check=False)
+    descriptor_error_case(case, layer)
+
+
+def case_desc_error_acc(case):
+    layer = case.conv(in_w=84, in_h=6, in_c=8, out_c=128, tile_w=84, tile_h=3, carry=True, check=False,
+                      density=0.1)
+    descriptor_error_case(case, layer)
+
+
+def case_desc_error_tile(case):
+    layer = case.conv(in_w=128, in_h=6, in_c=8, out_c=16, tile_w=64, tile_h=1, stride=2, pad=1, carry=False,
+                      check=False, density=0.05)
+    descriptor_error_case(case, layer)
+
+
+def case_ibuf_overflow(case):
+    # One bank per buffer holds 2,048 events and the first tile loads more.
+    layer = case.conv(in_w=32, in_h=9, in_c=32, out_c=16, tile_w=32, tile_h=3, carry=True, density=0.7,
+                      ibuf_banks_log2=0)
+    if layer.max_tile_events(layer.inputs) <= 2048:
+        raise ValueError("the tile must overflow its buffer")
+    error_then_interrupt(case, layer)
+    case.clear()
+    case.wait_irq("after_clear")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+
+
+def case_out_overflow(case):
+    layer = case.conv(in_w=16, in_h=9, in_c=16, out_c=32, tile_w=16, tile_h=3, carry=True, density=0.4,
+                      region_bytes=lambda used: align16(used // 2))
+    error_then_interrupt(case, layer)
+    case.clear()
+    case.wait_irq("after_clear")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+
+
+def case_bad_opcode(case):
+    case.program()
+    case.push(OP_BARRIER)
+    case.put(case.ring_base + 16, command(0x07, 0x0BAD))
+    case.next_slot = 2
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("error")
+    case.clear()
+    case.wait_irq("after_clear")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+
+
+def case_barrier_wrap(case):
+    """BARRIER and INTERRUPT, an INTERRUPT between layers, and a ring of 4 slots that wraps."""
+    first = case.conv(in_w=12, in_h=9, in_c=16, out_c=16, tile_w=12, tile_h=3, carry=True)
+    second = case.conv(in_w=12, in_h=9, in_c=16, out_c=32, tile_w=12, tile_h=3, carry=True, act=ACT_NONE)
+    case.program(slots=4)
+    case.push(OP_BARRIER)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("barrier")
+    case.script.append("irq_writes_idle")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("barrier.idle")
+
+    case.write_later()
+    case.push(OP_LAYER, first)
+    case.push(OP_INTERRUPT)
+    case.push(OP_LAYER, second)
+    case.go()
+    case.wait_irq("first")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("first.idle")
+    case.compare_layer(first, "first")
+
+    case.write_later()
+    case.push(OP_BARRIER)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("wrap")
+    case.script.append("irq_writes_idle")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("wrap.idle")
+    case.compare_layer(second, "second")
+
+
+def case_interrupt_between(case):
+    """The first INTERRUPT completes while the second layer is still to run."""
+    first = case.conv(in_w=16, in_h=12, in_c=16, out_c=32, tile_w=16, tile_h=3, carry=True)
+    second = case.conv(in_w=16, in_h=12, in_c=16, out_c=32, tile_w=16, tile_h=3, carry=True, act=ACT_NONE)
+    case.program()
+    case.push(OP_LAYER, first)
+    case.push(OP_INTERRUPT)
+    case.push(OP_LAYER, second)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("first")
+    case.acknowledge(IRQ_CMD)
+    case.compare_layer(first, "first")
+    case.wait_irq("second")
+    case.script.append("irq_writes_idle")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(second, "second")
+
+
+def case_reset_mid_traffic(case):
+    """Reset once while reads are outstanding and once while writes are, then run the layer again."""
+    layer = case.conv(in_w=32, in_h=18, in_c=32, out_c=32, tile_w=32, tile_h=3, carry=True, density=0.4)
+    desc = layer.desc
+    case.program()
+    case.push(OP_LAYER, layer)
+    case.push(OP_INTERRUPT)
+    case.go()
+    for reads, writes in ((4, 0), (0, 2)):
+        case.script.append(f"wait_traffic {reads} {writes} {case.cycles}")
+        case.script.append("reset 4")
+        case.block.reset()
+        # The first access follows in the first cycle after reset.
+        case.expect(REG_ID, ID_VALUE, label="after_reset.ID")
+        for offset, name in ((REG_CTRL, "CTRL"), (REG_STATUS, "STATUS"), (REG_RING_BASE_LO, "RING_BASE_LO"),
+                             (REG_RING_BASE_HI, "RING_BASE_HI"), (REG_RING_SIZE, "RING_SIZE"),
+                             (REG_RING_HEAD, "RING_HEAD"), (REG_RING_TAIL, "RING_TAIL"),
+                             (REG_IRQ_STATUS, "IRQ_STATUS"), (REG_IRQ_ENABLE, "IRQ_ENABLE"),
+                             (REG_ERR_CAUSE, "ERR_CAUSE"), (REG_LAST_TAG, "LAST_TAG"),
+                             (REG_CNT_LAYERS, "CNT_LAYERS")):
+            case.expect(offset, 0, label=f"after_reset.{name}")
+        case.script.append("expect_irq 0")
+        case.fill(desc.out_region, desc.out_region_bytes, now=True)
+        case.fill(desc.out_ptab, 16 * layer.layout.table_entries(), now=True)
+        case.program()
+        case.next_slot = 2
+        case.go()
+    case.wait_irq("rerun")
+    case.script.append("irq_writes_idle")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(layer, "rerun")
+
+
+def case_target_56x56(case):
+    layer = case.conv(in_w=56, in_h=56, in_c=64, out_c=64, tile_w=56, tile_h=3, carry=True, act=ACT_RELU,
+                      density=0.5, ibuf_banks_log2=2, in_band=1)
+    case.axi = (150, 250, 50, 100, 5, 5, 5, 5, 5)
+    case.program()
+    case.push(OP_LAYER, layer)
+    case.push(OP_INTERRUPT)
+    case.script.append("mark")
+    case.go()
+    case.wait_irq("irq")
+    case.script.append("irq_writes_idle")
+    outcome = outcome_of(case, layer)
+    case.utilization("target_56x56", outcome, 80)
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(layer, "target")
+    case.counters("target", outcome)
+
+
+def case_input_two_slices(case):
+    # The list holds channels 0 to 23 and 24 to 47 as two slices, so channel block 0 is split between them.
+    layer = case.conv(in_w=20, in_h=9, in_c=48, out_c=32, tile_w=10, tile_h=3, carry=True, in_slices=2,
+                      in_band=1, density=0.3)
+    single_layer(case, layer)
+
+
+def case_wide_band_drop(case):
+    # Bands of 3 columns against a halo of 1: the loader drops the band columns outside the frame.
+    layer = case.conv(in_w=30, in_h=9, in_c=16, out_c=16, tile_w=10, tile_h=3, carry=True, in_band=3, out_band=3,
+                      density=0.4)
+    single_layer(case, layer)
+
+
+def case_param_error(case):
+    out_c = 16
+    inputs = random_codes(case.rng, (9, 12, 8), 0.3)
+    weights = case.rng.integers(-128, 128, size=(out_c, 8, 3, 3)).astype(np.int64)
+    bias, mult, shift = scaled_params(case.rng, conv_sums(inputs, weights, 1, 1))
+    mult[5] = 0
+    mult[11] = -3
+    layer = case.conv(in_w=12, in_h=9, in_c=8, out_c=out_c, tile_w=12, tile_h=3, carry=True, inputs=inputs,
+                      weights=weights, params=(bias, mult, shift))
+    error_then_interrupt(case, layer)
+    case.clear()
+    case.wait_irq("after_clear")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+
+
+def case_abort_mid_layer(case):
+    """ABORT while the layer writes its output, then a clean layer after enabling again."""
+    aborted = case.conv(in_w=32, in_h=18, in_c=32, out_c=32, tile_w=32, tile_h=3, carry=True, density=0.4)
+    clean = case.conv(in_w=16, in_h=9, in_c=16, out_c=32, tile_w=16, tile_h=3, carry=True, act=ACT_NONE)
+    case.program()
+    case.push(OP_LAYER, aborted)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.script.append(f"wait_traffic 0 1 {case.cycles}")
+    case.expect(REG_STATUS, 1, 1, "before_abort.STATUS.BUSY")
+    case.write(REG_CTRL, CTRL_ENABLE | CTRL_ABORT)
+    case.wait_irq("abort")
+    case.script.append("axi_idle")
+    case.expect(REG_CTRL, 0, 7, "abort.CTRL")
+    case.expect(REG_STATUS, 0, 7, "abort.STATUS")
+    case.acknowledge(IRQ_ABORTED)
+    case.write(REG_CTRL, CTRL_ENABLE)
+    case.write_later()
+    case.push(OP_LAYER, clean)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("clean")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(clean, "clean")
+
+
+def case_registers(case):
+    """Register access rules of the interface specification."""
+    s = case.script
+    case.expect(REG_ID, ID_VALUE, label="ID")
+    for offset in (0x03C, 0x064, 0x100, 0xFFC):
+        s.append(f"expect_slverr {offset:03x} 0")
+        s.append(f"expect_slverr {offset:03x} 1")
+    case.write(REG_ID, 0x12345678, applies=False)
+    case.expect(REG_ID, ID_VALUE, label="ID.after_write")
+    case.write(REG_RING_TAIL, 5, applies=False)
+    case.expect(REG_RING_TAIL, 0, label="RING_TAIL.after_write")
+    s.append(f"write_strb {REG_RING_SIZE:03x} 1234 1")
+    case.expect(REG_RING_SIZE, 0x34, 0xFFFF, "RING_SIZE.byte0")
+    s.append(f"write_strb {REG_RING_SIZE:03x} ab00 2")
+    case.expect(REG_RING_SIZE, 0xAB34, 0xFFFF, "RING_SIZE.byte1")
+    case.write(REG_RING_SIZE, 8)
+    case.write(REG_RING_BASE_LO, 0x1234567F)
+    case.expect(REG_RING_BASE_LO, 0x12345670, label="RING_BASE_LO")
+    case.write(REG_RING_BASE_HI, 0xAB)
+    case.expect(REG_RING_BASE_HI, 0xAB, 0xFF, "RING_BASE_HI")
+    case.write(REG_RING_HEAD, 9)
+    case.expect(REG_RING_HEAD, 0, 0xFFFF, "RING_HEAD.over_size")
+    case.write(REG_RING_HEAD, 7)
+    case.expect(REG_RING_HEAD, 7, 0xFFFF, "RING_HEAD")
+    case.write(REG_RING_BASE_LO, 0x100)
+    case.expect(REG_RING_HEAD, 0, 0xFFFF, "RING_HEAD.after_base")
+    case.expect(REG_RING_TAIL, 0, 0xFFFF, "RING_TAIL.after_base")
+    case.write(REG_IRQ_ENABLE, 5)
+    case.expect(REG_IRQ_ENABLE, 5, 7, "IRQ_ENABLE")
+
+    # A disabled ring fetches nothing.
+    layer = case.conv(in_w=16, in_h=9, in_c=16, out_c=16, tile_w=16, tile_h=3, carry=True)
+    case.program(irq_enable=0)
+    case.write(REG_CTRL, 0)
+    case.push(OP_BARRIER)
+    case.push(OP_INTERRUPT)
+    case.go()
+    s.append("wait_cycles 400")
+    case.expect(REG_RING_TAIL, 0, 0xFFFF, "disabled.RING_TAIL")
+    case.expect(REG_STATUS, 0, 1, "disabled.STATUS.BUSY")
+    s.append("axi_idle")
+
+    # An interrupt with its enable clear sets the status bit only.
+    case.write(REG_CTRL, CTRL_ENABLE)
+    case.expect(REG_CTRL, CTRL_ENABLE, 7, "CTRL")
+    case.wait_idle("masked")
+    case.expect(REG_IRQ_STATUS, IRQ_CMD, 7, "masked.IRQ_STATUS")
+    s.append("expect_irq 0")
+    case.write(REG_IRQ_ENABLE, IRQ_CMD)
+    s.append("expect_irq 1")
+    case.acknowledge(IRQ_CMD)
+
+    # Ring registers hold while busy.
+    case.push(OP_LAYER, layer)
+    case.push(OP_INTERRUPT)
+    case.go()
+    s.append(f"wait_traffic 1 0 {case.cycles}")
+    case.expect(REG_STATUS, 1, 1, "busy.STATUS.BUSY")
+    case.write(REG_RING_SIZE, 5, applies=False)
+    case.write(REG_RING_BASE_LO, 0x200, applies=False)
+    case.expect(REG_RING_SIZE, case.ring_size, 0xFFFF, "busy.RING_SIZE")
+    case.expect(REG_RING_BASE_LO, case.ring_base & 0xFFFFFFFF, label="busy.RING_BASE_LO")
+    case.wait_irq("layer")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(layer, "layer")
+
+
+def case_random_conv(case):
+    """A random legal CONV layer: kernel, stride, padding, tiling, strips, bands and channels."""
+    rng = case.rng
+    while True:
+        ksize = int(rng.choice([3, 3, 3, 5, 7]))
+        stride = int(rng.choice([1, 2]))
+        pad = int(rng.integers(0, ksize // 2 + 1))
+        out_c = int(rng.choice([4, 16, 40, 64, 100, 128, 192]))
+        out_w = int(rng.integers(3, 40))
+        out_h = int(rng.integers(3, 20))
+        in_w = (out_w - 1) * stride + ksize - 2 * pad + int(rng.integers(0, stride))
+        in_h = (out_h - 1) * stride + ksize - 2 * pad + int(rng.integers(0, stride))
+        if min(in_w, in_h) < 1:
+            continue
+        groups = min(9, ceil_div(out_c, 64))
+        passes = ceil_div(ksize, 3) ** 2
+        in_c = int(rng.integers(1, min(48, (256 - groups) // (groups * passes)) + 1))
+        carry = bool(rng.random() < 0.5)
+        tile_h = 3 * int(rng.integers(1, 3)) if carry else int(rng.integers(1, 7))
+        if carry and tile_h < ksize - 1:
+            tile_h = 6
+        rows = ceil_div(tile_h, 3)
+        widest = min(3 * (28 // (groups * rows)), (128 - ksize) // stride + 1)
+        if widest < 1:
+            continue
+        tile_w = int(rng.integers(1, min(widest, out_w) + 1))
+        in_join = int(rng.choice([1, 2])) if tile_w * stride % 2 == 0 else 1
+        halo = max(pad, ksize - stride - pad, 0)
+        in_band = min(3, halo + int(rng.integers(0, 2)))
+        act = int(rng.integers(0, 3))
+        relu6_code = int(rng.integers(1, 128)) if act == ACT_RELU6 else 0
+        desc = conv_desc(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, tile_w=tile_w, tile_h=tile_h, ksize=ksize,
+                         stride=stride, pad=pad, carry=carry, act=act, relu6_code=relu6_code, in_join=in_join,
+                         in_band=in_band, out_band=int(rng.integers(0, 4)), ibuf_banks_log2=2)
+        desc.weight_words = groups * passes * in_c
+        desc.param_base = desc.weight_words
+        desc.param_words = groups
+        if desc.check() == ERR_NONE:
+            break
+    # Keep the densest input tile well inside its buffer.
+    frames = [(min(bottom, in_h - 1) - max(top, 0) + 1) * (min(right, in_w - 1) - max(left, 0) + 1)
+              for top, bottom in (desc.input_rows(t) for t in range(desc.tiles))
+              for left, right in (desc.input_cols(j) for j in range(desc.strips))]
+    density = min(float(rng.uniform(0.05, 0.5)), 0.7 * desc.ibuf_events() / (max(frames) * in_c))
+    layer = case.conv(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, tile_w=tile_w, tile_h=tile_h, ksize=ksize,
+                      stride=stride, pad=pad, carry=carry, act=act, relu6_code=relu6_code, in_join=in_join,
+                      in_band=in_band, out_band=desc.out_band, ibuf_banks_log2=2, density=density)
+    case.script.append(f"note K {ksize} S {stride} pad {pad} in {in_w}x{in_h}x{in_c} out_c {out_c} "
+                       f"tile {tile_w}x{tile_h} carry {int(carry)} join {in_join} band {in_band} "
+                       f"out_band {desc.out_band} act {act} density {density:.2f}")
+    single_layer(case, layer)
+
+
+CASES = {
+    "conv3x3_s1_p1_relu": (101, case_conv3x3_s1_p1_relu),
+    "conv3x3_s1_p0_relu6": (102, case_conv3x3_s1_p0_relu6),
+    "conv3x3_s2_p1_carry": (103, case_conv3x3_s2_p1_carry),
+    "conv3x3_s2_p0_edges": (104, case_conv3x3_s2_p0_edges),
+    "conv3x3_two_groups": (105, case_conv3x3_two_groups),
+    "conv3x3_two_slices": (106, case_conv3x3_two_slices),
+    "conv5x5_passes": (107, case_conv5x5_passes),
+    "conv5x5_carry": (108, case_conv5x5_carry),
+    "conv7x7_passes": (109, case_conv7x7_passes),
+    "multistrip_bands": (110, case_multistrip_bands),
+    "join2": (111, case_join2),
+    "eventless_tile": (112, case_eventless_tile),
+    "forwarding_dense": (113, case_forwarding_dense),
+    "padded_border": (114, case_padded_border),
+    "zero_chain": (115, case_zero_chain),
+    "requant_saturation": (116, case_requant_saturation),
+    "dma_read_error": (117, case_dma_read_error),
+    "dma_write_error": (118, case_dma_write_error),
+    "desc_error_carry": (119, case_desc_error_carry),
+    "desc_error_acc": (120, case_desc_error_acc),
+    "desc_error_tile": (121, case_desc_error_tile),
+    "ibuf_overflow": (122, case_ibuf_overflow),
+    "out_overflow": (123, case_out_overflow),
+    "bad_opcode": (124, case_bad_opcode),
+    "barrier_wrap": (125, case_barrier_wrap),
+    "interrupt_between": (126, case_interrupt_between),
+    "reset_mid_traffic": (127, case_reset_mid_traffic),
+    "target_56x56": (128, case_target_56x56),
+    "input_two_slices": (129, case_input_two_slices),
+    "wide_band_drop": (130, case_wide_band_drop),
+    "param_error": (131, case_param_error),
+    "abort_mid_layer": (132, case_abort_mid_layer),
+    "registers": (133, case_registers),
+}
+CASES.update({f"random_conv_{index}": (200 + index, case_random_conv) for index in range(1, 13)})
+
+
+def build(name):
+    seed, function = CASES[name]
+    case = Case(name, seed)
+    function(case)
+    return case
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write top-level test cases for the testbench.")
+    parser.add_argument("--out", required=True, help="directory that receives one folder per case")
+    parser.add_argument("--list", action="store_true", help="print the case names")
+    parser.add_argument("cases", nargs="*", help="cases to write, all when none is named")
+    args = parser.parse_args()
+    if args.list:
+        print("\n".join(CASES))
+        return 0
+    for name in args.cases or CASES:
+        if name not in CASES:
+            print(f"unknown case {name}", file=sys.stderr)
+            return 1
+        build(name).write_files(os.path.join(args.out, name))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

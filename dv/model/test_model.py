@@ -1,0 +1,419 @@
+#!/usr/bin/env python3
+import os
+import sys
+import unittest
+
+import numpy as np
+from numpy.lib.stride_tricks import sliding_window_view
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import cmb_model as m  # noqa: E402
+import gen_cases  # noqa: E402
+
+
+def random_int8(rng, shape, density=1.0):
+    values = rng.integers(-128, 128, size=shape)
+    return np.where(rng.random(shape) < density, values, 0).astype(np.int64)
+
+
+def numpy_conv(inputs, weights, stride, pad):
+    """Direct convolution through sliding windows, kept apart from the model's loop over taps."""
+    kernel = weights.shape[2]
+    padded = np.pad(inputs, ((pad, pad), (pad, pad), (0, 0)))
+    windows = sliding_window_view(padded, (kernel, kernel), axis=(0, 1))[::stride, ::stride]
+    sums = np.einsum("yxcij,fcij->yxf", windows.astype(np.int64), weights.astype(np.int64))
+    return (sums + 2**31) % 2**32 - 2**31
+
+
+def onnx_conv(inputs, weights, stride, pad):
+    import onnx
+    import onnxruntime
+    from onnx import TensorProto, helper
+
+    x = np.ascontiguousarray(inputs.transpose(2, 0, 1)[None].astype(np.int8))
+    w = weights.astype(np.int8)
+    kernel = weights.shape[2]
+    out_shape = [1, weights.shape[0], (inputs.shape[0] + 2 * pad - kernel) // stride + 1,
+                 (inputs.shape[1] + 2 * pad - kernel) // stride + 1]
+    node = helper.make_node("ConvInteger", ["x", "w", "x_zero", "w_zero"], ["y"],
+                            strides=[stride, stride], pads=[pad] * 4)
+    graph = helper.make_graph(
+        [node], "conv",
+        [helper.make_tensor_value_info("x", TensorProto.INT8, list(x.shape)),
+         helper.make_tensor_value_info("w", TensorProto.INT8, list(w.shape))],
+        [helper.make_tensor_value_info("y", TensorProto.INT32, out_shape)],
+        initializer=[helper.make_tensor("x_zero", TensorProto.INT8, [], [0]),
+                     helper.make_tensor("w_zero", TensorProto.INT8, [], [0])])
+    model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 13)])
+    onnx.checker.check_model(model)
+    session = onnxruntime.InferenceSession(model.SerializeToString(), providers=["CPUExecutionProvider"])
+    result = session.run(None, {"x": x, "w": w})[0]
+    return result[0].transpose(1, 2, 0).astype(np.int64)
+
+
+def conv_shapes(rng, count):
+    shapes = []
+    for index in range(count):
+        kernel = [1, 3, 3, 5, 7][index % 5]
+        stride = 1 + index // 5 % 2
+        pad = 0 if kernel == 1 else [0, 1, kernel // 2][index % 3]
+        height = int(rng.integers(kernel, kernel + 12))
+        width = int(rng.integers(kernel, kernel + 12))
+        shapes.append((height, width, int(rng.integers(1, 20)), int(rng.integers(1, 24)), kernel, stride, pad))
+    return shapes
+
+
+class ConvolutionTest(unittest.TestCase):
+    def test_against_onnxruntime(self):
+        rng = np.random.default_rng(1)
+        for height, width, in_c, out_c, kernel, stride, pad in conv_shapes(rng, 30):
+            inputs = random_int8(rng, (height, width, in_c), rng.choice([0.03, 0.5, 1.0]))
+            weights = random_int8(rng, (out_c, in_c, kernel, kernel))
+            with self.subTest(shape=(height, width, in_c, out_c, kernel, stride, pad)):
+                expected = onnx_conv(inputs, weights, stride, pad)
+                np.testing.assert_array_equal(m.conv_sums(inputs, weights, stride, pad), expected)
+
+    def test_against_numpy(self):
+        rng = np.random.default_rng(2)
+        for height, width, in_c, out_c, kernel, stride, pad in conv_shapes(rng, 40):
+            inputs = random_int8(rng, (height, width, in_c), 0.5)
+            weights = random_int8(rng, (out_c, in_c, kernel, kernel))
+            with self.subTest(shape=(height, width, in_c, out_c, kernel, stride, pad)):
+                np.testing.assert_array_equal(m.conv_sums(inputs, weights, stride, pad),
+                                              numpy_conv(inputs, weights, stride, pad))
+
+    def test_extreme_values(self):
+        inputs = np.full((9, 9, 64), -128, dtype=np.int64)
+        weights = np.full((4, 64, 7, 7), -128, dtype=np.int64)
+        expected = onnx_conv(inputs, weights, 1, 3)
+        np.testing.assert_array_equal(m.conv_sums(inputs, weights, 1, 3), expected)
+        self.assertEqual(int(expected.max()), 49 * 64 * 128 * 128)
+
+    def test_sums_wrap(self):
+        inputs = np.full((7, 7, 4096), 127, dtype=np.int64)
+        weights = np.full((1, 4096, 7, 7), 127, dtype=np.int64)
+        exact = 49 * 4096 * 127 * 127
+        self.assertGreater(exact, 2**31)
+        self.assertEqual(int(m.conv_sums(inputs, weights)[0, 0, 0]), (exact + 2**31) % 2**32 - 2**31)
+
+    def test_depthwise(self):
+        rng = np.random.default_rng(3)
+        for stride in (1, 2):
+            inputs = random_int8(rng, (11, 10, 7), 0.5)
+            weights = random_int8(rng, (7, 3, 3))
+            full = np.zeros((7, 7, 3, 3), dtype=np.int64)
+            for channel in range(7):
+                full[channel, channel] = weights[channel]
+            np.testing.assert_array_equal(m.depthwise_sums(inputs, weights, stride, 1),
+                                          numpy_conv(inputs, full, stride, 1))
+
+    def test_fully_connected(self):
+        rng = np.random.default_rng(4)
+        vector = random_int8(rng, 300, 0.3)
+        weights = random_int8(rng, (70, 300))
+        expected = [sum(int(weights[n, i]) * int(vector[i]) for i in range(300)) for n in range(70)]
+        np.testing.assert_array_equal(m.fc_sums(vector, weights), expected)
+
+
+class RequantizationTest(unittest.TestCase):
+    def test_ties_round_up(self):
+        self.assertEqual(m.requantize_scalar(3, 0, 1, 1, m.ACT_NONE), 2)
+        self.assertEqual(m.requantize_scalar(-3, 0, 1, 1, m.ACT_NONE), -1)
+        self.assertEqual(m.requantize_scalar(-1, 0, 1, 1, m.ACT_NONE), 0)
+        self.assertEqual(m.requantize_scalar(5, 0, 3, 2, m.ACT_NONE), 4)
+        self.assertEqual(m.requantize_scalar(-5, 0, 3, 2, m.ACT_NONE), -4)
+        self.assertEqual(m.requantize_scalar(-6, 0, 1, 2, m.ACT_NONE), -1)
+        self.assertEqual(int(m.requantize(3, 0, 1, 1, m.ACT_NONE)), 2)
+        self.assertEqual(int(m.requantize(-3, 0, 1, 1, m.ACT_NONE)), -1)
+
+    def test_saturation(self):
+        self.assertEqual(m.requantize_scalar(1000, 0, 1, 0, m.ACT_NONE), 127)
+        self.assertEqual(m.requantize_scalar(-1000, 0, 1, 0, m.ACT_NONE), -128)
+        self.assertEqual(m.requantize_scalar(2**31 - 1, 0, 2**31 - 1, 0, m.ACT_NONE), 127)
+        self.assertEqual(m.requantize_scalar(-2**31, 0, 2**31 - 1, 0, m.ACT_NONE), -128)
+        self.assertEqual(m.requantize_scalar(1000, 0, 1, 0, m.ACT_RELU), 127)
+        self.assertEqual(m.requantize_scalar(1000, 0, 1, 0, m.ACT_RELU6, 48), 48)
+        self.assertEqual(m.requantize_scalar(-1000, 0, 1, 0, m.ACT_RELU6, 48), 0)
+        self.assertEqual(m.requantize_scalar(-1, 0, 1, 0, m.ACT_RELU), 0)
+
+    def test_shift_limits(self):
+        self.assertEqual(m.requantize_scalar(77, 0, 1, 0, m.ACT_NONE), 77)
+        self.assertEqual(m.requantize_scalar(-77, 0, 1, 0, m.ACT_NONE), -77)
+        # shift 63: only products of at least 2^62 round to 1
+        self.assertEqual(m.requantize_scalar(2**31 - 1, 0, 2**31 - 1, 63, m.ACT_NONE), 0)
+        self.assertEqual(m.requantize_scalar(-2**31, 0, 2**31 - 1, 63, m.ACT_NONE), 0)
+        self.assertEqual(m.requantize_scalar(2**31 - 1, 0, 2**31 - 1, 62, m.ACT_NONE), 1)
+        self.assertEqual(int(m.requantize(2**31 - 1, 0, 2**31 - 1, 63, m.ACT_NONE)), 0)
+        self.assertEqual(int(m.requantize(-2**31, 0, 2**31 - 1, 62, m.ACT_NONE)), -1)
+        self.assertEqual(m.requantize_scalar(-2**31, 0, 2**31 - 1, 62, m.ACT_NONE), -1)
+
+    def test_bias_wraps(self):
+        self.assertEqual(m.requantize_scalar(10, 2**31 - 5, 1, 0, m.ACT_NONE), -128)
+        self.assertEqual(m.requantize_scalar(-10, -2**31 + 5, 1, 0, m.ACT_NONE), 127)
+        self.assertEqual(int(m.requantize(10, 2**31 - 5, 1, 0, m.ACT_NONE)), -128)
+
+    def test_vector_matches_scalar(self):
+        rng = np.random.default_rng(5)
+        sums = np.concatenate([rng.integers(-2**31, 2**31, 4000), [-2**31, 2**31 - 1, 0, 1, -1]])
+        bias = np.concatenate([rng.integers(-2**31, 2**31, 4000), [0, 0, 0, 0, 0]])
+        mult = np.concatenate([rng.integers(1, 2**31, 4000), [2**31 - 1, 2**31 - 1, 1, 1, 1]])
+        shift = np.concatenate([rng.integers(0, 64, 4000), [63, 0, 0, 1, 1]])
+        for act in (m.ACT_NONE, m.ACT_RELU, m.ACT_RELU6):
+            vector = m.requantize(sums, bias, mult, shift, act, 100)
+            scalar = [m.requantize_scalar(int(a), int(b), int(c), int(d), act, 100)
+                      for a, b, c, d in zip(sums, bias, mult, shift)]
+            np.testing.assert_array_equal(vector, scalar)
+
+
+class PoolingTest(unittest.TestCase):
+    def test_max_pool_after_requantization(self):
+        rng = np.random.default_rng(6)
+        sums = rng.integers(-5000, 5000, size=(9, 11, 5))
+        bias = rng.integers(-100, 100, 5)
+        mult = rng.integers(1, 2**20, 5)
+        shift = np.full(5, 16)
+        for pool in (m.POOL_2X2, m.POOL_3X3):
+            pooled = m.fire(sums, bias, mult, shift, m.ACT_NONE, pool=pool)
+            codes = m.requantize(sums, bias, mult, shift, m.ACT_NONE)
+            for py, px, rows, cols in m.pool_windows(9, 11, pool):
+                np.testing.assert_array_equal(pooled[py, px], codes[rows.start:rows.stop, cols.start:cols.stop].max(
+                    axis=(0, 1)))
+            self.assertEqual(pooled.shape[:2], m.pooled_size(9, 11, pool))
+
+    def test_average_pool(self):
+        codes = np.array([[[127], [127]], [[127], [-128]]])
+        # 3x3 pooling at a corner holds 4 outputs: (127 * 3 - 128) / 4 = 63.25
+        pooled = m.fire(codes, [0], [1], [0], m.ACT_NONE, pool=m.POOL_3X3, pool_avg=True)
+        self.assertEqual(int(pooled[0, 0, 0]), 63)
+        three = np.array([[[-128], [-128], [-128]]])
+        self.assertEqual(int(m.fire(three, [0], [1], [0], m.ACT_NONE, pool=m.POOL_3X3, pool_avg=True)[0, 1, 0]), -128)
+        for count in range(1, 10):
+            for total in (-128 * count, 127 * count, count):
+                value = (total * m.AVG_RECIPROCAL[count] + 2**15) >> 16
+                self.assertLessEqual(abs(value - total / count), 0.5 + 1e-9)
+
+    def test_residual_and_global(self):
+        self.assertEqual(int(m.residual_add(100, 100, 1, 1, 1, m.ACT_NONE)), 100)
+        self.assertEqual(int(m.residual_add(127, 127, 3, 3, 1, m.ACT_NONE)), 127)
+        self.assertEqual(int(m.residual_add(-3, 0, 1, 1, 1, m.ACT_NONE)), -1)
+        codes = np.ones((4, 4, 2), dtype=np.int64)
+        codes[:, :, 1] = -1
+        np.testing.assert_array_equal(m.global_average(codes, [4096, 4096], 16, m.ACT_NONE), [1, -1])
+
+
+class PacketTest(unittest.TestCase):
+    def round_trip(self, density, order, seed):
+        rng = np.random.default_rng(seed)
+        height, width, channels = 5, 70, 100
+        codes = random_int8(rng, (height, width, channels), density)
+        layout = m.ListLayout(height, width, channels, 24, 2, m.slice_bounds(channels, 36), order)
+        fire_order = [(s, c, r) for s in range(layout.strips) for c in range(layout.slices) for r in range(height)]
+        stored = m.store_list(codes, layout, 0x40_0000_0000, 0x40_0010_0000, fire_order)
+        memory = m.Memory()
+        memory.write_fast(stored.region, stored.region_bytes)
+        memory.write_fast(stored.table, stored.table_bytes)
+        np.testing.assert_array_equal(m.read_list(memory, layout, stored.table), codes)
+        self.assertEqual(stored.table_bytes[:16], bytes(16))
+        self.assertEqual(stored.table_bytes[-16:], bytes(16))
+        self.assertEqual(len(stored.region_bytes) % 16, 0)
+        return codes, stored
+
+    def test_densities(self):
+        for density in (0.0, 0.03, 0.5, 1.0):
+            for order in ("row", "chan"):
+                with self.subTest(density=density, order=order):
+                    codes, stored = self.round_trip(density, order, int(density * 100) + len(order))
+                    if density == 0.0:
+                        self.assertEqual(stored.region_bytes, b"")
+
+    def test_packet_bytes(self):
+        data = m.encode_packets([(5, 33, 7), (5, 34, -1), (5, 3, 9), (6, 0, 1)], "row")
+        self.assertEqual(data[:4], (5 | 0 << 12).to_bytes(4, "little"))
+        self.assertEqual(data[4:8], (1 << 3).to_bytes(4, "little"))
+        self.assertEqual(data[8:12], bytes([9, 0, 0, 0]))
+        self.assertEqual(data[12:16], (5 | 32 << 12).to_bytes(4, "little"))
+        self.assertEqual(data[16:20], (0b110).to_bytes(4, "little"))
+        self.assertEqual(data[20:24], bytes([7, 0xFF, 0, 0]))
+        self.assertEqual(len(data), 36)
+        chan = m.encode_packets([(40, 2, 5), (10, 2, 6), (41, 2, 7)], "chan", first_column=8)
+        self.assertEqual(chan[:4], (8 | 2 << 12).to_bytes(4, "little"))
+        self.assertEqual(chan[4:8], (1 << 2).to_bytes(4, "little"))
+        self.assertEqual(chan[12:16], (40 | 2 << 12).to_bytes(4, "little"))
+        self.assertEqual(chan[16:20], 0b11.to_bytes(4, "little"))
+        self.assertEqual(sorted(m.decode_packets(chan, "chan")), [(10, 2, 6), (40, 2, 5), (41, 2, 7)])
+
+    def test_segments(self):
+        layout = m.ListLayout(1, 14, 8, 6, 2, [(0, 8)])
+        self.assertEqual(layout.segments(0), [(0, 2), (2, 4), (4, 6)])
+        self.assertEqual(layout.segments(2), [(12, 14), (14, 14), (14, 14)])
+        narrow = m.ListLayout(1, 15, 8, 6, 2, [(0, 8)])
+        self.assertEqual(narrow.segments(2), [(12, 14), (14, 14), (14, 15)])
+
+    def test_empty_tiles_keep_running_address(self):
+        codes = np.zeros((3, 8, 4), dtype=np.int64)
+        codes[1, 2, 0] = 5
+        layout = m.ListLayout(3, 8, 4, 8, 0, [(0, 4)])
+        stored = m.store_list(codes, layout, 0x1000, 0x2000, [(0, 0, 0), (0, 0, 1), (0, 0, 2)])
+        entries = [stored.table_bytes[16 * i:16 * i + 16] for i in range(5)]
+        self.assertEqual(int.from_bytes(entries[1][:8], "little"), 0x1000)
+        self.assertEqual(int.from_bytes(entries[2][:8], "little"), 0x1000)
+        self.assertEqual(int.from_bytes(entries[2][10:14], "little"), 3)
+        self.assertEqual(int.from_bytes(entries[3][:8], "little"), 0x1010)
+        self.assertEqual(entries[3][8:], bytes(8))
+        self.assertEqual(stored.region_bytes, m.encode_packets([(2, 0, 5)], "row") + bytes(4))
+
+
+class ImageTest(unittest.TestCase):
+    def test_conv_weight_round_trip(self):
+        rng = np.random.default_rng(7)
+        for kernel, out_c, in_c, int4 in ((3, 64, 5, 0), (3, 130, 3, 0), (5, 40, 4, 0), (7, 16, 2, 0),
+                                          (3, 600, 2, 0), (3, 70, 5, 1)):
+            desc = m.LayerDesc(ksize=kernel, pad=kernel // 2, in_c=in_c, out_c=out_c, int4=int4)
+            low, high = (-8, 8) if int4 else (-128, 128)
+            weights = rng.integers(low, high, size=(out_c, in_c, kernel, kernel))
+            image, words = m.conv_weight_image(desc, weights)
+            self.assertEqual(len(image), m.NUM_PE * words * m.WORD_BYTES)
+            np.testing.assert_array_equal(m.decode_conv_weights(desc, image), weights)
+
+    def test_conv_weight_placement(self):
+        desc = m.LayerDesc(ksize=5, pad=2, in_c=3, out_c=130)
+        weights = np.zeros((130, 3, 5, 5), dtype=np.int64)
+        weights[64 + 4 * 7 + 2, 1, 4, 3] = -5
+        image, words = m.conv_weight_image(desc, weights)
+        # group 1, pass 3 (kernel rows 3 to 5, columns 3 to 5), channel 1, PE 7, lane 2, position (1, 0)
+        index = ((0 * 3 + 1) * 4 + 3) * 3 + 1
+        offset = (7 * words + index) * m.WORD_BYTES + 9 * 2 + 3
+        self.assertEqual(image[offset], 0xFB)
+        self.assertEqual(sum(1 for byte in image if byte), 1)
+
+    def test_param_word(self):
+        desc = m.LayerDesc(in_c=4, out_c=70)
+        bias = np.arange(70) - 35
+        mult = np.arange(70) + 1000
+        shift = np.arange(70) % 64
+        image, words = m.param_image(desc, bias, mult, shift)
+        self.assertEqual(words, 2)
+        word = int.from_bytes(image[(1 * words + 1) * 36:(1 * words + 2) * 36], "little")
+        channel = 64 + 4 + 1
+        self.assertEqual((word >> 72) & 0xFFFFFFFF, (int(bias[channel]) & 0xFFFFFFFF))
+        self.assertEqual((word >> 104) & 0xFFFFFFFF, int(mult[channel]))
+        self.assertEqual((word >> 136) & 0xFF, int(shift[channel]))
+
+    def test_pw_weight_placement(self):
+        desc = m.LayerDesc(mode=m.MODE_PW, ksize=1, pad=0, in_c=3, out_c=70, groups_e=2, groups_g=3, pe_filters=12)
+        weights = np.zeros((70, 3, 1, 1), dtype=np.int64)
+        # slice 1 starts at filter 36; image PE 2, multiplier 2, lane 1 holds filter 36 + 24 + 9
+        weights[69, 2, 0, 0] = 7
+        image, words = m.pw_weight_image(desc, weights)
+        self.assertEqual(words, 2 * 3)
+        self.assertEqual(image[(2 * words + 1 * 3 + 2) * m.WORD_BYTES + 9 * 1 + 2], 7)
+        self.assertEqual(sum(1 for byte in image if byte), 1)
+
+    def test_fc_entries_decode(self):
+        rng = np.random.default_rng(8)
+        weights = random_int8(rng, (200, 19), 0.3)
+        desc = m.LayerDesc(mode=m.MODE_FC, ksize=1, pad=0, out_c=200, fc_inputs=19, fc_ptr_base=0, fc_entry_base=3)
+        image, words = m.fc_weight_image(desc, weights)
+        decoded = np.zeros_like(weights)
+        for pe in range(m.NUM_PE):
+            block = [int.from_bytes(image[(pe * words + k) * 36:(pe * words + k + 1) * 36], "little")
+                     for k in range(words)]
+            for i in range(19):
+                pointer = (block[i // 8] >> (36 * (i % 8))) & (2**36 - 1)
+                first, count = pointer & 0x1FF, (pointer >> 9) & 0x1FF
+                for word in block[3 + first:3 + first + count]:
+                    seen = set()
+                    for slot in range(18):
+                        entry = (word >> (16 * slot)) & 0xFFFF
+                        if not entry >> 15:
+                            continue
+                        lane, address, bank = (entry >> 8) & 3, (entry >> 10) & 0x1F, slot % 9
+                        self.assertNotIn((lane, bank), seen)
+                        seen.add((lane, bank))
+                        n = 576 * address + 64 * bank + 4 * pe + lane
+                        value = entry & 0xFF
+                        decoded[n, i] = value - 256 if value >= 128 else value
+        np.testing.assert_array_equal(decoded, weights)
+
+    def test_pooled_fire_order(self):
+        desc = m.LayerDesc(in_w=10, in_h=10, in_c=4, out_c=8, out_w=10, out_h=10, tile_w=4, tile_h=4,
+                           pool=m.POOL_2X2)
+        layout = desc.output_layout()
+        self.assertEqual((layout.rows, layout.cols, layout.strip_w, layout.strips), (5, 5, 2, 3))
+        order = desc.fire_order()
+        self.assertEqual(order[:5], [(0, 0, 0), (0, 0, 1), (0, 0, 2), (0, 0, 3), (0, 0, 4)])
+        self.assertEqual(len(order), 15)
+        three = m.LayerDesc(in_w=9, in_h=9, in_c=4, out_c=8, out_w=9, out_h=9, tile_w=4, tile_h=4,
+                            pool=m.POOL_3X3)
+        self.assertEqual([row for strip, _, row in three.fire_order() if strip == 0], [0, 1, 2, 3, 4])
+
+    def test_descriptor_checks(self):
+        base = dict(in_w=21, in_h=12, in_c=8, out_c=16, out_w=21, out_h=12, tile_w=21, tile_h=3, carry=1,
+                    in_strip_w=21, in_band=1, weight_words=8, param_base=8, param_words=1)
+        self.assertEqual(m.LayerDesc(**base).check(), m.ERR_NONE)
+        self.assertEqual(m.LayerDesc(**{**base, "tile_h": 4}).check(), m.ERR_DESC_CARRY)
+        self.assertEqual(m.LayerDesc(**{**base, "out_w": 20}).check(), m.ERR_DESC_SHAPE)
+        self.assertEqual(m.LayerDesc(**{**base, "out_c": 128, "tile_w": 84, "in_w": 84, "out_w": 84,
+                                        "in_strip_w": 84}).check(), m.ERR_DESC_ACC)
+        self.assertEqual(m.LayerDesc(**{**base, "in_band": 0}).check(), m.ERR_DESC_STRIP)
+        self.assertEqual(m.LayerDesc(**{**base, "param_base": 4}).check(), m.ERR_DESC_WEIGHTS)
+        self.assertEqual(m.LayerDesc(**{**base, "ring_bank": 2}).check(), m.ERR_DESC_BUFFER)
+        self.assertEqual(m.LayerDesc(**{**base, "reserved": {9: 1}}).check(), m.ERR_DESC_MODE)
+        self.assertEqual(m.LayerDesc(**{**base, "act": m.ACT_RELU6}).check(), m.ERR_DESC_MODE)
+        self.assertEqual(m.LayerDesc(**{**base, "in_slices": 0}).check(), m.ERR_DESC_GROUPS)
+        wide = dict(base, in_w=128, out_w=64, out_h=6, stride2=1, tile_w=64, tile_h=1, carry=0, in_strip_w=128)
+        self.assertEqual(m.LayerDesc(**wide).check(), m.ERR_DESC_TILE)
+
+    def test_descriptor_packing(self):
+        desc = m.LayerDesc(ksize=5, pad=2, carry=1, act=m.ACT_RELU6, relu6_code=48, in_w=300, in_h=7, in_c=9,
+                           out_c=1000, tile_w=84, tile_h=6, in_strip_w=42, in_band=3, in_join=2, in_slices=3,
+                           out_band=2, weight_addr=0xAB_1234_5670, out_region_bytes=0x12345)
+        words = [int.from_bytes(desc.pack()[4 * i:4 * i + 4], "little") for i in range(32)]
+        self.assertEqual(words[0], 1 << 2 | 0 | 5 << 2 | 2 << 6 | 1 << 8 | 2 << 10 | 48 << 24)
+        self.assertEqual(words[2], 300 | 7 << 16)
+        self.assertEqual(words[5], 84 | 6 << 8)
+        self.assertEqual(words[6], 42 | 3 << 12 | 2 << 16 | 3 << 24)
+        self.assertEqual(words[13:15], [0x12345670, 0xAB])
+        self.assertEqual(words[23], 0x12345)
+
+
+class CaseTest(unittest.TestCase):
+    def test_regeneration_is_identical(self):
+        first = gen_cases.build("conv3x3_s1_p1_relu")
+        second = gen_cases.build("conv3x3_s1_p1_relu")
+        self.assertEqual(first.initial.hex_text(), second.initial.hex_text())
+        self.assertEqual(first.script, second.script)
+        self.assertEqual(first.files, second.files)
+
+    def test_committed_case_matches(self):
+        directory = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases",
+                                 "conv3x3_s1_p1_relu")
+        case = gen_cases.build("conv3x3_s1_p1_relu")
+        names = sorted(os.listdir(directory))
+        self.assertIn("case.txt", names)
+        import tempfile
+        with tempfile.TemporaryDirectory() as scratch:
+            case.write_files(scratch)
+            self.assertEqual(sorted(os.listdir(scratch)), names)
+            for name in names:
+                with open(os.path.join(directory, name)) as committed, open(os.path.join(scratch, name)) as fresh:
+                    self.assertEqual(committed.read(), fresh.read(), name)
+
+    def test_every_case_builds(self):
+        for name in gen_cases.CASES:
+            with self.subTest(case=name):
+                case = gen_cases.build(name)
+                self.assertTrue(any(line.startswith(("compare", "no_data_traffic", "expect 02c"))
+                                    for line in case.script))
+
+    def test_chained_list_reads_back(self):
+        case = gen_cases.build("zero_chain")
+        second = [layer for layer, label in case.compared if label == "second"][0]
+        codes = m.read_list(case.memory, second.layout, second.desc.out_ptab)
+        np.testing.assert_array_equal(codes, second.codes)
+        self.assertGreater(np.count_nonzero(codes), 0)
+
+
+if __name__ == "__main__":
+    unittest.main()

@@ -1,0 +1,732 @@
+module tb_top #(
+  parameter int NUM_PE_P    = 16,
+  parameter int ACC_DEPTH_P = 28
+);
+
+  localparam int          ID_WIDTH    = 4;
+  localparam int          MULTIPLIERS = 576;
+  localparam int          MAX_BURSTS  = 16;
+  localparam logic [11:0] REG_STATUS  = 12'h008;
+  localparam logic [11:0] REG_CNT_CYCLES = 12'h040;
+  localparam logic [11:0] REG_CNT_EVENTS = 12'h044;
+  localparam logic [11:0] REG_CNT_MACS_LO = 12'h048;
+  localparam logic [11:0] REG_CNT_MACS_HI = 12'h04c;
+  localparam logic [11:0] REG_CNT_STALL_HAZARD = 12'h050;
+  localparam logic [11:0] REG_CNT_STALL_INPUT = 12'h054;
+  localparam logic [11:0] REG_CNT_STALL_OUTPUT = 12'h058;
+  localparam logic [11:0] REG_CNT_STALL_WEIGHT = 12'h05c;
+  localparam logic [11:0] REG_CNT_LAYERS = 12'h060;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // AXI
+  logic [ID_WIDTH-1:0] m_axi_awid;
+  logic [39:0]         m_axi_awaddr;
+  logic [7:0]          m_axi_awlen;
+  logic [2:0]          m_axi_awsize;
+  logic [1:0]          m_axi_awburst;
+  logic                m_axi_awvalid;
+  logic                m_axi_awready;
+  logic [127:0]        m_axi_wdata;
+  logic [15:0]         m_axi_wstrb;
+  logic                m_axi_wlast;
+  logic                m_axi_wvalid;
+  logic                m_axi_wready;
+  logic [ID_WIDTH-1:0] m_axi_bid;
+  logic [1:0]          m_axi_bresp;
+  logic                m_axi_bvalid;
+  logic                m_axi_bready;
+  logic [ID_WIDTH-1:0] m_axi_arid;
+  logic [39:0]         m_axi_araddr;
+  logic [7:0]          m_axi_arlen;
+  logic [2:0]          m_axi_arsize;
+  logic [1:0]          m_axi_arburst;
+  logic                m_axi_arvalid;
+  logic                m_axi_arready;
+  logic [ID_WIDTH-1:0] m_axi_rid;
+  logic [127:0]        m_axi_rdata;
+  logic [1:0]          m_axi_rresp;
+  logic                m_axi_rlast;
+  logic                m_axi_rvalid;
+  logic                m_axi_rready;
+
+  // APB
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [3:0]  pstrb;
+  logic [2:0]  pprot;
+  logic        pready;
+  logic [31:0] prdata;
+  logic        pslverr;
+  logic        irq;
+
+  // DESIGN
+  cmb_top #(
+    .NUM_PE_P    (NUM_PE_P),
+    .ACC_DEPTH_P (ACC_DEPTH_P)
+  ) u_dut (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .m_axi_awid    (m_axi_awid),
+    .m_axi_awaddr  (m_axi_awaddr),
+    .m_axi_awlen   (m_axi_awlen),
+    .m_axi_awsize  (m_axi_awsize),
+    .m_axi_awburst (m_axi_awburst),
+    .m_axi_awvalid (m_axi_awvalid),
+    .m_axi_awready (m_axi_awready),
+    .m_axi_wdata   (m_axi_wdata),
+    .m_axi_wstrb   (m_axi_wstrb),
+    .m_axi_wlast   (m_axi_wlast),
+    .m_axi_wvalid  (m_axi_wvalid),
+    .m_axi_wready  (m_axi_wready),
+    .m_axi_bid     (m_axi_bid),
+    .m_axi_bresp   (m_axi_bresp),
+    .m_axi_bvalid  (m_axi_bvalid),
+    .m_axi_bready  (m_axi_bready),
+    .m_axi_arid    (m_axi_arid),
+    .m_axi_araddr  (m_axi_araddr),
+    .m_axi_arlen   (m_axi_arlen),
+    .m_axi_arsize  (m_axi_arsize),
+    .m_axi_arburst (m_axi_arburst),
+    .m_axi_arvalid (m_axi_arvalid),
+    .m_axi_arready (m_axi_arready),
+    .m_axi_rid     (m_axi_rid),
+    .m_axi_rdata   (m_axi_rdata),
+    .m_axi_rresp   (m_axi_rresp),
+    .m_axi_rlast   (m_axi_rlast),
+    .m_axi_rvalid  (m_axi_rvalid),
+    .m_axi_rready  (m_axi_rready),
+    .psel          (psel),
+    .penable       (penable),
+    .pwrite        (pwrite),
+    .paddr         (paddr),
+    .pwdata        (pwdata),
+    .pstrb         (pstrb),
+    .pprot         (pprot),
+    .pready        (pready),
+    .prdata        (prdata),
+    .pslverr       (pslverr),
+    .irq           (irq)
+  );
+
+  // MEMORY AND APB
+  cmb_axi_mem #(
+    .ID_WIDTH (ID_WIDTH)
+  ) u_mem (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .s_axi_awid    (m_axi_awid),
+    .s_axi_awaddr  (m_axi_awaddr),
+    .s_axi_awlen   (m_axi_awlen),
+    .s_axi_awsize  (m_axi_awsize),
+    .s_axi_awburst (m_axi_awburst),
+    .s_axi_awvalid (m_axi_awvalid),
+    .s_axi_awready (m_axi_awready),
+    .s_axi_wdata   (m_axi_wdata),
+    .s_axi_wstrb   (m_axi_wstrb),
+    .s_axi_wlast   (m_axi_wlast),
+    .s_axi_wvalid  (m_axi_wvalid),
+    .s_axi_wready  (m_axi_wready),
+    .s_axi_bid     (m_axi_bid),
+    .s_axi_bresp   (m_axi_bresp),
+    .s_axi_bvalid  (m_axi_bvalid),
+    .s_axi_bready  (m_axi_bready),
+    .s_axi_arid    (m_axi_arid),
+    .s_axi_araddr  (m_axi_araddr),
+    .s_axi_arlen   (m_axi_arlen),
+    .s_axi_arsize  (m_axi_arsize),
+    .s_axi_arburst (m_axi_arburst),
+    .s_axi_arvalid (m_axi_arvalid),
+    .s_axi_arready (m_axi_arready),
+    .s_axi_rid     (m_axi_rid),
+    .s_axi_rdata   (m_axi_rdata),
+    .s_axi_rresp   (m_axi_rresp),
+    .s_axi_rlast   (m_axi_rlast),
+    .s_axi_rvalid  (m_axi_rvalid),
+    .s_axi_rready  (m_axi_rready)
+  );
+
+  cmb_apb_bfm u_apb (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .psel    (psel),
+    .penable (penable),
+    .pwrite  (pwrite),
+    .paddr   (paddr),
+    .pwdata  (pwdata),
+    .pstrb   (pstrb),
+    .pprot   (pprot),
+    .pready  (pready),
+    .prdata  (prdata),
+    .pslverr (pslverr)
+  );
+
+  // RESULTS
+  string       case_name;
+  string       case_dir;
+  int unsigned errors;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  // CYCLES AND WATCHDOG
+  longint unsigned cycle;
+  longint unsigned watchdog_limit;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle >= watchdog_limit)
+      $fatal(1, "FAIL %s: watchdog expired after %0d cycles", case_name, cycle);
+  end
+
+  // AXI MONITOR
+  typedef struct {
+    longint unsigned addr;
+    int unsigned     len;
+    int unsigned     id;
+  } burst_t;
+
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;
+  } window_t;
+
+  burst_t          aw_queue[$];
+  int unsigned     w_beat;
+  int unsigned     reads_open;
+  int unsigned     writes_open;
+  window_t         windows[$];
+  window_t         read_windows[$];
+  longint signed   first_fetch;
+  longint unsigned last_response;
+  int unsigned     irq_writes_open;
+  logic            irq_seen;
+
+  function automatic bit in_window(longint unsigned addr);
+    foreach (windows[i])
+      if (addr >= windows[i].low && addr < windows[i].high) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit in_read_window(longint unsigned low, longint unsigned high);
+    foreach (read_windows[i])
+      if (low >= read_windows[i].low && high <= read_windows[i].high) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit read_id_known(logic [ID_WIDTH-1:0] id);
+    return id inside {4'd0, 4'd1, 4'd2, 4'd3, 4'd4};
+  endfunction
+
+  function automatic bit write_id_known(logic [ID_WIDTH-1:0] id);
+    return id inside {4'd8, 4'd9, 4'd10};
+  endfunction
+
+  always @(posedge clk) begin
+    burst_t          burst;
+    longint unsigned beat_addr;
+    int unsigned     reads_next;
+    int unsigned     writes_next;
+
+    if (rst_n !== 1'b1) begin
+      aw_queue.delete();
+      w_beat      = 0;
+      reads_open  = 0;
+      writes_open = 0;
+    end else begin
+      reads_next  = reads_open;
+      writes_next = writes_open;
+
+      if (m_axi_arvalid && m_axi_arready) begin
+        if (m_axi_arsize != 3'd4 || m_axi_araddr[3:0] != 4'h0)
+          fail($sformatf("AR at %h: size %0d or address not 16-byte beats", m_axi_araddr, m_axi_arsize));
+        if (!read_id_known(m_axi_arid)) fail($sformatf("AR at %h with ID %0d", m_axi_araddr, m_axi_arid));
+        if (!in_read_window(64'(m_axi_araddr), 64'(m_axi_araddr) + 16 * (64'(m_axi_arlen) + 1)))
+          fail($sformatf("AR at %h, %0d beats, ID %0d reads outside every region the case placed", m_axi_araddr,
+                         m_axi_arlen + 1, m_axi_arid));
+        if (m_axi_arid == 4'd0 && first_fetch < 0) first_fetch = longint'(cycle);
+        reads_next++;
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) reads_next--;
+
+      if (m_axi_awvalid && m_axi_awready) begin
+        if (m_axi_awsize != 3'd4 || m_axi_awaddr[3:0] != 4'h0)
+          fail($sformatf("AW at %h: size %0d or address not 16-byte beats", m_axi_awaddr, m_axi_awsize));
+        if (!write_id_known(m_axi_awid)) fail($sformatf("AW at %h with ID %0d", m_axi_awaddr, m_axi_awid));
+        aw_queue.push_back('{64'(m_axi_awaddr), int'(m_axi_awlen), int'(m_axi_awid)});
+        writes_next++;
+      end
+
+      if (m_axi_wvalid && m_axi_wready) begin
+        if (aw_queue.size() == 0) begin
+          fail("W beat sent before its AW");
+        end else begin
+          burst     = aw_queue[0];
+          beat_addr = burst.addr + 64'(16 * w_beat);
+          if (burst.id != 10 && m_axi_wstrb != 16'hffff)
+            fail($sformatf("W beat at %h with ID %0d has strobes %h", beat_addr, burst.id, m_axi_wstrb));
+          if (m_axi_wstrb != 16'h0 && !in_window(beat_addr))
+            fail($sformatf("W beat at %h lies outside every output region and table", beat_addr));
+          if (w_beat == burst.len) begin
+            void'(aw_queue.pop_front());
+            w_beat = 0;
+          end else begin
+            w_beat++;
+          end
+        end
+      end
+
+      if (m_axi_bvalid && m_axi_bready) begin
+        writes_next--;
+        last_response = cycle;
+      end
+
+      if (reads_next > MAX_BURSTS) fail($sformatf("%0d read bursts outstanding", reads_next));
+      if (writes_next > MAX_BURSTS) fail($sformatf("%0d write bursts outstanding", writes_next));
+      reads_open  = reads_next;
+      writes_open = writes_next;
+
+      if (irq === 1'b1 && !irq_seen) irq_writes_open = u_mem.writes_outstanding();
+    end
+    irq_seen <= irq === 1'b1;
+  end
+
+  // RESET AND APB RULES
+  // Every ready and valid output must be low in reset and in the cycle rst_n
+  // rises. The first edge of a reset is left out, because a synchronous reset
+  // needs it to clear the outputs.
+  logic reset_sampled;
+
+  always @(posedge clk) reset_sampled <= rst_n !== 1'b1;
+
+  a_reset_quiet: assert property (@(posedge clk)
+    reset_sampled |->
+      !pready && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready)
+    else fail($sformatf("in reset: pready %b arvalid %b awvalid %b wvalid %b rready %b bready %b", pready,
+                        m_axi_arvalid, m_axi_awvalid, m_axi_wvalid, m_axi_rready, m_axi_bready));
+
+  a_no_wait_state: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    psel && penable |-> pready)
+    else fail($sformatf("APB access at %h took a wait state", paddr));
+
+  a_irq_known: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    !$isunknown(irq))
+    else fail("irq is unknown");
+
+  // APB ACCESS
+  task automatic reg_read(logic [11:0] addr, output logic [31:0] data);
+    bit slverr;
+    u_apb.apb_read(addr, data, slverr);
+    if (slverr) fail($sformatf("read of %h answered with PSLVERR", addr));
+  endtask
+
+  task automatic reg_write(logic [11:0] addr, logic [31:0] data);
+    bit slverr;
+    u_apb.apb_write(addr, data, slverr);
+    if (slverr) fail($sformatf("write of %h to %h answered with PSLVERR", data, addr));
+  endtask
+
+  task automatic reset_block(int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // WAITS
+  task automatic wait_irq(longint unsigned limit);
+    longint unsigned start = cycle;
+    while (irq !== 1'b1) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("no interrupt after %0d cycles", limit));
+        finish_case();
+      end
+    end
+  endtask
+
+  task automatic wait_idle(longint unsigned limit);
+    longint unsigned start = cycle;
+    logic [31:0]     status;
+    forever begin
+      reg_read(REG_STATUS, status);
+      if (!status[0]) break;
+      if (cycle - start > limit) begin
+        fail($sformatf("STATUS still %h, busy, after %0d cycles", status, limit));
+        finish_case();
+      end
+      repeat (16) @(posedge clk);
+    end
+  endtask
+
+  task automatic wait_traffic(int unsigned reads, int unsigned writes, longint unsigned limit);
+    longint unsigned start = cycle;
+    while (u_mem.reads_outstanding() < reads || u_mem.writes_outstanding() < writes) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("never saw %0d reads and %0d writes outstanding at once", reads, writes));
+        finish_case();
+      end
+    end
+  endtask
+
+  // OUTPUT COMPARE
+  typedef struct {
+    longint unsigned addr;
+    longint unsigned size;
+    int unsigned     strip;
+    int unsigned     slice;
+    int unsigned     row;
+  } tile_t;
+
+  function automatic string tile_name(tile_t tiles[$], longint unsigned addr);
+    foreach (tiles[i]) begin
+      if (addr >= tiles[i].addr && addr < tiles[i].addr + tiles[i].size) begin
+        if (tiles[i].strip == 'hffff) return $sformatf("pad entry, byte %0d", addr - tiles[i].addr);
+        return $sformatf("storage tile (strip %0d, slice %0d, row %0d), byte %0d", tiles[i].strip,
+                         tiles[i].slice, tiles[i].row, addr - tiles[i].addr);
+      end
+    end
+    return "past the last storage tile";
+  endfunction
+
+  task automatic compare(string label, longint unsigned base, longint unsigned bytes, string file, string map);
+    int              fd;
+    string           text;
+    tile_t           tiles[$];
+    tile_t           tile;
+    longint unsigned addr;
+    logic [127:0]    expected;
+    logic [127:0]    seen;
+    int unsigned     mismatches = 0;
+    longint unsigned lines = 0;
+
+    fd = $fopen({case_dir, "/", map}, "r");
+    if (fd == 0) begin
+      fail($sformatf("%s: cannot open %s", label, map));
+      return;
+    end
+    while ($fgets(text, fd) != 0) begin
+      if ($sscanf(text, "%h %h %h %h %h", tile.addr, tile.size, tile.strip, tile.slice, tile.row) == 5)
+        tiles.push_back(tile);
+    end
+    $fclose(fd);
+
+    fd = $fopen({case_dir, "/", file}, "r");
+    if (fd == 0) begin
+      fail($sformatf("%s: cannot open %s", label, file));
+      return;
+    end
+    addr = base;
+    while ($fgets(text, fd) != 0) begin
+      if (text.len() > 0 && text.getc(0) == "@") begin
+        if ($sscanf(text, "@%h", addr) != 1) fail($sformatf("%s: bad address line %s", label, text));
+        continue;
+      end
+      if ($sscanf(text, "%h", expected) != 1) continue;
+      seen = u_mem.read_line(addr);
+      for (int lane = 0; lane < 16; lane++) begin
+        if (seen[8*lane +: 8] !== expected[8*lane +: 8]) begin
+          if (mismatches < 200)
+            $display("MISMATCH %s %s at %h: expected %h, seen %h", label,
+                     tile_name(tiles, addr + 64'(lane)), addr + 64'(lane), expected[8*lane +: 8],
+                     seen[8*lane +: 8]);
+          mismatches++;
+        end
+      end
+      addr += 16;
+      lines++;
+    end
+    $fclose(fd);
+
+    if (lines * 16 != bytes) fail($sformatf("%s: %s holds %0d bytes, not %0d", label, file, lines * 16, bytes));
+    if (mismatches != 0) fail($sformatf("%s: %0d bytes differ from the model", label, mismatches));
+    else $display("%t compare %s: %0d bytes match", $time, label, bytes);
+  endtask
+
+  // COUNTERS
+  task automatic read_counters(output longint unsigned values[9]);
+    logic [31:0] data;
+    logic [11:0] offsets[9] = '{REG_CNT_CYCLES, REG_CNT_EVENTS, REG_CNT_MACS_LO, REG_CNT_MACS_HI,
+                                REG_CNT_STALL_HAZARD, REG_CNT_STALL_INPUT, REG_CNT_STALL_OUTPUT,
+                                REG_CNT_STALL_WEIGHT, REG_CNT_LAYERS};
+    for (int i = 0; i < 9; i++) begin
+      reg_read(offsets[i], data);
+      values[i] = 64'(data);
+    end
+  endtask
+
+  task automatic print_counters(string label, longint unsigned model_macs, longint unsigned model_events);
+    longint unsigned values[9];
+    read_counters(values);
+    $display("COUNTERS %s: CNT_CYCLES %0d CNT_EVENTS %0d CNT_MACS %0d stalls hazard %0d input %0d output %0d weight %0d CNT_LAYERS %0d",
+             label, values[0], values[1], values[3] << 32 | values[2], values[4], values[5], values[6], values[7],
+             values[8]);
+    $display("COUNTERS %s: model input events %0d, effectual MACs %0d", label, model_events, model_macs);
+  endtask
+
+  task automatic utilization(string label, longint unsigned model_macs, int unsigned target);
+    longint unsigned values[9];
+    longint unsigned busy;
+    real             measured;
+    real             modelled;
+    real             counted;
+
+    if (first_fetch < 0 || last_response < longint'(first_fetch)) begin
+      fail($sformatf("%s: no command fetch or write response to measure from", label));
+      return;
+    end
+    busy     = last_response - longint'(first_fetch) + 1;
+    read_counters(values);
+    measured = 100.0 * real'(values[3] << 32 | values[2]) / (real'(MULTIPLIERS) * real'(busy));
+    modelled = 100.0 * real'(model_macs) / (real'(MULTIPLIERS) * real'(busy));
+    counted = (values[0] == 0) ? 0.0 :
+              100.0 * real'(values[3] << 32 | values[2]) / (real'(MULTIPLIERS) * real'(values[0]));
+    $display("UTILIZATION %s %.1f%% target %0d%% (CNT_MACS %0d over 576 x %0d cycles from the first command fetch to the last write response)",
+             label, measured, target, values[3] << 32 | values[2], busy);
+    $display("UTILIZATION %s from the model's %0d effectual MACs %.1f%%, from CNT_MACS over CNT_CYCLES %.1f%%",
+             label, model_macs, modelled, counted);
+    if (measured < real'(target))
+      $display("UTILIZATION %s misses the %0d%% target", label, target);
+  endtask
+
+  // SCRIPT
+  task automatic finish_case();
+    if (u_mem.u_check.violations != 0) fail($sformatf("%0d AXI protocol violations", u_mem.u_check.violations));
+    if (u_apb.violations != 0) fail($sformatf("%0d APB protocol violations", u_apb.violations));
+    if (errors == 0) begin
+      $display("PASS %s", case_name);
+      $finish;
+    end
+    $fatal(1, "FAIL %s: %0d errors", case_name, errors);
+  endtask
+
+  task automatic run_script(string path);
+    int              fd;
+    int              number = 0;
+    string           text;
+    string           word;
+    string           label;
+    string           file;
+    string           map;
+    longint unsigned a;
+    longint unsigned b;
+    longint unsigned c;
+    longint unsigned d;
+    int unsigned     axi[9];
+    logic [31:0]     data;
+    bit              slverr;
+
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "FAIL: cannot open %s", path);
+
+    while ($fgets(text, fd) != 0) begin
+      number++;
+      if ($sscanf(text, "%s", word) != 1) continue;
+      case (word)
+        "name": void'($sscanf(text, "%s %s", word, case_name));
+
+        "note": $write("%s", text);
+
+        "watchdog": begin
+          if ($sscanf(text, "%s %d", word, a) != 2) fail($sformatf("line %0d: %s", number, text));
+          watchdog_limit = cycle + a;
+        end
+
+        "axi": begin
+          if ($sscanf(text, "%s %d %d %d %d %d %d %d %d %d", word, axi[0], axi[1], axi[2], axi[3], axi[4],
+                      axi[5], axi[6], axi[7], axi[8]) != 10)
+            fail($sformatf("line %0d: %s", number, text));
+          u_mem.set_latency(axi[0], axi[1]);
+          u_mem.set_write_latency(axi[2], axi[3]);
+          u_mem.set_backpressure(axi[4], axi[5], axi[6]);
+          u_mem.set_rvalid_gap(axi[7]);
+          u_mem.set_bvalid_gap(axi[8]);
+        end
+
+        "load": begin
+          void'($sscanf(text, "%s %s", word, file));
+          u_mem.load_hex({case_dir, "/", file});
+        end
+
+        "window": begin
+          if ($sscanf(text, "%s %h %h", word, a, b) != 3) fail($sformatf("line %0d: %s", number, text));
+          windows.push_back('{a, b});
+        end
+
+        "read_window": begin
+          if ($sscanf(text, "%s %h %h", word, a, b) != 3) fail($sformatf("line %0d: %s", number, text));
+          read_windows.push_back('{a, b});
+        end
+
+        "inject": begin
+          if ($sscanf(text, "%s %h %h %d %d", word, a, b, c, d) != 5) fail($sformatf("line %0d: %s", number, text));
+          if (d != 2 && d != 3) fail($sformatf("line %0d: response %0d is not SLVERR or DECERR", number, d));
+          u_mem.inject_error(a, b, c != 0, 2'(d));
+        end
+
+        "clear_inject": u_mem.clear_errors();
+
+        "fill": begin
+          if ($sscanf(text, "%s %h %h %h", word, a, b, c) != 4) fail($sformatf("line %0d: %s", number, text));
+          for (longint unsigned offset = 0; offset < b; offset += 16) u_mem.write_line(a + offset, {16{8'(c)}});
+        end
+
+        "write": begin
+          if ($sscanf(text, "%s %h %h", word, a, b) != 3) fail($sformatf("line %0d: %s", number, text));
+          reg_write(12'(a), 32'(b));
+        end
+
+        "expect": begin
+          if ($sscanf(text, "%s %h %h %h %s", word, a, b, c, label) != 5) fail($sformatf("line %0d: %s", number, text));
+          reg_read(12'(a), data);
+          if ((64'(data) & c) != b) fail($sformatf("%s: expected %h under mask %h, seen %h", label, b, c, data));
+          else $display("%t %s: %h", $time, label, data);
+        end
+
+        "expect_range": begin
+          if ($sscanf(text, "%s %h %h %h %s", word, a, b, c, label) != 5) fail($sformatf("line %0d: %s", number, text));
+          reg_read(12'(a), data);
+          if (64'(data) < b || 64'(data) > c || data[3:0] != 4'h0)
+            fail($sformatf("%s: expected a 16-byte aligned value from %h to %h, seen %h", label, b, c, data));
+          else $display("%t %s: %h", $time, label, data);
+        end
+
+        "expect_irq": begin
+          if ($sscanf(text, "%s %d", word, a) != 2) fail($sformatf("line %0d: %s", number, text));
+          repeat (2) @(posedge clk);
+          if (irq !== a[0]) fail($sformatf("irq is %b, expected %0d", irq, a));
+        end
+
+        "wait_irq": begin
+          if ($sscanf(text, "%s %d", word, a) != 2) fail($sformatf("line %0d: %s", number, text));
+          wait_irq(a);
+          $display("%t irq after cycle %0d", $time, cycle);
+        end
+
+        "wait_idle": begin
+          if ($sscanf(text, "%s %d", word, a) != 2) fail($sformatf("line %0d: %s", number, text));
+          wait_idle(a);
+        end
+
+        "axi_idle": begin
+          if (u_mem.reads_outstanding() != 0 || u_mem.writes_outstanding() != 0)
+            fail($sformatf("%0d reads and %0d writes still outstanding", u_mem.reads_outstanding(),
+                           u_mem.writes_outstanding()));
+        end
+
+        "irq_writes_idle": begin
+          if (irq_writes_open != 0) fail($sformatf("irq rose with %0d writes outstanding", irq_writes_open));
+        end
+
+        "mark": begin
+          u_mem.clear_counters();
+          first_fetch   = -1;
+          last_response = 0;
+        end
+
+        "no_data_traffic": begin
+          for (int id = 1; id < 16; id++)
+            if (u_mem.read_bytes[id] != 0) fail($sformatf("%0d bytes read on ID %0d", u_mem.read_bytes[id], id));
+          if (u_mem.write_beats != 0) fail($sformatf("%0d bytes written", u_mem.write_beats * 16));
+        end
+
+        "wait_traffic": begin
+          if ($sscanf(text, "%s %d %d %d", word, a, b, c) != 4) fail($sformatf("line %0d: %s", number, text));
+          wait_traffic(32'(a), 32'(b), c);
+          $display("%t %0d reads and %0d writes outstanding", $time, u_mem.reads_outstanding(),
+                   u_mem.writes_outstanding());
+        end
+
+        "wait_cycles": begin
+          if ($sscanf(text, "%s %d", word, a) != 2) fail($sformatf("line %0d: %s", number, text));
+          repeat (32'(a)) @(posedge clk);
+        end
+
+        "reset": begin
+          if ($sscanf(text, "%s %d", word, a) != 2) fail($sformatf("line %0d: %s", number, text));
+          reset_block(32'(a));
+        end
+
+        "write_strb": begin
+          if ($sscanf(text, "%s %h %h %h", word, a, b, c) != 4) fail($sformatf("line %0d: %s", number, text));
+          u_apb.apb_write(12'(a), 32'(b), slverr, 4'(c));
+          if (slverr) fail($sformatf("write of %h to %h with strobes %h answered with PSLVERR", b, a, c));
+        end
+
+        "expect_slverr": begin
+          if ($sscanf(text, "%s %h %d", word, a, b) != 3) fail($sformatf("line %0d: %s", number, text));
+          if (b != 0) begin
+            u_apb.apb_write(12'(a), 32'hffff_ffff, slverr);
+            if (!slverr) fail($sformatf("write to %h is not answered with PSLVERR", a));
+          end else begin
+            u_apb.apb_read(12'(a), data, slverr);
+            if (!slverr || data !== 32'h0)
+              fail($sformatf("read of %h: PSLVERR %b and data %h, expected an error and zero", a, slverr, data));
+          end
+          if (slverr) $display("%t access to %h answered with PSLVERR", $time, a);
+        end
+
+        "compare": begin
+          if ($sscanf(text, "%s %s %h %h %s %s", word, label, a, b, file, map) != 6)
+            fail($sformatf("line %0d: %s", number, text));
+          compare(label, a, b, file, map);
+        end
+
+        "counters": begin
+          if ($sscanf(text, "%s %s %d %d", word, label, a, b) != 4) fail($sformatf("line %0d: %s", number, text));
+          print_counters(label, a, b);
+        end
+
+        "utilization": begin
+          if ($sscanf(text, "%s %s %d %d", word, label, a, b) != 4) fail($sformatf("line %0d: %s", number, text));
+          utilization(label, a, 32'(b));
+        end
+
+        "end": begin
+          $fclose(fd);
+          return;
+        end
+
+        default: fail($sformatf("line %0d: unknown directive %s", number, word));
+      endcase
+    end
+    $fclose(fd);
+    fail("the script has no end line");
+  endtask
+
+  // MAIN
+  initial begin
+    rst_n           = 1'b0;
+    case_name       = "unnamed";
+    errors          = 0;
+    cycle           = 0;
+    watchdog_limit  = 2000000;
+    w_beat          = 0;
+    reads_open      = 0;
+    writes_open     = 0;
+    first_fetch     = -1;
+    last_response   = 0;
+    irq_writes_open = 0;
+    irq_seen        = 1'b0;
+    reset_sampled   = 1'b0;
+    if (!$value$plusargs("CASE=%s", case_dir)) $fatal(1, "FAIL: no +CASE=directory");
+    u_apb.set_timeout(64);
+    reset_block(10);
+    run_script({case_dir, "/case.txt"});
+    finish_case();
+  end
+
+endmodule
