@@ -1,0 +1,283 @@
+// Assertions of the PE array: targets, product routing, retire and token order, half ownership.
+module cmb_pe_chk
+  import cmb_pkg::*;
+#(
+  parameter int PE_COUNT   = 16,
+  parameter int DEPTH      = 28,
+  parameter int PRODUCT_W  = 16,
+  parameter int RD_LATENCY = 2
+) (
+  input logic                                                                clk,
+  input logic                                                                rst_n,
+  input logic                                                                flush,
+  input logic       [PE_COUNT-1:0]                                           in_valid,
+  input logic       [PE_COUNT-1:0]                                           in_token,
+  input logic       [PE_COUNT-1:0]                                           in_token_half,
+  input cmb_pe_op_t [PE_COUNT-1:0]                                           in_op,
+  input logic       [PE_COUNT-1:0][    LANES-1:0][ MULTS-1:0][          7:0] in_weight,
+  input logic       [PE_COUNT-1:0][ACC_BANKS-1:0][ LANES-1:0]                upd_valid,
+  input logic       [PE_COUNT-1:0][ACC_BANKS-1:0]                            upd_half,
+  input logic       [PE_COUNT-1:0][ACC_BANKS-1:0][ACC_AW-1:0]                upd_addr,
+  input logic       [PE_COUNT-1:0][ACC_BANKS-1:0][ LANES-1:0][PRODUCT_W-1:0] upd_product,
+  input logic       [PE_COUNT-1:0][          1:0]                            retire,
+  input logic       [PE_COUNT-1:0]                                           token,
+  input logic       [PE_COUNT-1:0]                                           token_half,
+  input logic       [         1:0]                                           release_half,
+  input logic       [PE_COUNT-1:0]                                           rd_valid,
+  input logic       [PE_COUNT-1:0]                                           rd_half,
+  input logic       [PE_COUNT-1:0][          3:0]                            rd_bank,
+  input logic       [PE_COUNT-1:0][   ACC_AW-1:0]                            rd_addr,
+  input logic       [PE_COUNT-1:0]                                           rd_rvalid
+);
+
+  localparam int ROUTE_DELAY = 2;  // operation input to update register
+  localparam int ORDER_DEPTH = 8;  // items in flight per PE, with margin
+  localparam int ORDER_W = $clog2(ORDER_DEPTH);
+
+  for (genvar p = 0; p < PE_COUNT; p++) begin : g_pe
+
+    // TARGETS
+    logic       bank_clash;
+    logic       bank_range;
+    logic       addr_range;
+    logic [1:0] op_halves;
+
+    always_comb begin
+      bank_clash = 1'b0;
+      bank_range = 1'b1;
+      addr_range = 1'b1;
+      op_halves  = '0;
+      for (int m = 0; m < MULTS; m++) begin
+        if (in_op[p].tgt[m].valid) begin
+          op_halves[in_op[p].tgt[m].half] = 1'b1;
+          if (int'(in_op[p].tgt[m].bank) >= ACC_BANKS) begin
+            bank_range = 1'b0;
+          end
+          if (int'(in_op[p].tgt[m].addr) >= DEPTH) begin
+            addr_range = 1'b0;
+          end
+          for (int n = m + 1; n < MULTS; n++) begin
+            if (in_op[p].tgt[n].valid && (in_op[p].tgt[n].bank == in_op[p].tgt[m].bank)) begin
+              bank_clash = 1'b1;
+            end
+          end
+        end
+      end
+    end
+
+    a_distinct_banks :
+    assert property (@(posedge clk) disable iff (!rst_n || flush) in_valid[p] |-> !bank_clash)
+    else $error("PE %0d: two targets of one operation in the same bank", p);
+
+    a_bank_range :
+    assert property (@(posedge clk) disable iff (!rst_n || flush) in_valid[p] |-> bank_range)
+    else $error("PE %0d: target bank beyond the banks", p);
+
+    a_addr_range :
+    assert property (@(posedge clk) disable iff (!rst_n || flush) in_valid[p] |-> addr_range)
+    else $error("PE %0d: target address beyond the accumulator depth", p);
+
+    a_event_or_token :
+    assert property (@(posedge clk) disable iff (!rst_n || flush) !(in_valid[p] && in_token[p]))
+    else $error("PE %0d: event and token in one cycle", p);
+
+    // PRODUCT ROUTING
+    // Each product goes to the bank its target names, in its own lane slice, and nowhere else.
+    logic [ACC_BANKS-1:0][ LANES-1:0]                route_valid;
+    logic [ACC_BANKS-1:0]                            route_half;
+    logic [ACC_BANKS-1:0][ACC_AW-1:0]                route_addr;
+    logic [ACC_BANKS-1:0][ LANES-1:0][PRODUCT_W-1:0] route_product;
+
+    always_comb begin
+      route_valid   = '0;
+      route_half    = '0;
+      route_addr    = '0;
+      route_product = '0;
+      for (int m = 0; m < MULTS; m++) begin
+        if (in_valid[p] && in_op[p].tgt[m].valid && (int'(in_op[p].tgt[m].bank) < ACC_BANKS)) begin
+          route_half[in_op[p].tgt[m].bank] = in_op[p].tgt[m].half;
+          route_addr[in_op[p].tgt[m].bank] = in_op[p].tgt[m].addr;
+          for (int l = 0; l < LANES; l++) begin
+            route_valid[in_op[p].tgt[m].bank][l] = in_op[p].lane_en[l];
+            route_product[in_op[p].tgt[m].bank][l] =
+                PRODUCT_W'($signed(in_weight[p][l][m]) * $signed(in_op[p].value));
+          end
+        end
+      end
+    end
+
+    logic [ROUTE_DELAY-1:0][ACC_BANKS-1:0][ LANES-1:0]                route_valid_q;
+    logic [ROUTE_DELAY-1:0][ACC_BANKS-1:0]                            route_half_q;
+    logic [ROUTE_DELAY-1:0][ACC_BANKS-1:0][ACC_AW-1:0]                route_addr_q;
+    logic [ROUTE_DELAY-1:0][ACC_BANKS-1:0][ LANES-1:0][PRODUCT_W-1:0] route_product_q;
+
+    // The delay lines drop what enters during reset and flush, as the pipelines do.
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        route_valid_q <= '0;
+      end else begin
+        route_valid_q <= {route_valid_q[ROUTE_DELAY-2:0], route_valid};
+      end
+      route_half_q    <= {route_half_q[ROUTE_DELAY-2:0], route_half};
+      route_addr_q    <= {route_addr_q[ROUTE_DELAY-2:0], route_addr};
+      route_product_q <= {route_product_q[ROUTE_DELAY-2:0], route_product};
+    end
+
+    for (genvar b = 0; b < ACC_BANKS; b++) begin : g_bank
+
+      a_route_valid :
+      assert property (@(posedge clk) disable iff (!rst_n || flush)
+        upd_valid[p][b] == route_valid_q[ROUTE_DELAY-1][b])
+      else
+        $error(
+            "PE %0d bank %0d: update lanes %b, expected %b",
+            p,
+            b,
+            upd_valid[p][b],
+            route_valid_q[ROUTE_DELAY-1][b]
+        );
+
+      a_route_target :
+      assert property (@(posedge clk) disable iff (!rst_n || flush)
+        (|upd_valid[p][b]) |-> (upd_half[p][b] == route_half_q[ROUTE_DELAY-1][b])
+                            && (upd_addr[p][b] == route_addr_q[ROUTE_DELAY-1][b]))
+      else $error("PE %0d bank %0d: update to the wrong half or address", p, b);
+
+      for (genvar l = 0; l < LANES; l++) begin : g_lane
+        a_route_product :
+        assert property (@(posedge clk) disable iff (!rst_n || flush)
+          upd_valid[p][b][l] |-> (upd_product[p][b][l] == route_product_q[ROUTE_DELAY-1][b][l]))
+        else $error("PE %0d bank %0d lane %0d: wrong product", p, b, l);
+      end
+
+    end
+
+    // RETIRE AND TOKEN ORDER
+    // Items leave in the order they came: an operation as one retire pulse on the halves it
+    // targets, a token as a token pulse after every earlier operation has retired.
+    logic [ORDER_DEPTH-1:0]            order_token;
+    logic [ORDER_DEPTH-1:0][      1:0] order_halves;
+    logic [    ORDER_W-1:0]            order_head_q;
+    logic [    ORDER_W-1:0]            order_tail_q;
+    logic [      ORDER_W:0]            order_count_q;
+    logic                              order_push;
+    logic                              order_pop;
+    logic [            1:0]            push_halves;
+    logic [            1:0][ORDER_W:0] inflight_q;
+
+    assign order_push  = (in_valid[p] && (op_halves != '0)) || in_token[p];
+    assign push_halves = in_token[p] ? {in_token_half[p], !in_token_half[p]} : op_halves;
+    assign order_pop   = (retire[p] != '0) || token[p];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        order_head_q  <= '0;
+        order_tail_q  <= '0;
+        order_count_q <= '0;
+        inflight_q    <= '0;
+      end else begin
+        if (order_push) begin
+          order_token[order_tail_q]  <= in_token[p];
+          order_halves[order_tail_q] <= push_halves;
+          order_tail_q               <= order_tail_q + 1'b1;
+        end
+        if (order_pop) begin
+          order_head_q <= order_head_q + 1'b1;
+        end
+        order_count_q <= order_count_q + (ORDER_W + 1)'(order_push) - (ORDER_W + 1)'(order_pop);
+        for (int h = 0; h < 2; h++) begin
+          inflight_q[h] <= inflight_q[h] + (ORDER_W + 1)'(in_valid[p] && op_halves[h])
+                                         - (ORDER_W + 1)'(retire[p][h]);
+        end
+      end
+    end
+
+    a_order_room :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      !(order_push && (int'(order_count_q) == ORDER_DEPTH)))
+    else $error("PE %0d: more items in flight than the order check holds", p);
+
+    a_retire_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (retire[p] != '0) |-> (order_count_q != '0) && !order_token[order_head_q]
+                         && (retire[p] == order_halves[order_head_q]) && !token[p])
+    else $error("PE %0d: retire %b out of order", p, retire[p]);
+
+    a_token_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      token[p] |-> (order_count_q != '0) && order_token[order_head_q]
+                && (order_halves[order_head_q] == {token_half[p], !token_half[p]}))
+    else $error("PE %0d: token overtook an operation or carries the wrong half", p);
+
+    // HALF OWNERSHIP
+    logic [1:0] busy;
+
+    for (genvar h = 0; h < 2; h++) begin : g_half
+      assign busy[h] = (inflight_q[h] != '0) || (in_valid[p] && op_halves[h]);
+    end
+
+    a_fire_idle_half :
+    assert property (@(posedge clk) disable iff (!rst_n || flush) rd_valid[p] |-> !busy[rd_half[p]])
+    else $error("PE %0d: fire read of half %0d with updates in flight", p, rd_half[p]);
+
+    a_fire_bank :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      rd_valid[p] |-> (int'(rd_bank[p]) < ACC_BANKS))
+    else $error("PE %0d: fire read of bank %0d", p, rd_bank[p]);
+
+    a_fire_addr :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      rd_valid[p] |-> (int'(rd_addr[p]) < DEPTH))
+    else $error("PE %0d: fire read of word %0d", p, rd_addr[p]);
+
+    a_release_idle_half :
+    assert property (@(posedge clk) disable iff (!rst_n || flush) (release_half & busy) == '0)
+    else $error("PE %0d: half released with updates in flight", p);
+
+    // FIRE READ LATENCY
+    logic [RD_LATENCY-1:0] read_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        read_q <= '0;
+      end else begin
+        read_q <= {read_q[RD_LATENCY-2:0], rd_valid[p]};
+      end
+    end
+
+    a_read_latency :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      rd_rvalid[p] == read_q[RD_LATENCY-1])
+    else $error("PE %0d: fire read data not returned after %0d cycles", p, RD_LATENCY);
+
+  end
+
+endmodule
+
+bind cmb_pe_array cmb_pe_chk #(
+  .PE_COUNT (NUM_PE),
+  .DEPTH    (ACC_DEPTH),
+  .PRODUCT_W(PRODUCT_W)
+) u_cmb_pe_chk (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .flush        (flush),
+  .in_valid     (pe.valid),
+  .in_token     (pe.token),
+  .in_token_half(pe.token_half),
+  .in_op        (pe.op),
+  .in_weight    (pe.weight),
+  .upd_valid    (upd_valid),
+  .upd_half     (upd_half),
+  .upd_addr     (upd_addr),
+  .upd_product  (upd_product),
+  .retire       (retire),
+  .token        (token),
+  .token_half   (token_half),
+  .release_half (hazard.release_half),
+  .rd_valid     (acc_rd.valid),
+  .rd_half      (acc_rd.half),
+  .rd_bank      (acc_rd.bank),
+  .rd_addr      (acc_rd.addr),
+  .rd_rvalid    (rd_rvalid)
+);

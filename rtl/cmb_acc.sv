@@ -1,0 +1,163 @@
+// Accumulator of one PE: two halves of nine banks by four lane slices, with the fire read port.
+module cmb_acc
+  import cmb_pkg::*;
+#(
+  parameter  int DEPTH     = cmb_pkg::ACC_DEPTH,
+  parameter  int PRODUCT_W = 16,
+  localparam int ADDR_W    = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic flush,
+
+  // UPDATES
+  input logic [ACC_BANKS-1:0][ LANES-1:0]                upd_valid,
+  input logic [ACC_BANKS-1:0]                            upd_half,
+  input logic [ACC_BANKS-1:0][ACC_AW-1:0]                upd_addr,
+  input logic [ACC_BANKS-1:0][ LANES-1:0][PRODUCT_W-1:0] upd_product,
+  input logic [          1:0]                            upd_halves,
+  input logic                                            upd_token,
+  input logic                                            upd_token_half,
+
+  // HAZARD
+  input  logic [1:0] release_half,
+  output logic [1:0] retire,
+  output logic       token,
+  output logic       token_half,
+
+  // FIRE READ
+  input  logic                         rd_valid,
+  input  logic                         rd_half,
+  input  logic [       3:0]            rd_bank,
+  input  logic [ACC_AW-1:0]            rd_addr,
+  output logic                         rd_rvalid,
+  output logic [ LANES-1:0][SUM_W-1:0] rd_data
+);
+
+  if ((DEPTH < 1) || (DEPTH > (1 << ACC_AW))) begin : g_depth_check
+    $error("DEPTH must lie between 1 and 2^ACC_AW");
+  end
+
+  // Addresses reach the depth of the slices only, and the checkers hold them below it.
+  if (ADDR_W < ACC_AW) begin : g_narrow
+    logic unused_addr_bits;
+    assign unused_addr_bits = ^{rd_addr[ACC_AW-1:ADDR_W], upd_addr};
+  end
+
+  // OPERATION PIPELINE
+  // Every slice writes in the same stage, so retire and tokens follow the operation two cycles on.
+  logic [1:0] add_halves_q;
+  logic       add_token_q;
+  logic       add_token_half_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      add_halves_q     <= '0;
+      add_token_q      <= 1'b0;
+      add_token_half_q <= 1'b0;
+      retire           <= '0;
+      token            <= 1'b0;
+      token_half       <= 1'b0;
+    end else begin
+      add_halves_q     <= upd_halves;
+      add_token_q      <= upd_token;
+      add_token_half_q <= upd_token_half;
+      retire           <= add_halves_q;
+      token            <= add_token_q;
+      token_half       <= add_token_half_q;
+    end
+  end
+
+  // RELEASE
+  // Registered before it fans out to every valid bit of the PE. The dispatcher needs far more than
+  // this cycle to bring a new update of the half to the read stage.
+  logic [1:0] clear_half_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      clear_half_q <= '0;
+    end else begin
+      clear_half_q <= release_half;
+    end
+  end
+
+  // FIRE REQUEST
+  logic              fire_valid_q;
+  logic              fire_half_q;
+  logic [       3:0] fire_bank_q;
+  logic [ADDR_W-1:0] fire_addr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      fire_valid_q <= 1'b0;
+    end else begin
+      fire_valid_q <= rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_valid) begin
+      fire_half_q <= rd_half;
+      fire_bank_q <= rd_bank;
+      fire_addr_q <= rd_addr[ADDR_W-1:0];
+    end
+  end
+
+  // SLICES
+  logic [ACC_BANKS-1:0]                       fire_read;
+  logic [ACC_BANKS-1:0][LANES-1:0][SUM_W-1:0] fire_word;
+
+  for (genvar b = 0; b < ACC_BANKS; b++) begin : g_bank
+
+    assign fire_read[b] = fire_valid_q && (fire_bank_q == 4'(b));
+
+    for (genvar l = 0; l < LANES; l++) begin : g_lane
+
+      cmb_acc_slice #(
+        .DEPTH    (DEPTH),
+        .PRODUCT_W(PRODUCT_W)
+      ) u_slice (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .flush      (flush),
+        .upd_valid  (upd_valid[b][l]),
+        .upd_half   (upd_half[b]),
+        .upd_addr   (upd_addr[b][ADDR_W-1:0]),
+        .upd_product(upd_product[b][l]),
+        .clear_half (clear_half_q),
+        .fire_read  (fire_read[b]),
+        .fire_half  (fire_half_q),
+        .fire_addr  (fire_addr_q),
+        .fire_word  (fire_word[b][l])
+      );
+
+    end
+  end
+
+  // FIRE DATA
+  logic [LANES-1:0][SUM_W-1:0] fire_data;
+
+  always_comb begin
+    fire_data = '0;
+    for (int b = 0; b < ACC_BANKS; b++) begin
+      if (fire_read[b]) begin
+        fire_data = fire_data | fire_word[b];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      rd_rvalid <= 1'b0;
+    end else begin
+      rd_rvalid <= fire_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fire_valid_q) begin
+      rd_data <= fire_data;
+    end
+  end
+
+endmodule

@@ -1,0 +1,135 @@
+// Processing element: four lanes of nine multipliers and the rotation onto the accumulator banks.
+module cmb_pe
+  import cmb_pkg::*;
+#(
+  parameter int PRODUCT_W = 16
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic flush,
+
+  // OPERATION
+  input logic                                   in_valid,
+  input logic                                   in_token,
+  input logic                                   in_token_half,
+  input cmb_pe_op_t                             in_op,
+  input logic       [LANES-1:0][MULTS-1:0][7:0] in_weight,
+
+  // UPDATES PER BANK AND LANE
+  output logic [ACC_BANKS-1:0][ LANES-1:0]                upd_valid,
+  output logic [ACC_BANKS-1:0]                            upd_half,
+  output logic [ACC_BANKS-1:0][ACC_AW-1:0]                upd_addr,
+  output logic [ACC_BANKS-1:0][ LANES-1:0][PRODUCT_W-1:0] upd_product,
+  output logic [          1:0]                            upd_halves,
+  output logic                                            upd_token,
+  output logic                                            upd_token_half
+);
+
+  // PRODUCT REGISTER
+  logic                                           prod_valid_q;
+  logic                                           prod_token_q;
+  logic                                           prod_token_half_q;
+  logic     [LANES-1:0]                           prod_lane_en_q;
+  cmb_tgt_t [MULTS-1:0]                           prod_tgt_q;
+  logic     [LANES-1:0][MULTS-1:0][PRODUCT_W-1:0] prod_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      prod_valid_q      <= 1'b0;
+      prod_token_q      <= 1'b0;
+      prod_token_half_q <= 1'b0;
+    end else begin
+      prod_valid_q      <= in_valid;
+      prod_token_q      <= in_token;
+      prod_token_half_q <= in_token_half;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid) begin
+      prod_lane_en_q <= in_op.lane_en;
+      prod_tgt_q     <= in_op.tgt;
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    for (genvar m = 0; m < MULTS; m++) begin : g_mult
+
+      logic load;
+
+      assign load = in_valid && in_op.lane_en[l] && in_op.tgt[m].valid;
+
+      always_ff @(posedge clk) begin
+        if (load) begin
+          prod_q[l][m] <= PRODUCT_W'($signed(in_weight[l][m]) * $signed(in_op.value));
+        end
+      end
+
+    end
+  end
+
+  // ROTATION
+  // Every valid target of an operation names its own bank, so each bank selects at most one
+  // multiplier and the selection is a one-hot AND-OR.
+  logic [ACC_BANKS-1:0][ MULTS-1:0]                select;
+  logic [ACC_BANKS-1:0]                            bank_hit;
+  logic [ACC_BANKS-1:0]                            rot_half;
+  logic [ACC_BANKS-1:0][ACC_AW-1:0]                rot_addr;
+  logic [ACC_BANKS-1:0][ LANES-1:0][PRODUCT_W-1:0] rot_product;
+  logic [          1:0]                            rot_halves;
+
+  always_comb begin
+    select      = '0;
+    rot_half    = '0;
+    rot_addr    = '0;
+    rot_product = '0;
+    rot_halves  = '0;
+    for (int b = 0; b < ACC_BANKS; b++) begin
+      for (int m = 0; m < MULTS; m++) begin
+        select[b][m] = prod_valid_q && prod_tgt_q[m].valid && (prod_tgt_q[m].bank == 4'(b));
+        if (select[b][m]) begin
+          rot_half[b] = rot_half[b] | prod_tgt_q[m].half;
+          rot_addr[b] = rot_addr[b] | prod_tgt_q[m].addr;
+          for (int l = 0; l < LANES; l++) begin
+            rot_product[b][l] = rot_product[b][l] | prod_q[l][m];
+          end
+        end
+      end
+      bank_hit[b] = |select[b];
+    end
+    for (int m = 0; m < MULTS; m++) begin
+      if (prod_valid_q && prod_tgt_q[m].valid) begin
+        rot_halves[prod_tgt_q[m].half] = 1'b1;
+      end
+    end
+  end
+
+  // UPDATE REGISTER
+  // Registered after the rotation because each product fans out to nine banks.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      upd_valid      <= '0;
+      upd_halves     <= '0;
+      upd_token      <= 1'b0;
+      upd_token_half <= 1'b0;
+    end else begin
+      for (int b = 0; b < ACC_BANKS; b++) begin
+        upd_valid[b] <= bank_hit[b] ? prod_lane_en_q : '0;
+      end
+      upd_halves     <= rot_halves;
+      upd_token      <= prod_token_q;
+      upd_token_half <= prod_token_half_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < ACC_BANKS; b++) begin
+      if (bank_hit[b]) begin
+        upd_half[b]    <= rot_half[b];
+        upd_addr[b]    <= rot_addr[b];
+        upd_product[b] <= rot_product[b];
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/cmb_wstage.sv
+rtl/cmb_pe.sv
+rtl/cmb_acc_slice.sv
+rtl/cmb_acc.sv
+rtl/cmb_pe_array.sv
