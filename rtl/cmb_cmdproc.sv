@@ -273,7 +273,8 @@ module cmb_cmdproc
   // One command runs at a time, so the fetch and the sequencer never offer a job together.
   assign dma.job_valid = fetch_valid_q || seq_job_valid;
   assign dma.job       = fetch_valid_q ? fetch_job_q : seq_job;
-  assign dma.flush     = flush;
+  // Every unit stops issuing while an error or abort drains, so that the DMA can reach idle.
+  assign dma.stop      = (state_q == CP_DRAIN);
 
   // RING CONTROL
   logic flush_q;

@@ -56,6 +56,7 @@ module cmb_dma
   logic          [  AXI_AW-1:0]             rd_error_addr;
   logic          [   OUT_W-1:0]             rd_outstanding;
   logic                                     rd_idle;
+  logic                                     halt;
   logic                                     rd_stop;
 
   // DONES
@@ -96,14 +97,15 @@ module cmb_dma
     endcase
   end
 
-  assign ctl.job_ready   = job_taken && !error_q && !flush;
+  assign halt            = error_q || ctl.stop;
+  assign ctl.job_ready   = job_taken && !halt && !flush;
   assign fetch_start     = ctl.job_valid && ctl.job_ready && (job.kind == JOB_FETCH);
   assign wload_start     = ctl.job_valid && ctl.job_ready && (job.kind == JOB_WLOAD);
   assign eload_start     = ctl.job_valid && ctl.job_ready && (job.kind == JOB_ELOAD);
-  assign store_job_valid = ctl.job_valid && (job.kind == JOB_ESTORE) && !error_q && !flush;
+  assign store_job_valid = ctl.job_valid && (job.kind == JOB_ESTORE) && !halt && !flush;
 
   // READ ARBITER
-  assign rd_stop         = error_q || eload_error || store_error;
+  assign rd_stop         = halt || eload_error || store_error;
 
   cmb_dma_rd #(
       .NUM_CH(NUM_CH)
@@ -152,7 +154,7 @@ module cmb_dma
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (flush),
-      .stop       (error_q),
+      .stop       (halt),
       .start      (fetch_start),
       .job        (job),
       .busy       (fetch_busy),
@@ -178,7 +180,7 @@ module cmb_dma
       .clk        (clk),
       .rst_n      (rst_n),
       .clear      (flush),
-      .stop       (error_q),
+      .stop       (halt),
       .start      (wload_start),
       .job        (job),
       .busy       (wload_busy),
@@ -205,7 +207,7 @@ module cmb_dma
       .clk           (clk),
       .rst_n         (rst_n),
       .clear         (flush),
-      .stop          (error_q),
+      .stop          (halt),
       .chan_major    (desc.ctrl.in_chan_major),
       .start         (eload_start),
       .job           (job),
@@ -238,7 +240,7 @@ module cmb_dma
   assign evt_wr.write = 1'b1;
 
   // EVENT STORE
-  assign store_stop   = error_q || rd_error || eload_error;
+  assign store_stop   = halt || rd_error || eload_error;
 
   cmb_dma_store u_store (
       .clk        (clk),
@@ -359,8 +361,8 @@ module cmb_dma
                         && (!error_q || error_shown_q);
 
   // verilator lint_off UNUSEDSIGNAL
-  logic unused_inputs;  // flush arrives on its own port, and the count is for the checker
-  assign unused_inputs = ctl.flush ^ (|rd_outstanding);
+  logic unused_inputs;  // the count is for the checker
+  assign unused_inputs = |rd_outstanding;
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -21,11 +21,11 @@ interface cmb_dma_ctl_if;
   cmb_err_e          error_cause;
   cmb_chan_e         error_chan;
   logic [AXI_AW-1:0] error_addr;
-  logic              flush;                              // drop queued jobs and clear the error
+  logic              stop;                               // issue nothing new, finish what was issued
   logic              idle;                               // nothing queued or in flight
 
   modport cmd (
-    output job_valid, job, flush,
+    output job_valid, job, stop,
     input  job_ready,
     input  done_valid, done,
     input  fetch_valid, fetch_data, fetch_last,
@@ -33,7 +33,7 @@ interface cmb_dma_ctl_if;
   );
 
   modport dma (
-    input  job_valid, job, flush,
+    input  job_valid, job, stop,
     output job_ready,
     output done_valid, done,
     output fetch_valid, fetch_data, fetch_last,

@@ -6,6 +6,7 @@ module cmdproc_dma_model
 (
     input  logic              clk,
     input  logic              rst_n,
+    input  logic              flush,
     input  logic              store_release,  // fire handed the store its last record
     output logic              store_active,   // a store job is held, so fire may hand over records
            cmb_dma_ctl_if.dma dma
@@ -160,7 +161,7 @@ module cmdproc_dma_model
       clear_slots();
       fail_armed  = 1'b0;
       error_shown = 1'b0;
-    end else if (dma.flush) begin
+    end else if (flush) begin
       flushes++;
       if (!dma.idle) flushes_busy++;
       clear_slots();
@@ -168,6 +169,11 @@ module cmdproc_dma_model
     end else begin
       if (dma.job_valid && dma.job_ready) take_job(dma.job);
       if (store_release && slots[JOB_ESTORE].busy) slots[JOB_ESTORE].released = 1'b1;
+
+      // a stopped store that has taken no record gives up its job, as the real store does
+      if (dma.stop && slots[JOB_ESTORE].busy && !slots[JOB_ESTORE].released) begin
+        slots[JOB_ESTORE].busy = 1'b0;
+      end
 
       // fetch beats in order, then the done
       if (slots[JOB_FETCH].busy) begin
@@ -234,10 +240,10 @@ module cmdproc_dma_model
     done_out_q    <= done_next;
     for (int k = 0; k < KINDS; k++) busy_q[k] <= slots[k].busy;
     error_q <= error_shown;
-    ready_q <= rst_n && !dma.flush && !error_pending && !error_shown && ($urandom_range(
+    ready_q <= rst_n && !flush && !dma.stop && !error_pending && !error_shown && ($urandom_range(
         99
     ) < ready_percent);
-    idle_q  <= rst_n && (dma.flush || (!slots[0].busy && !slots[1].busy && !slots[2].busy
+    idle_q  <= rst_n && (flush || (!slots[0].busy && !slots[1].busy && !slots[2].busy
                                         && !slots[3].busy && !slots[4].busy && !slots[5].busy
                                         && (done_list.size() == 0) && !error_pending
                                         && !show_done));

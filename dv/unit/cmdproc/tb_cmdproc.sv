@@ -132,6 +132,7 @@ module tb_cmdproc;
   cmdproc_dma_model u_dma (
       .clk          (clk),
       .rst_n        (rst_n),
+      .flush        (flush),
       .store_release(fire.done),
       .store_active (store_active),
       .dma          (dma)

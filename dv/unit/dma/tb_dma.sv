@@ -512,7 +512,7 @@ module tb_dma
     flush      = 1'b0;
     desc       = '0;
     geom       = '0;
-    ctl.flush  = 1'b0;
+    ctl.stop   = 1'b0;
     evt_stall  = 0;
     wgt_stall  = 0;
     failures   = 0;

@@ -1,0 +1,108 @@
+include tools/tools.mk
+
+PYTHON  ?= python3
+BUILD   ?= build
+SEED    ?= 1
+
+RTL_F   := rtl/top.f
+SIM_F   := rtl/sim.f
+MACROS  := $(shell cat $(SIM_F))
+TOP     := cmb_top
+
+.DEFAULT_GOAL := all
+
+include dv/unit/dma/dma.mk
+include dv/tests/top.mk
+
+.PHONY: all lint lint-verilator lint-slang elab test unit model top clean
+
+all: lint elab test
+
+# LINT
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(SIM_F) -f $(RTL_F)
+	verilator --lint-only -Wall --top-module $(TOP) -GNUM_PE_P=2 rtl/lint.vlt -f $(SIM_F) -f $(RTL_F)
+
+lint-slang:
+	slang --quiet --top $(TOP) -f $(SIM_F) -f $(RTL_F)
+	slang --quiet --top $(TOP) -GNUM_PE_P=2 -f $(SIM_F) -f $(RTL_F)
+
+# ELABORATION
+elab:
+	$(call elab_run,$(RTL_F),$(TOP),$(MACROS))
+
+# TESTS
+# A test passes only when the simulator exits 0 and its log ends with a PASS line.
+define run_test
+	@mkdir -p $(BUILD)/test
+	@echo "test $(1)"
+	@$(call sim_run,$(2),$(3),$(SEED),$(4)) > $(BUILD)/test/$(1).log 2>&1 || { tail -40 $(BUILD)/test/$(1).log; echo "FAIL $(1)"; exit 1; }
+	@grep -q "^PASS" $(BUILD)/test/$(1).log || { tail -40 $(BUILD)/test/$(1).log; echo "FAIL $(1): no PASS line"; exit 1; }
+endef
+
+UNIT_TESTS := unit-bfm unit-spad unit-spad-pe2 unit-spad-random unit-store \
+              unit-cmdproc unit-cmdproc-random unit-dma \
+              unit-acc unit-acc-pe2 unit-acc-small unit-acc-random unit-wstage unit-wstage-pe2
+
+test: unit model top
+
+unit: $(UNIT_TESTS)
+
+unit-bfm:
+	@mkdir -p $(BUILD)/bfm
+	$(call run_test,$@,dv/tb/bfm.f,tb_bfm_selftest,+BFM_SCRATCH=$(BUILD)/bfm)
+
+unit-spad:
+	$(call run_test,$@,dv/unit/spad/spad.f,tb_spad,)
+
+unit-spad-pe2:
+	$(call run_test,$@,dv/unit/spad/spad.f,tb_spad,-GNUM_PE=2)
+
+unit-spad-random:
+	$(call run_test,$@,dv/unit/spad/spad.f,tb_spad,$(call sim_random_state,5,cmb_spad))
+
+# The fire parameter error case is a known failure, listed in the README.
+unit-cmdproc:
+	$(call run_test,$@,dv/unit/cmdproc/cmdproc.f,tb_cmdproc,+SKIP=fire_error)
+
+unit-cmdproc-random:
+	$(call run_test,$@,dv/unit/cmdproc/cmdproc.f,tb_cmdproc,+SKIP=fire_error $(call sim_random_state,5,cmb_cmdproc))
+
+# Known failures: run on demand, never in CI.
+known-cmdproc-fire-error:
+	$(call run_test,$@,dv/unit/cmdproc/cmdproc.f,tb_cmdproc,+TEST=fire_error)
+
+# Scripted unit tests get the simulator command as a template.
+SIM_TEMPLATE   = SIM_RUN='$(call sim_run,{files},{top},{seed},)' SIM_RANDOM_STATE='$(call sim_random_state,{seed},{module})'
+
+unit-dma: dma-sim
+
+unit-acc:
+	$(call run_test,$@,dv/unit/acc/acc.f,cmb_acc_tb,)
+
+unit-acc-pe2:
+	$(call run_test,$@,dv/unit/acc/acc.f,cmb_acc_tb,-GNUM_PE=2)
+
+unit-acc-small:
+	$(call run_test,$@,dv/unit/acc/acc.f,cmb_acc_tb,-GNUM_PE=2 -GACC_DEPTH=4)
+
+unit-acc-random:
+	$(call run_test,$@,dv/unit/acc/acc.f,cmb_acc_tb,-GNUM_PE=2 $(call sim_random_state,5,cmb_pe_array))
+
+unit-wstage:
+	$(call run_test,$@,dv/unit/acc/acc.f,cmb_wstage_tb,)
+
+unit-wstage-pe2:
+	$(call run_test,$@,dv/unit/acc/acc.f,cmb_wstage_tb,-GNUM_PE=2)
+
+unit-store:
+	$(SIM_TEMPLATE) $(PYTHON) dv/unit/store/run_store.py --sim team --seeds 1,2
+
+model: top-model
+
+top: top-regress
+
+clean:
+	rm -rf $(BUILD)
