@@ -454,9 +454,10 @@ module cmb_cmdproc_check
       fail_q[F_ORDER] <= !merge_q && order_bad;
       fail_q[F_GROUPS] <= !merge_q && groups_bad;
       fail_q[F_MERGE] <= merge_q && merge_bad_q;
-      // Only CONV layers on event input are built. The other modes, dense input and merges
-      // pass the checks above and then halt as an unsupported mode, so that none of them hangs.
-      fail_q[F_UNBUILT] <= merge_q || !is_conv || desc.ctrl.in_dense;
+      // Only CONV layers on event input with resident weights are built. The other modes, dense
+      // input, streamed weights and merges pass the checks above and then halt as an unsupported
+      // mode, so that none of them hangs.
+      fail_q[F_UNBUILT] <= merge_q || !is_conv || desc.ctrl.in_dense || (desc.blocks != '0);
     end
   end
 
