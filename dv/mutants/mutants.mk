@@ -1,0 +1,15 @@
+# MUTANTS
+# Planted faults run in copies under build/mutants, never in this tree.
+MUTANT_JOBS  ?= 4
+MUTANT_UNITS := spad cmdproc dma store dispatch pe fire
+
+.PHONY: mutants mutants-check $(addprefix mutants-,$(MUTANT_UNITS))
+
+mutants:
+	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) PYTHON=$(PYTHON)
+
+mutants-check:
+	$(PYTHON) dv/mutants/run.py --check
+
+$(addprefix mutants-,$(MUTANT_UNITS)): mutants-%:
+	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) --unit $* PYTHON=$(PYTHON)
