@@ -693,65 +693,126 @@ module tb_cmdproc;
     end
   endfunction
 
-  // Compares the logs of one layer with the model; job tags are the DUT's own choice.
+  // Overlap seen over all layers: event loads issued before the previous tile's last dispatch
+  // done, and tile jobs given before the previous unit's fire done.
+  int prefetched_loads;
+  int early_dispatches;
+  // Units that found their half, or a store slot, still held by the unit two back.
+  int half_waits;
+  int store_waits;
+
+  // Compares the logs of one layer with the model; job tags are the DUT's own choice. Jobs of
+  // one kind keep their order, while jobs of different kinds overlap within these rules:
+  // - a tile job follows its tile's event load done, the previous tile done and the fire
+  //   done of the unit two back, whose half it takes;
+  // - a fire job follows its unit's tile done and the previous fire done;
+  // - a store follows its unit's fire job and the done of the store two back;
+  // - an event load follows the previous load done and the last tile done of the tile two
+  //   back, whose buffer it takes.
   task automatic check_layer_jobs(input expect_t e, input int dma_from);
-    logic   [15:0] eload_events[$];
-    longint        eload_cycle [$];
-    int            d;
-    int            u;
+    longint        load_cycle  [$];
+    longint        load_done   [$];
+    logic   [15:0] load_events [$];
+    longint        store_cycle [$];
+    longint        store_done  [$];
+    int            last_unit   [$];  // last work unit of each input tile
     int            n;
-    d = dma_from;
     check_eq(u_dma.log_q.size() - dma_from, e.dma_q.size(), "DMA jobs of the layer");
-    n = imin(u_dma.log_q.size() - dma_from, e.dma_q.size());
-    for (int i = 0; i < n; i++) begin
-      cmb_dma_job_t a;
-      cmb_dma_job_t x;
-      a     = u_dma.log_q[d+i].job;
-      x     = e.dma_q[i];
-      x.tag = a.tag;
-      if (a.kind == JOB_ELOAD) begin
-        eload_events.push_back(u_dma.log_q[d+i].events);
-        eload_cycle.push_back(u_dma.log_q[d+i].cycle);
+    for (int k = 0; k < 6; k++) begin
+      cmb_dma_job_t got[$];
+      cmb_dma_job_t want[$];
+      for (int i = dma_from; i < u_dma.log_q.size(); i++) begin
+        if (int'(u_dma.log_q[i].job.kind) == k) begin
+          got.push_back(u_dma.log_q[i].job);
+          if (k == int'(JOB_ELOAD)) begin
+            load_cycle.push_back(u_dma.log_q[i].cycle);
+            load_done.push_back(u_dma.log_q[i].done_cycle);
+            load_events.push_back(u_dma.log_q[i].events);
+          end
+          if (k == int'(JOB_ESTORE)) begin
+            store_cycle.push_back(u_dma.log_q[i].cycle);
+            store_done.push_back(u_dma.log_q[i].done_cycle);
+          end
+        end
       end
-      if (a !== x) begin
-        check(0, $sformatf("DMA job %0d: got %p, expected %p", i, a, x));
+      foreach (e.dma_q[i]) if (int'(e.dma_q[i].kind) == k) want.push_back(e.dma_q[i]);
+      check_eq(got.size(), want.size(), $sformatf("DMA jobs of kind %0d", k));
+      n = imin(got.size(), want.size());
+      for (int i = 0; i < n; i++) begin
+        cmb_dma_job_t x;
+        x     = want[i];
+        x.tag = got[i].tag;
+        if (got[i] !== x) begin
+          check(0, $sformatf("DMA job %0d of kind %0d: got %p, expected %p", i, k, got[i], x));
+        end
       end
     end
+
     check_eq(u_disp.log_q.size(), e.tile_q.size(), "tile jobs of the layer");
     check_eq(u_fire.log_q.size(), e.fire_q.size(), "fire jobs of the layer");
     n = imin(u_disp.log_q.size(), e.tile_q.size());
-    for (u = 0; u < n; u++) begin
+    n = imin(n, u_fire.log_q.size());
+    n = imin(n, store_cycle.size());
+    if (n < e.tile_q.size()) return;
+    foreach (e.unit_tile[u]) begin
+      if (e.unit_tile[u] >= last_unit.size()) last_unit.push_back(u);
+      else last_unit[e.unit_tile[u]] = u;
+    end
+    if (last_unit.size() != load_cycle.size()) return;
+
+    for (int u = 0; u < n; u++) begin
       cmb_tile_job_t x;
-      x = e.tile_q[u];
-      if (e.unit_tile[u] < eload_events.size()) x.events = eload_events[e.unit_tile[u]];
+      int            t;
+      longint        given;
+      t        = e.unit_tile[u];
+      x        = e.tile_q[u];
+      x.events = load_events[t];
+      given    = u_disp.log_q[u].cycle;
       if (u_disp.log_q[u].job !== x) begin
         check(0, $sformatf("tile job %0d: got %p, expected %p", u, u_disp.log_q[u].job, x));
       end
-      if (e.unit_tile[u] < eload_cycle.size()) begin
-        check(u_disp.log_q[u].cycle > eload_cycle[e.unit_tile[u]], $sformatf(
-              "tile job %0d before its input load", u));
-      end
-    end
-    // the store of a unit is offered once fire has its job
-    u = 0;
-    for (int i = d; i < u_dma.log_q.size(); i++) begin
-      if (u_dma.log_q[i].job.kind == JOB_ESTORE) begin
-        if (u < u_fire.log_q.size()) begin
-          check(u_dma.log_q[i].cycle > u_fire.log_q[u].cycle, $sformatf(
-                "store of unit %0d before its fire job", u));
-        end
-        u++;
-      end
-    end
-    n = imin(u_fire.log_q.size(), e.fire_q.size());
-    for (u = 0; u < n; u++) begin
       if (u_fire.log_q[u].job !== e.fire_q[u]) begin
         check(0, $sformatf("fire job %0d: got %p, expected %p", u, u_fire.log_q[u].job, e.fire_q[u]
               ));
       end
-      if (u < u_disp.log_q.size()) begin
-        check(u_fire.log_q[u].cycle > u_disp.log_q[u].cycle, $sformatf(
-              "fire job %0d before its tile job", u));
+
+      check(given > load_done[t], $sformatf("tile job %0d before its input load done", u));
+      if (u > 0) begin
+        check(given > u_disp.log_q[u-1].done_cycle, $sformatf(
+              "tile job %0d before the previous tile done", u));
+        if (given < u_fire.log_q[u-1].done_cycle) early_dispatches++;
+      end
+      if (u > 1) begin
+        check(given > u_fire.log_q[u-2].done_cycle, $sformatf(
+              "tile job %0d before its half was fired", u));
+        if (u_disp.log_q[u-1].done_cycle < u_fire.log_q[u-2].done_cycle) half_waits++;
+      end
+
+      check(u_fire.log_q[u].cycle > u_disp.log_q[u].done_cycle, $sformatf(
+            "fire job %0d before its tile done", u));
+      if (u > 0) begin
+        check(u_fire.log_q[u].cycle > u_fire.log_q[u-1].done_cycle, $sformatf(
+              "fire job %0d before the previous fire done", u));
+      end
+
+      check(store_cycle[u] > u_fire.log_q[u].cycle, $sformatf(
+            "store of unit %0d before its fire job", u));
+      if (u > 1) begin
+        check(store_cycle[u] > store_done[u-2], $sformatf(
+              "store of unit %0d while two stores were open", u));
+        if (u_fire.log_q[u].cycle < store_done[u-2]) store_waits++;
+      end
+    end
+
+    foreach (load_cycle[t]) begin
+      if (t > 0) begin
+        check(load_cycle[t] > load_done[t-1], $sformatf(
+              "input load %0d before the previous load done", t));
+        if (load_cycle[t] < u_disp.log_q[last_unit[t-1]].done_cycle) prefetched_loads++;
+      end
+      if (t > 1) begin
+        check(load_cycle[t] > u_disp.log_q[last_unit[t-2]].done_cycle, $sformatf(
+              "input load %0d before its buffer was free", t));
       end
     end
   endtask
@@ -1428,6 +1489,10 @@ module tb_cmdproc;
     logic   [31:0] counters[NUM_REGS];
     begin_test("layers");
     do_reset();
+    prefetched_loads = 0;
+    early_dispatches = 0;
+    half_waits       = 0;
+    store_waits      = 0;
     ring_init(RING_ADDR, 8);
     wr(R_CTRL, CTRL_ENABLE);
 
@@ -1499,11 +1564,28 @@ module tb_cmdproc;
     l.in_band = 3;
     run_layer(l, 16'h1005, DESC_AREA + 40'h400);
 
+    // a slow fire holds the halves, then slow write-backs hold the store slots
+    l = base_layer();
+    u_dma.max_events = 12;
+    u_fire.max_delay = 300;
+    run_layer(l, 16'h1006, DESC_AREA);
+    check(half_waits > 0, "no tile job waited for its half");
+    u_fire.max_delay = 10;
+    u_dma.store_delay = 400;
+    run_layer(l, 16'h1007, DESC_AREA);
+    check(store_waits > 0, "no store waited for a free slot");
+    u_dma.max_events  = 300;
+    u_dma.store_delay = 0;
+
+    // the layers above overlap loads with dispatch, and dispatch with fire
+    check(prefetched_loads > 0, "no input load was issued ahead of the previous tile's dispatch");
+    check(early_dispatches > 0, "no tile job was given ahead of the previous unit's fire");
+
     // counters hold their values across a command that is not a layer
     for (int i = 0; i < NUM_REGS; i++) begin
       if (REG_ADDR[i] >= R_CNT_CYCLES) rd(REG_ADDR[i], counters[i]);
     end
-    void'(put_cmd(OP_BARRIER, 16'h1006, '0));
+    void'(put_cmd(OP_BARRIER, 16'h1008, '0));
     wr(R_RING_HEAD, 32'(ring_head));
     wait_tail(ring_head, 2000);
     for (int i = 0; i < NUM_REGS; i++) begin
@@ -1572,10 +1654,11 @@ module tb_cmdproc;
   endtask
 
   task automatic t_dma_error();
-    layer_t l;
-    layer_t l2;
-    int     slot;
-    int     last_job;
+    layer_t      l;
+    layer_t      l2;
+    int          slot;
+    int          loads;
+    logic [31:0] data;
     begin_test("dma_error");
     do_reset();
     ring_init(RING_ADDR, 8);
@@ -1589,11 +1672,19 @@ module tb_cmdproc;
     push_cmd(OP_LAYER, 16'h3001, DESC_AREA, slot);
     expect_halt(slot, ERR_AXI_SLVERR, CHAN_EVT_RD, 40'hA5_1234_5670, "event load SLVERR");
     check(irq === 1'b1, "irq on error");
-    last_job = u_dma.log_q.size() - 1;
-    check(u_dma.log_q[last_job].job.kind == JOB_ELOAD, "a job issued after the failing load");
+    // stores of earlier units may still go out, but no load follows the failing one
+    loads = 0;
+    foreach (u_dma.log_q[i]) if (u_dma.log_q[i].job.kind == JOB_ELOAD) loads++;
+    check_eq(loads, 3, "event loads up to the failing one");
     check_eq(u_dma.flushes, 1, "flushes after the error");
     check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
     check_eq(u_disp.log_q.size(), 2 * 1, "tile jobs before the failing load");
+
+    // a CTRL write without CLEAR leaves the block halted
+    wr(R_CTRL, CTRL_ENABLE);
+    repeat (4) @(negedge clk);
+    rd(R_STATUS, data);
+    check((data & ST_HALTED) != 0, "still halted after a CTRL write without CLEAR");
     clear_error(slot, "event load SLVERR");
 
     // a descriptor fetch fails
