@@ -13,6 +13,7 @@ TOP     := cmb_top
 
 include dv/unit/dma/dma.mk
 include dv/tests/top.mk
+include dv/mutants/mutants.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test unit model top clean
 

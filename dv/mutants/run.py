@@ -262,7 +262,7 @@ def main():
                 if seconds is None:
                     results.append(report(row, "baseline failed", 0.0, waivers))
                     continue
-                limit = args.timeout or max(120.0, 3.0 * seconds)
+                limit = args.timeout or max(600.0, 3.0 * seconds)
                 jobs.append(pool.submit(mutant, files, row, make_args, limit))
             for job in concurrent.futures.as_completed(jobs):
                 row, result, seconds = job.result()
