@@ -202,7 +202,7 @@ def main():
     parser.add_argument("--unit", action="append", default=[], help="run one unit's rows")
     parser.add_argument("--timeout", type=float,
                         help="seconds for one mutant (default: three times its target's "
-                             "unchanged run, at least 120)")
+                             "unchanged run, at least 600)")
     parser.add_argument("--baseline-timeout", type=float, default=3600.0)
     parser.add_argument("--check", action="store_true",
                         help="only check that every row's line still reads its old text")
