@@ -45,7 +45,8 @@ endef
 
 UNIT_TESTS := unit-bfm unit-spad unit-spad-pe2 unit-spad-random unit-store \
               unit-cmdproc unit-cmdproc-random unit-dma \
-              unit-acc unit-acc-pe2 unit-acc-small unit-acc-random unit-wstage unit-wstage-pe2
+              unit-acc unit-acc-pe2 unit-acc-small unit-acc-random unit-wstage unit-wstage-pe2 \
+              unit-fire unit-fire-pe2 unit-fire-random
 
 test: unit model top
 
@@ -97,6 +98,15 @@ unit-wstage:
 
 unit-wstage-pe2:
 	$(call run_test,$@,dv/unit/acc/acc.f,cmb_wstage_tb,-GNUM_PE=2)
+
+unit-fire:
+	$(call run_test,$@,dv/unit/fire/fire.f,tb_fire,)
+
+unit-fire-pe2:
+	$(call run_test,$@,dv/unit/fire/fire.f,tb_fire,-GNUM_PE=2)
+
+unit-fire-random:
+	$(call run_test,$@,dv/unit/fire/fire.f,tb_fire,$(call sim_random_state,11,cmb_fire))
 
 unit-store:
 	$(SIM_TEMPLATE) $(PYTHON) dv/unit/store/run_store.py --sim team --seeds 1,2

@@ -1,0 +1,1022 @@
+// Unit testbench of the fire unit.
+module tb_fire #(
+    parameter int NUM_PE = 16
+);
+
+  import cmb_pkg::*;
+  import fire_tb_pkg::*;
+
+  localparam int GROUP_CHANS = NUM_PE * LANES;
+  localparam int SLICE_CHANS = NUM_PE * CH_PER_PE;
+  localparam int JOB_TIMEOUT = 400000;
+
+  typedef enum int {
+    PARAM_RANDOM,
+    PARAM_CORNER,
+    PARAM_UNIT
+  } param_style_e;
+
+  typedef enum int {
+    SUMS_WIDE,
+    SUMS_SMALL,
+    SUMS_ZERO,
+    SUMS_FULL,
+    SUMS_NEGATIVE
+  } sum_style_e;
+
+  // CLOCK AND RESET
+  logic clk;
+  logic rst_n;
+  logic flush;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  // DUT
+  cmb_desc_t desc;
+  cmb_geom_t geom;
+
+  cmb_fire_if job ();
+  cmb_wrd_if #(.NUM_PE(NUM_PE)) prm ();
+  cmb_acc_rd_if #(.NUM_PE(NUM_PE)) acc_rd ();
+  cmb_hazard_if #(.NUM_PE(NUM_PE)) hazard ();
+  cmb_ebank_if ring_wr0 ();
+  cmb_ebank_if ring_wr1 ();
+  cmb_seg_if seg ();
+
+  cmb_fire #(
+      .NUM_PE(NUM_PE)
+  ) u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .flush   (flush),
+      .desc    (desc),
+      .geom    (geom),
+      .job     (job),
+      .prm     (prm),
+      .acc_rd  (acc_rd),
+      .hazard  (hazard),
+      .ring_wr0(ring_wr0),
+      .ring_wr1(ring_wr1),
+      .seg     (seg)
+  );
+
+  // MODELS
+  logic [1:0] fire_ready_q;
+
+  assign hazard.fire_ready = fire_ready_q;
+  assign hazard.retire     = '0;
+  assign hazard.token      = '0;
+  assign hazard.token_half = '0;
+
+  fire_acc_model #(
+      .NUM_PE(NUM_PE)
+  ) u_acc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fire_ready  (fire_ready_q),
+      .release_half(hazard.release_half),
+      .acc_rd      (acc_rd)
+  );
+
+  fire_wbank_model #(
+      .NUM_PE(NUM_PE)
+  ) u_wbank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .prm  (prm)
+  );
+
+  fire_ring_model u_ring (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ring_bank      (desc.ring_bank),
+      .ring_banks_log2(desc.ring_banks_log2),
+      .wr0            (ring_wr0),
+      .wr1            (ring_wr1)
+  );
+
+  fire_store_model u_store (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .ring_bank      (desc.ring_bank),
+      .ring_banks_log2(desc.ring_banks_log2),
+      .seg            (seg)
+  );
+
+  // HAZARD MODEL
+  // The half of an accepted job becomes ready after a random delay and drops when fire releases it.
+  int   ready_delay;
+  bit   ready_pending;
+  logic ready_half;
+  int   expected_reads;
+  int   releases;
+  int   accepted_jobs;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      fire_ready_q <= '0;
+      ready_pending = 1'b0;
+      releases      = 0;
+    end else begin
+      if (job.job_valid && job.job_ready) begin
+        ready_pending = 1'b1;
+        ready_half    = job.job.half;
+        ready_delay   = urange(0, 12);
+        accepted_jobs++;
+      end else if (ready_pending) begin
+        if (ready_delay == 0) begin
+          fire_ready_q[ready_half] <= 1'b1;
+          ready_pending = 1'b0;
+        end else begin
+          ready_delay--;
+        end
+      end
+      for (int h = 0; h < 2; h++) begin
+        if (hazard.release_half[h]) begin
+          releases++;
+          fire_ready_q[h] <= 1'b0;
+          if (u_acc.reads != expected_reads) begin
+            fail($sformatf(
+                 "half %0d released after %0d of %0d reads", h, u_acc.reads, expected_reads));
+          end
+        end
+      end
+      if (job.stat_stall_output) begin
+        stall_cycles++;
+      end
+    end
+  end
+
+  // TEST PLAN
+  // Each test only adds steps to the plan, and one executor runs them. The simulator inlines every
+  // call of a task, so the timed tasks are kept to a few call sites.
+  typedef enum int {
+    STEP_LAYER,
+    STEP_ERROR,
+    STEP_ABORT,
+    STEP_MEASURE,
+    STEP_RING_START,
+    STEP_RING_CHECK,
+    STEP_KNOBS
+  } step_kind_e;
+
+  typedef struct {
+    step_kind_e   kind;
+    string        name;
+    cmb_act_e     act;
+    int           relu6_code;
+    int           out_c;
+    int           band;
+    int           tile_h;
+    int           tile_w;
+    int           ring_bank;
+    int           ring_log2;
+    int           weight_sub;
+    int           param_base;
+    param_style_e style;
+    int           layer_h;
+    int           layer_w;
+    sum_style_e   sums;
+    int           zero_pct;
+    int           arg;         // bad multiplier, abort by reset, bias style
+    int           knobs[5];
+  } step_t;
+
+  step_t plan[$];
+
+  function automatic step_t layer_step(
+      string name, cmb_act_e act, int relu6_code, int out_c, int band, int tile_rows, int tile_cols,
+      int ring_bank, int ring_log2, int weight_sub, int param_base, param_style_e style,
+      int layer_h, int layer_w, sum_style_e sums, int zero_pct);
+    step_t st;
+    st.kind       = STEP_LAYER;
+    st.name       = name;
+    st.act        = act;
+    st.relu6_code = relu6_code;
+    st.out_c      = out_c;
+    st.band       = band;
+    st.tile_h     = tile_rows;
+    st.tile_w     = tile_cols;
+    st.ring_bank  = ring_bank;
+    st.ring_log2  = ring_log2;
+    st.weight_sub = weight_sub;
+    st.param_base = param_base;
+    st.style      = style;
+    st.layer_h    = layer_h;
+    st.layer_w    = layer_w;
+    st.sums       = sums;
+    st.zero_pct   = zero_pct;
+    st.arg        = 0;
+    st.knobs      = '{70, 80, 70, 20, 8};
+    return st;
+  endfunction
+
+  function automatic void add_layer(string name, cmb_act_e act, int relu6_code, int out_c, int band,
+                                    int tile_rows, int tile_cols, int ring_bank, int ring_log2,
+                                    int weight_sub, int param_base, param_style_e style,
+                                    int layer_h, int layer_w, sum_style_e sums, int zero_pct);
+    plan.push_back(layer_step(
+                   name,
+                   act,
+                   relu6_code,
+                   out_c,
+                   band,
+                   tile_rows,
+                   tile_cols,
+                   ring_bank,
+                   ring_log2,
+                   weight_sub,
+                   param_base,
+                   style,
+                   layer_h,
+                   layer_w,
+                   sums,
+                   zero_pct
+                   ));
+  endfunction
+
+  function automatic void add_step(step_kind_e kind, step_t base, int arg);
+    step_t st;
+    st      = base;
+    st.kind = kind;
+    st.arg  = arg;
+    plan.push_back(st);
+  endfunction
+
+  function automatic void add_knobs(int wgt, int ring, int seg_ready, int store_delay,
+                                    int free_delay);
+    step_t st;
+    st = layer_step("knobs", ACT_NONE, 0, 1, 0, 1, 1, 0, 0, 0, 0, PARAM_RANDOM, 1, 1, SUMS_WIDE, 0);
+    st.kind = STEP_KNOBS;
+    st.knobs = '{wgt, ring, seg_ready, store_delay, free_delay};
+    plan.push_back(st);
+  endfunction
+
+  // LAYER SET-UP
+  int layer_groups;  // groups of a full slice
+  int layer_slices;
+
+  function automatic void setup_layer(step_t st);
+    int tile_w3;
+    int rows3;
+    desc         = '0;
+    geom         = '0;
+    layer_groups = (st.out_c + GROUP_CHANS - 1) / GROUP_CHANS;
+    if (layer_groups > MAX_GROUPS) layer_groups = MAX_GROUPS;
+    layer_slices = (st.out_c + SLICE_CHANS - 1) / SLICE_CHANS;
+    tile_w3 = (st.tile_w + 2) / 3;
+    rows3 = (st.tile_h + 2) / 3;
+    desc.ctrl.mode = MODE_CONV;
+    desc.ctrl.ksize = 3'd3;
+    desc.ctrl.act = st.act;
+    desc.ctrl.relu6_code = 8'(st.relu6_code);
+    desc.out_c = 16'(st.out_c);
+    desc.tile_h = 8'(st.tile_h);
+    desc.tile_w = 8'(st.tile_w);
+    desc.out_band = 2'(st.band);
+    desc.ring_bank = 5'(st.ring_bank);
+    desc.ring_banks_log2 = 3'(st.ring_log2);
+    desc.weight_sub = 1'(st.weight_sub);
+    desc.param_base = 8'(st.param_base);
+    geom.groups = 4'(layer_groups);
+    geom.slices = 8'(layer_slices);
+    geom.groups_last     = 4'((st.out_c - (layer_slices - 1) * SLICE_CHANS + GROUP_CHANS - 1)
+                              / GROUP_CHANS);
+    geom.tile_w3 = 6'(tile_w3);
+    geom.group_words = 5'(rows3 * tile_w3);
+    if (layer_groups * rows3 * tile_w3 > ACC_DEPTH) begin
+      $fatal(1, "%s: tile over the accumulator capacity", st.name);
+    end
+    if (st.param_base + layer_slices * layer_groups > WGT_DEPTH) begin
+      $fatal(1, "%s: parameters over the sub-bank", st.name);
+    end
+    if (max_tile_words(st.out_c, st.tile_w) > (256 << st.ring_log2)) begin
+      $fatal(1, "%s: storage tile larger than the ring", st.name);
+    end
+    for (int s = 0; s < layer_slices; s++) begin
+      for (int g = 0; g < layer_groups; g++) begin
+        for (int p = 0; p < NUM_PE; p++) begin
+          for (int k = 0; k < LANES; k++) begin
+            int ch;
+            int bias;
+            int mult;
+            int shift;
+            ch = SLICE_CHANS * s + GROUP_CHANS * g + LANES * p + k;
+            make_param(st.style, ch, bias, mult, shift);
+            if (ch >= st.out_c) begin
+              bias  = 0;
+              mult  = 0;
+              shift = 0;
+            end
+            set_param(p, st.weight_sub, st.param_base + s * layer_groups + g, k, bias, mult, shift);
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Records are sent per storage tile, so the ring must hold the largest one whole.
+  function automatic int max_tile_words(int out_c, int cols);
+    int chans;
+    chans = (out_c < SLICE_CHANS) ? out_c : SLICE_CHANS;
+    return (cols * chans + EVT_PER_WORD - 1) / EVT_PER_WORD + 3;
+  endfunction
+
+  function automatic void make_param(param_style_e style, int ch, output int bias, output int mult,
+                                     output int shift);
+    int top;
+    case (style)
+      PARAM_UNIT: begin
+        bias  = urange(-40, 40);
+        mult  = 1;
+        shift = 0;
+      end
+      PARAM_CORNER: begin
+        bias = urange(-60, 60);
+        case (ch % 8)
+          0: begin
+            mult  = 1;
+            shift = 1;
+          end
+          1: begin
+            mult  = 3;
+            shift = 2;
+          end
+          2: begin
+            mult  = 1;
+            shift = 0;
+          end
+          3: begin
+            mult  = 32'h7fff_ffff;
+            shift = 63;
+          end
+          4: begin
+            mult  = 32'h7fff_ffff;
+            shift = 31;
+          end
+          5: begin
+            mult  = 1;
+            shift = 63;
+          end
+          6: begin
+            mult  = 32'h7fff_ffff;
+            shift = 0;
+          end
+          default: begin
+            mult  = urange(1, 32'h7fff_ffff);
+            shift = urange(0, 63);
+          end
+        endcase
+      end
+      default: begin
+        bias  = urange(-3000, 3000);
+        mult  = urange(1, 32'h7fff_ffff);
+        top   = $clog2(mult + 1);
+        shift = top + 12 - 7 + urange(-3, 3);
+        if (shift < 0) shift = 0;
+        if (shift > 63) shift = 63;
+      end
+    endcase
+  endfunction
+
+  // SUMS
+  // Loops here run over a flat index, so that the simulator does not unroll them.
+  function automatic void fill_sums(int half, sum_style_e style, int zero_pct);
+    for (int i = 0; i < NUM_PE * ACC_BANKS * 32; i++) begin
+      bit untouched;
+      untouched = ($urandom_range(0, 99) < zero_pct);
+      for (int k = 0; k < LANES; k++) begin
+        int value;
+        case (style)
+          SUMS_SMALL:    value = urange(-300, 300);
+          SUMS_ZERO:     value = 0;
+          SUMS_FULL:     value = int'($urandom());
+          SUMS_NEGATIVE: value = urange(-20000, 0);
+          default:       value = urange(-16384, 16384);
+        endcase
+        acc_sum[half][i/(ACC_BANKS*32)][(i/32)%ACC_BANKS][i%32][k] = untouched ? 0 : value;
+      end
+    end
+  endfunction
+
+  // EXPECTED OUTPUT
+  int cover_ties_up;
+  int cover_ties_down;
+  int cover_sat_high;
+  int cover_sat_low;
+  int cover_skipped;
+  int cover_empty_rows;
+  int expected_events;
+  int requant_slots    [MAX_PE];  // lower bound of each lane's requantizer cycles
+
+  function automatic int seg_of(int c, int cols, int band);
+    int right_start;
+    right_start = (cols >= 2 * band) ? cols - band : band;
+    if (c < band) return 0;
+    if (c >= right_start) return 2;
+    return 1;
+  endfunction
+
+  function automatic void expect_job(cmb_fire_job_t j);
+    int tile_w3;
+    int group_words;
+    tile_w3     = int'(geom.tile_w3);
+    group_words = int'(geom.group_words);
+    for (int r = 0; r < int'(j.rows); r++) begin
+      exp_row row;
+      int     total;
+      row                   = new();
+      row.rec               = '0;
+      row.rec.row           = j.out_row + 16'(r);
+      row.rec.strip         = j.strip;
+      row.rec.slice         = j.slice;
+      row.rec.col_base      = j.out_col[11:0];
+      row.rec.first_of_unit = (r == 0);
+      row.rec.last_of_unit  = (r == int'(j.rows) - 1);
+      total                 = 0;
+      for (int c = 0; c < int'(j.cols); c++) begin
+        int s;
+        s = seg_of(c, int'(j.cols), int'(desc.out_band));
+        for (int g = 0; g < int'(j.groups); g++) begin
+          for (int p = 0; p < NUM_PE; p++) begin
+            int rq;
+            rq = 0;
+            for (int k = 0; k < LANES; k++) begin
+              int          ch;
+              int          bank;
+              int          addr;
+              int unsigned sum;
+              int          bias;
+              int          mult;
+              int          shift;
+              int          y;
+              int          x;
+              longint      prod;
+              ch = SLICE_CHANS * int'(j.slice) + GROUP_CHANS * g + LANES * p + k;
+              if (ch >= int'(desc.out_c)) continue;
+              bank = 3 * (r % 3) + (c % 3);
+              addr = (r / 3) * tile_w3 + (c / 3) + g * group_words;
+              sum  = acc_sum[j.half][p][bank][addr][k];
+              get_param(p, desc.weight_sub,
+                        int'(desc.param_base) + int'(j.slice) * int'(geom.groups) + g, k, bias,
+                        mult, shift);
+              y = requant(sum, bias, mult, shift, desc.ctrl.act, int'(desc.ctrl.relu6_code));
+              x = int'(sum + bias);
+              if ((desc.ctrl.act != ACT_NONE) && (x <= 0)) begin
+                cover_skipped++;
+              end else begin
+                rq++;
+                prod = longint'(x) * longint'(mult);
+                if (shift > 0 && ((prod & ((longint'(1) <<< shift) - 1)) == (longint'(1) <<< (shift - 1)))) begin
+                  if (prod > 0) cover_ties_up++;
+                  else cover_ties_down++;
+                end
+                if (y == 127 && (prod >>> shift) > 127) cover_sat_high++;
+                if (y == -128 && (prod >>> shift) < -129) cover_sat_low++;
+              end
+              if (y != 0) begin
+                cmb_event_t ev;
+                ev.value = 8'(y);
+                ev.chan  = 12'(ch);
+                ev.row   = '0;
+                ev.col   = 7'(c);
+                row.events[s].push_back(ev);
+                total++;
+              end
+            end
+            requant_slots[p] += (rq == 0) ? 1 : rq;
+          end
+        end
+      end
+      if (total == 0) cover_empty_rows++;
+      expected_events += total;
+      expected.push_back(row);
+    end
+  endfunction
+
+  // JOBS
+  int job_cycles;
+
+  task automatic submit(cmb_fire_job_t j);
+    job.job       <= j;
+    job.job_valid <= 1'b1;
+    @(posedge clk);
+    for (int cycles = 0; !job.job_ready; cycles++) begin
+      if (cycles == JOB_TIMEOUT) $fatal(1, "fire never took the job");
+      @(posedge clk);
+    end
+    job.job_valid <= 1'b0;
+  endtask
+
+  function automatic void check_reads(cmb_fire_job_t j);
+    int want[ACC_BANKS*32];
+    for (int i = 0; i < ACC_BANKS * 32; i++) want[i] = 0;
+    for (int r = 0; r < int'(j.rows); r++) begin
+      for (int c = 0; c < int'(j.cols); c++) begin
+        for (int g = 0; g < int'(j.groups); g++) begin
+          want[32*(3*(r%3)+(c%3))+(r/3)*int'(geom.tile_w3)+c/3+g*int'(geom.group_words)]++;
+        end
+      end
+    end
+    for (int i = 0; i < ACC_BANKS * 32; i++) begin
+      if (u_acc.read_count[i/32][i%32] != want[i]) begin
+        fail($sformatf(
+             "bank %0d word %0d read %0d times, expected %0d",
+             i / 32,
+             i % 32,
+             u_acc.read_count[i/32][i%32],
+             want[i]
+             ));
+      end
+    end
+  endfunction
+
+  function automatic void report_hang(cmb_fire_job_t j);
+    $display("state %0d fire_ready %b reads %0d of %0d, store idle %0d, expected tiles %0d",
+             u_dut.state_q, fire_ready_q, u_acc.reads, expected_reads, u_store.idle(),
+             expected.size());
+    fail($sformatf("job at row %0d col %0d slice %0d timed out", j.out_row, j.out_col, j.slice));
+  endfunction
+
+  function automatic void start_job(cmb_fire_job_t j, bit expect_error);
+    u_acc.clear_reads();
+    expected_reads = int'(j.rows) * int'(j.cols) * int'(j.groups);
+    if (!expect_error) begin
+      expect_job(j);
+    end
+  endfunction
+
+  task automatic run_job(cmb_fire_job_t j, bit expect_error);
+    int cycles;
+    start_job(j, expect_error);
+    submit(j);
+    cycles = 0;
+    while (!job.done && !job.error && cycles < JOB_TIMEOUT) begin
+      @(posedge clk);
+      cycles++;
+    end
+    job_cycles = cycles;
+    if (cycles >= JOB_TIMEOUT) begin
+      report_hang(j);
+    end else if (job.error != expect_error) begin
+      fail($sformatf(
+           "job at row %0d col %0d slice %0d: error %0d, expected %0d",
+           j.out_row,
+           j.out_col,
+           j.slice,
+           job.error,
+           expect_error
+           ));
+    end else if (!expect_error) begin
+      check_reads(j);
+    end
+  endtask
+
+  task automatic drain();
+    int cycles;
+    cycles = 0;
+    while ((expected.size() != 0 || !u_store.idle()) && cycles < JOB_TIMEOUT) begin
+      @(posedge clk);
+      cycles++;
+    end
+    if (cycles >= JOB_TIMEOUT) begin
+      fail($sformatf("%0d storage tiles never arrived", expected.size()));
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  function automatic cmb_fire_job_t make_job(int half, int out_row, int out_col, int rows, int cols,
+                                             int slice, int strip);
+    cmb_fire_job_t j;
+    j         = '0;
+    j.half    = 1'(half);
+    j.out_row = 16'(out_row);
+    j.out_col = 16'(out_col);
+    j.rows    = 8'(rows);
+    j.cols    = 8'(cols);
+    j.slice   = 8'(slice);
+    j.groups  = 4'((slice == layer_slices - 1) ? int'(geom.groups_last) : layer_groups);
+    j.strip   = 16'(strip);
+    return j;
+  endfunction
+
+  // Runs the tiles of a layer strip by strip and tile by tile, each slice in its own half.
+  task automatic run_layer(step_t st);
+    int unit_count;
+    unit_count = 0;
+    for (int x0 = 0, strip = 0; x0 < st.layer_w; x0 += st.tile_w, strip++) begin
+      for (int y0 = 0; y0 < st.layer_h; y0 += st.tile_h) begin
+        for (int s = 0; s < layer_slices; s++) begin
+          int rows;
+          int cols;
+          rows = (st.layer_h - y0 < st.tile_h) ? st.layer_h - y0 : st.tile_h;
+          cols = (st.layer_w - x0 < st.tile_w) ? st.layer_w - x0 : st.tile_w;
+          fill_sums(unit_count % 2, st.sums, st.zero_pct);
+          run_job(make_job(unit_count % 2, y0, x0, rows, cols, s, strip), 1'b0);
+          unit_count++;
+        end
+      end
+    end
+    drain();
+  endtask
+
+  function automatic void reset_models();
+    expected.delete();
+    ring_occupancy = 0;
+    for (int i = 0; i < EVT_BANKS * EVT_DEPTH; i++) ring_written[i/EVT_DEPTH][i%EVT_DEPTH] = 1'b0;
+  endfunction
+
+  // The models are cleared half a cycle after the flush, once the writes granted with it are done,
+  // and the next job can be offered in the first cycle after it.
+  task automatic pulse_flush();
+    flush <= 1'b1;
+    @(posedge clk);
+    flush <= 1'b0;
+    @(negedge clk);
+    reset_models();
+  endtask
+
+  function automatic void set_knobs(int knobs[5]);
+    wgt_grant_pct   = knobs[0];
+    ring_grant_pct  = knobs[1];
+    seg_ready_pct   = knobs[2];
+    store_delay_max = knobs[3];
+    free_delay_max  = knobs[4];
+  endfunction
+
+  // THROUGHPUT
+  // The bound is the busiest lane's requantizer slots or the ring's two words per cycle, whichever
+  // is larger, so a merger that falls behind shows up against it.
+  int measure_events;
+
+  function automatic void prepare_measure(step_t st);
+    if (st.arg != 0) begin
+      for (int g = 0; g < layer_groups; g++) begin
+        for (int p = 0; p < NUM_PE; p++) begin
+          for (int k = 0; k < LANES; k++) begin
+            int bias;
+            int mult;
+            int shift;
+            get_param(p, st.weight_sub, st.param_base + g, k, bias, mult, shift);
+            set_param(p, st.weight_sub, st.param_base + g, k, (st.arg < 0) ? -1 : urange(-200, 200),
+                      mult, 4);
+          end
+        end
+      end
+    end
+    foreach (requant_slots[p]) requant_slots[p] = 0;
+    measure_events = expected_events;
+    fill_sums(0, st.sums, 0);
+  endfunction
+
+  function automatic void check_measure(step_t st, cmb_fire_job_t j);
+    int bound;
+    int ring_bound;
+    int steps;
+    bound = 0;
+    for (int p = 0; p < NUM_PE; p++) begin
+      if (requant_slots[p] > bound) bound = requant_slots[p];
+    end
+    ring_bound = (expected_events - measure_events + 2 * EVT_PER_WORD - 1) / (2 * EVT_PER_WORD);
+    if (ring_bound > bound) bound = ring_bound;
+    steps = int'(j.rows) * int'(j.cols) * int'(j.groups);
+    $display("throughput %s: %0d cycles for %0d steps and %0d events, bound %0d", st.name,
+             job_cycles, steps, expected_events - measure_events, bound);
+    if (job_cycles * 100 > 115 * bound + 6000) begin
+      fail($sformatf("throughput %s: %0d cycles against a bound of %0d", st.name, job_cycles, bound
+           ));
+    end
+  endfunction
+
+  // EXECUTOR
+  int stalls_at_start;
+  int wraps_at_start;
+
+  task automatic execute(step_t st);
+    cmb_fire_job_t j;
+    case (st.kind)
+      STEP_KNOBS: set_knobs(st.knobs);
+      STEP_LAYER: begin
+        setup_layer(st);
+        run_layer(st);
+      end
+      STEP_ERROR: begin
+        setup_layer(st);
+        set_param(1, st.weight_sub, st.param_base + 1, 2, 0, st.arg, 4);
+        j = make_job(0, 0, 0, st.tile_h, st.tile_w, 0, 0);
+        fill_sums(0, st.sums, st.zero_pct);
+        run_job(j, 1'b1);
+        repeat (urange(0, 10)) @(posedge clk);
+        if (!job.error) fail("job.error was not held");
+        if (job.job_ready) fail("a job was taken while the error was held");
+        pulse_flush();
+        if (job.error) fail("job.error survived the flush");
+      end
+      STEP_ABORT: begin
+        setup_layer(st);
+        j = make_job(0, 0, 0, st.tile_h, st.tile_w, 0, 0);
+        fill_sums(0, st.sums, st.zero_pct);
+        start_job(j, 1'b0);
+        submit(j);
+        repeat (urange(1, 300)) @(posedge clk);
+        if (st.arg == 0) begin
+          pulse_flush();
+        end else begin
+          rst_n <= 1'b0;
+          repeat (3) @(posedge clk);
+          reset_models();
+          rst_n <= 1'b1;
+        end
+      end
+      STEP_MEASURE: begin
+        setup_layer(st);
+        prepare_measure(st);
+        j = make_job(0, 0, 0, st.tile_h, st.tile_w, 0, 0);
+        run_job(j, 1'b0);
+        drain();
+        check_measure(st, j);
+      end
+      STEP_RING_START: begin
+        stalls_at_start = stall_cycles;
+        wraps_at_start  = ring_wraps;
+        ring_peak       = 0;
+      end
+      STEP_RING_CHECK: begin
+        if (ring_peak < (256 << st.ring_log2) - 2) begin
+          fail($sformatf("the ring never filled: %0d words at most", ring_peak));
+        end
+        if (stall_cycles == stalls_at_start) fail("no output stall was reported");
+        if (ring_wraps == wraps_at_start) fail("the ring never wrapped");
+      end
+      default: begin
+      end
+    endcase
+  endtask
+
+  // TESTS
+  function automatic void plan_basic();
+    add_layer("basic", ACT_NONE, 0, 3 * GROUP_CHANS, 1, 3, 6, 4, 1, 0, 0, PARAM_RANDOM, 6, 11,
+              SUMS_WIDE, 20);
+  endfunction
+
+  function automatic void plan_relu();
+    int codes[4] = '{6, 1, 127, 64};
+    add_layer("relu", ACT_RELU, 0, 2 * GROUP_CHANS, 2, 6, 6, 8, 2, 1, 17, PARAM_RANDOM, 6, 9,
+              SUMS_WIDE, 20);
+    foreach (codes[i]) begin
+      add_layer($sformatf("relu6 code %0d", codes[i]), ACT_RELU6, codes[i], 2 * GROUP_CHANS, 1, 3,
+                6, 0, 0, i % 2, 3, PARAM_RANDOM, 3, 6, SUMS_WIDE, 10);
+    end
+  endfunction
+
+  function automatic void plan_corners();
+    add_layer("corners small", ACT_NONE, 0, 4 * GROUP_CHANS, 1, 3, 6, 2, 1, 0, 0, PARAM_CORNER, 3,
+              6, SUMS_SMALL, 10);
+    add_layer("corners full", ACT_NONE, 0, 4 * GROUP_CHANS, 1, 3, 6, 2, 1, 0, 0, PARAM_CORNER, 3, 6,
+              SUMS_FULL, 10);
+    add_layer("corners wide", ACT_NONE, 0, 4 * GROUP_CHANS, 1, 3, 6, 2, 1, 0, 0, PARAM_CORNER, 3, 6,
+              SUMS_WIDE, 10);
+    add_layer("corners relu", ACT_RELU, 0, 4 * GROUP_CHANS, 1, 3, 6, 2, 1, 1, 40, PARAM_CORNER, 3,
+              6, SUMS_SMALL, 10);
+    add_layer("unit multiplier", ACT_NONE, 0, 2 * GROUP_CHANS, 0, 3, 6, 2, 1, 0, 9, PARAM_UNIT, 3,
+              6, SUMS_SMALL, 10);
+  endfunction
+
+  function automatic void plan_partial();
+    add_layer("partial group", ACT_NONE, 0, GROUP_CHANS + 5, 1, 3, 6, 0, 1, 0, 0, PARAM_RANDOM, 4,
+              7, SUMS_WIDE, 10);
+    add_layer("two slices", ACT_RELU, 0, SLICE_CHANS + GROUP_CHANS / 2 + 3, 1, 3, 9, 0, 2, 1, 5,
+              PARAM_RANDOM, 3, 9, SUMS_WIDE, 10);
+    add_layer("three channels", ACT_NONE, 0, 3, 2, 3, 6, 0, 1, 0, 0, PARAM_RANDOM, 3, 6, SUMS_WIDE,
+              10);
+  endfunction
+
+  function automatic void plan_bands();
+    int widths[7] = '{1, 2, 3, 4, 5, 7, 8};
+    for (int band = 0; band < 4; band++) begin
+      foreach (widths[i]) begin
+        add_layer($sformatf("band %0d width %0d", band, widths[i]), ACT_RELU, 0, GROUP_CHANS, band,
+                  3, 8, 1, 1, band % 2, 0, PARAM_RANDOM, 2, widths[i], SUMS_WIDE, 10);
+      end
+    end
+  endfunction
+
+  function automatic void plan_zero_tile();
+    add_layer("eventless", ACT_NONE, 0, 2 * GROUP_CHANS, 1, 3, 6, 0, 1, 0, 0, PARAM_UNIT, 3, 6,
+              SUMS_ZERO, 0);
+    add_layer("eventless relu", ACT_RELU, 0, 2 * GROUP_CHANS, 1, 3, 6, 0, 1, 0, 0, PARAM_UNIT, 3, 6,
+              SUMS_ZERO, 0);
+    add_layer("all negative", ACT_RELU, 0, 2 * GROUP_CHANS, 1, 3, 6, 0, 1, 0, 0, PARAM_RANDOM, 3, 6,
+              SUMS_NEGATIVE, 0);
+  endfunction
+
+  // The store is made far slower than fire, so that fire must wait for ring space. Wide rows leave
+  // one storage tile in the ring and narrow ones several.
+  function automatic void plan_ring();
+    int groups;
+    groups = (256 - 3) * EVT_PER_WORD / (9 * GROUP_CHANS);
+    if (groups > MAX_GROUPS) groups = MAX_GROUPS;
+    for (int i = 0; i < 2; i++) begin
+      step_t st;
+      st = layer_step(
+          (i == 0) ? "ring wide rows" : "ring narrow rows",
+          ACT_NONE,
+          0,
+          ((i == 0) ? groups : (groups + 2) / 3) * GROUP_CHANS,
+          1,
+          3,
+          9,
+          20,
+          0,
+          0,
+          0,
+          PARAM_CORNER,
+          (i == 0) ? 6 : 12,
+          18,
+          SUMS_FULL,
+          0
+      );
+      add_step(STEP_RING_START, st, 0);
+      add_knobs(70, 80, 30, 1500, 30);
+      plan.push_back(st);
+      add_step(STEP_RING_CHECK, st, 0);
+    end
+    add_knobs(70, 80, 70, 20, 8);
+    add_layer("ring of eight banks", ACT_NONE, 0, 3 * GROUP_CHANS, 2, 3, 9, 12, 3, 1, 0,
+              PARAM_CORNER, 3, 18, SUMS_FULL, 0);
+  endfunction
+
+  function automatic void plan_errors();
+    step_t st;
+    st = layer_step(
+        "bad multiplier",
+        ACT_NONE,
+        0,
+        GROUP_CHANS + 9,
+        1,
+        3,
+        6,
+        0,
+        1,
+        0,
+        0,
+        PARAM_RANDOM,
+        3,
+        6,
+        SUMS_WIDE,
+        10
+    );
+    add_step(STEP_ERROR, st, 0);
+    add_step(STEP_ERROR, st, -5);
+    add_step(STEP_ERROR, st, 32'h8000_0000);
+    plan.push_back(st);
+  endfunction
+
+  function automatic void plan_flush_reset();
+    step_t st;
+    st = layer_step(
+        "after abort",
+        ACT_NONE,
+        0,
+        9 * GROUP_CHANS,
+        1,
+        3,
+        9,
+        4,
+        2,
+        0,
+        0,
+        PARAM_RANDOM,
+        3,
+        9,
+        SUMS_WIDE,
+        10
+    );
+    for (int i = 0; i < 4; i++) begin
+      // The next job is offered in the first cycle after the flush or reset ends.
+      add_step(STEP_ABORT, st, i % 2);
+      plan.push_back(st);
+    end
+  endfunction
+
+  function automatic void plan_random(int count);
+    for (int i = 0; i < count; i++) begin
+      cmb_act_e act;
+      int out_c;
+      int rows;
+      int cols;
+      int groups;
+      int ring_log2;
+      act    = cmb_act_e'(urange(0, 2));
+      rows   = urange(1, 9);
+      cols   = urange(1, 12);
+      groups = ACC_DEPTH / (((rows + 2) / 3) * ((cols + 2) / 3));
+      if (groups > MAX_GROUPS) groups = MAX_GROUPS;
+      out_c = urange(1, groups * GROUP_CHANS);
+      if (urange(0, 3) == 0 && groups == MAX_GROUPS) out_c = urange(1, 2 * SLICE_CHANS);
+      ring_log2 = urange(0, 3);
+      while (max_tile_words(out_c, cols) > (256 << ring_log2)) ring_log2++;
+      add_knobs(urange(20, 100), urange(20, 100), urange(20, 100), urange(0, 60), urange(0, 20));
+      add_layer($sformatf("random %0d", i), act, urange(1, 127), out_c, urange(0, 3), rows, cols,
+                urange(0, 28 - (1 << ring_log2)), ring_log2, urange(0, 1), urange(0, 200),
+                param_style_e'(urange(0, 2)), urange(1, 2 * rows), urange(1, 2 * cols),
+                sum_style_e'(urange(0, 4)), urange(0, 50));
+    end
+    add_knobs(70, 80, 70, 20, 8);
+  endfunction
+
+  function automatic void plan_throughput();
+    step_t st;
+    add_knobs(100, 100, 100, 0, 0);
+    st = layer_step(
+        "all skipped",
+        ACT_RELU,
+        0,
+        9 * GROUP_CHANS,
+        0,
+        3,
+        9,
+        0,
+        3,
+        0,
+        0,
+        PARAM_RANDOM,
+        3,
+        9,
+        SUMS_NEGATIVE,
+        0
+    );
+    add_step(STEP_MEASURE, st, -1);
+    st.name = "no activation";
+    st.act  = ACT_NONE;
+    st.sums = SUMS_WIDE;
+    add_step(STEP_MEASURE, st, 0);
+    st.name = "relu half dense";
+    st.act  = ACT_RELU;
+    st.sums = SUMS_SMALL;
+    add_step(STEP_MEASURE, st, 1);
+    add_knobs(70, 80, 70, 20, 8);
+  endfunction
+
+  // MAIN
+  initial begin
+    int    random_layers;
+    string only;
+    rst_n         = 1'b0;
+    flush         = 1'b0;
+    job.job_valid = 1'b0;
+    job.job       = '0;
+    desc          = '0;
+    geom          = '0;
+    errors        = 0;
+    set_knobs('{70, 80, 70, 20, 8});
+    reset_models();
+    if (!$value$plusargs("random_layers=%d", random_layers)) random_layers = 6;
+    if (!$value$plusargs("test=%s", only)) only = "";
+
+    if (only == "" || only == "basic") plan_basic();
+    if (only == "" || only == "relu") plan_relu();
+    if (only == "" || only == "corners") plan_corners();
+    if (only == "" || only == "partial") plan_partial();
+    if (only == "" || only == "bands") plan_bands();
+    if (only == "" || only == "zero_tile") plan_zero_tile();
+    if (only == "" || only == "ring") plan_ring();
+    if (only == "" || only == "errors") plan_errors();
+    if (only == "" || only == "flush_reset") plan_flush_reset();
+    if (only == "" || only == "random") plan_random(random_layers);
+    if (only == "" || only == "throughput") plan_throughput();
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    foreach (plan[i]) begin
+      if (plan[i].kind != STEP_KNOBS) $display("step %0d: %s", i, plan[i].name);
+      execute(plan[i]);
+    end
+
+    if (only == "") begin
+      if (cover_ties_up == 0 || cover_ties_down == 0) fail("no rounding ties of both signs");
+      if (cover_sat_high == 0 || cover_sat_low == 0) fail("no saturation of both signs");
+      if (cover_skipped == 0) fail("no sum skipped the requantizer");
+    end
+    if (records_checked == 0 || events_checked == 0) fail("nothing was checked");
+
+    $display(
+        "fire NUM_PE=%0d: %0d storage tiles and %0d events checked, %0d jobs, %0d stall cycles, %0d ring wraps",
+        NUM_PE, records_checked, events_checked, accepted_jobs, stall_cycles, ring_wraps);
+    $display(
+        "cover: ties up %0d, ties down %0d, saturation high %0d low %0d, skipped %0d, empty rows %0d",
+        cover_ties_up, cover_ties_down, cover_sat_high, cover_sat_low, cover_skipped,
+        cover_empty_rows);
+    if (errors == 0) begin
+      $display("PASS tb_fire NUM_PE=%0d", NUM_PE);
+    end else begin
+      $display("FAIL tb_fire NUM_PE=%0d: %0d errors", NUM_PE, errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,129 @@
+// Requantizer of one fire lane: one sum per cycle through a five-stage pipeline.
+module cmb_fire_requant
+  import cmb_pkg::*;
+#(
+    parameter int TAG_W = 4
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    flush,
+    input  cmb_act_e                act,
+    input  logic        [      7:0] relu6_code,
+    input  logic                    in_valid,
+    input  logic        [TAG_W-1:0] in_tag,
+    input  logic signed [SUM_W-1:0] in_x,
+    input  logic        [SUM_W-2:0] in_mult,     // positive, checked at the parameter load
+    input  logic        [      5:0] in_shift,
+    output logic                    out_valid,
+    output logic        [TAG_W-1:0] out_tag,
+    output logic signed [      7:0] out_value
+);
+
+  localparam int STAGES = 5;
+  localparam int HALF_W = SUM_W / 2;
+  localparam int PROD_W = 2 * SUM_W;
+
+  logic [STAGES-1:0]            valid_q;
+  logic [STAGES-1:0][TAG_W-1:0] tag_q;
+  logic [       2:0][      5:0] shift_q;  // to the shift stage
+
+  // CONTROL PIPE
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[STAGES-2:0], in_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_q   <= {tag_q[STAGES-2:0], in_tag};
+    shift_q <= {shift_q[1:0], in_shift};
+  end
+
+  // PARTIAL PRODUCTS
+  // x is split into a signed high half and an unsigned low half, and the multiplier into two
+  // unsigned halves, so that each product is a 16x16 multiply.
+  logic signed [HALF_W-1:0] x_high;
+  logic        [HALF_W-1:0] x_low;
+  logic        [HALF_W-2:0] mult_high;
+  logic        [HALF_W-1:0] mult_low;
+  logic        [ SUM_W-1:0] low_low_q;
+  logic signed [   SUM_W:0] low_high_q;
+  logic signed [   SUM_W:0] high_low_q;
+  logic signed [ SUM_W-1:0] high_high_q;
+
+  assign x_high    = in_x[SUM_W-1:HALF_W];
+  assign x_low     = in_x[HALF_W-1:0];
+  assign mult_high = in_mult[SUM_W-2:HALF_W];
+  assign mult_low  = in_mult[HALF_W-1:0];
+
+  always_ff @(posedge clk) begin
+    low_low_q   <= x_low * mult_low;
+    low_high_q  <= $signed({2'b00, x_low}) * $signed({3'b000, mult_high});
+    high_low_q  <= x_high * $signed({1'b0, mult_low});
+    high_high_q <= x_high * $signed({1'b0, mult_high});
+  end
+
+  // MIDDLE SUM
+  logic signed [ SUM_W+1:0] middle_q;
+  logic signed [PROD_W-1:0] outer_q;
+
+  always_ff @(posedge clk) begin
+    middle_q <= (SUM_W + 2)'(high_low_q) + (SUM_W + 2)'(low_high_q);
+    outer_q  <= {high_high_q, low_low_q};
+  end
+
+  // FULL PRODUCT
+  logic signed [PROD_W-1:0] product_q;
+
+  always_ff @(posedge clk) begin
+    product_q <= outer_q + (PROD_W'(middle_q) <<< HALF_W);
+  end
+
+  // SHIFT
+  // The quotient is saturated to nine bits here, which leaves the final clamp exact.
+  logic signed [PROD_W-1:0] quotient;
+  logic                     round_bit;
+  logic signed [       8:0] quotient_q;
+  logic                     round_q;
+
+  assign quotient  = product_q >>> shift_q[2];
+  assign round_bit = (shift_q[2] != '0) && product_q[shift_q[2]-6'd1];
+
+  always_ff @(posedge clk) begin
+    if (quotient[PROD_W-1:8] == {(PROD_W - 8) {quotient[8]}}) begin
+      quotient_q <= quotient[8:0];
+    end else begin
+      quotient_q <= quotient[PROD_W-1] ? -9'sd256 : 9'sd255;
+    end
+    round_q <= round_bit;
+  end
+
+  // ROUND AND CLAMP
+  logic signed [9:0] rounded;
+  logic signed [9:0] lower;
+  logic signed [9:0] upper;
+  logic signed [7:0] value_q;
+
+  assign rounded = 10'(quotient_q) + 10'(round_q);
+  assign lower = (act == ACT_NONE) ? -10'sd128 : 10'sd0;
+  assign upper = (act == ACT_RELU6 && relu6_code < 8'd127) ? $signed(
+      {2'b00, relu6_code}
+  ) : 10'sd127;
+
+  always_ff @(posedge clk) begin
+    if (rounded < lower) begin
+      value_q <= lower[7:0];
+    end else if (rounded > upper) begin
+      value_q <= upper[7:0];
+    end else begin
+      value_q <= rounded[7:0];
+    end
+  end
+
+  assign out_valid = valid_q[STAGES-1];
+  assign out_tag   = tag_q[STAGES-1];
+  assign out_value = value_q;
+
+endmodule
