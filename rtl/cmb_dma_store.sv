@@ -199,7 +199,7 @@ module cmb_dma_store
       .job_taken         (read_taken),
       .seg_valid         (seg.valid),
       .seg_ready         (seg.ready),
-      .seg               (seg.seg),
+      .seg               (seg.rec),
       .free_valid        (seg.free_valid),
       .free_words        (seg.free_words),
       .ring_valid        (ring_rd.valid),

@@ -5,17 +5,17 @@ interface cmb_seg_if;
 
   logic           valid;
   logic           ready;
-  cmb_seg_t       seg;
+  cmb_seg_t       rec;
   logic           free_valid;                            // ring words released by the store, in order
   logic [11:0]    free_words;
 
   modport fire (
-    output valid, seg,
+    output valid, rec,
     input  ready, free_valid, free_words
   );
 
   modport dma (
-    input  valid, seg,
+    input  valid, rec,
     output ready, free_valid, free_words
   );
 endinterface

@@ -118,7 +118,7 @@ module tb_dma
   end
 
   assign seg.valid = 1'b0;
-  assign seg.seg   = '0;
+  assign seg.rec   = '0;
 
   // WEIGHT BANKS
   int unsigned                  wgt_stall;

@@ -1,0 +1,11 @@
+rtl/chk/cmb_acc_chk.sv
+rtl/chk/cmb_cmdproc_chk.sv
+rtl/chk/cmb_dispatch_chk.sv
+rtl/chk/cmb_dma_chk.sv
+rtl/chk/cmb_dma_store_chk.sv
+rtl/chk/cmb_fifo_chk.sv
+rtl/chk/cmb_fire_chk.sv
+rtl/chk/cmb_fire_lane_chk.sv
+rtl/chk/cmb_pe_chk.sv
+rtl/chk/cmb_spad_chk.sv
+rtl/chk/cmb_wstage_chk.sv
