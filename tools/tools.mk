@@ -11,8 +11,11 @@ sim_run         = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) $(4)
 # $(call sim_random_state,SEED,MODULE): start the named module from random state
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
-# $(call elab_run,FILELIST,TOP): no latch, loop, undriven or multiply driven net
-elab_run        = $(SYNTH) lint --top $(2) --rules chip --no-latches -f $(1)
+# $(call elab_run,FILELIST,TOP,MACRO_MODELS): no latch, loop, undriven or multiply driven
+# net; the macro models are trusted and stay black boxes
+elab_run        = TMPDIR=/tmp $(SYNTH) lint --top $(2) --rules chip --no-latches \
+                  $(foreach model,$(3),--ours $(model) --blackbox $(basename $(notdir $(model)))) \
+                  -f $(1)
 
 tool_versions:
 	@$(SIM) --version
