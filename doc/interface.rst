@@ -704,8 +704,8 @@ INT4 weights pack two channels in a word. Word ``c div 2`` (in place of c in the
      - bias of channel k of the word, signed 32-bit
    * - ``72 k + 63 : 72 k + 32``
      - requantization multiplier, signed 32-bit, must be positive
-   * - ``72 k + 71 : 72 k + 64``
-     - shift, 0 to 63
+   * - ``72 k + 69 : 72 k + 64``
+     - shift, 0 to 63 (bits ``72 k + 71 : 72 k + 70`` are ignored)
 
 A parameter word holds the channels of one PE that fire reads together. In CONV and DW mode word ``s * G9 + g`` holds lanes k = 0 to 3 of group g in slice s. In PW mode word ``9 s + m`` holds lanes k of multiplier m. A multiplier that is not positive, of a channel below ``out_c``, stops the layer with ``ERR_PARAM`` when fire loads it. The slots of channels at or above ``out_c`` are not checked.
 
@@ -896,7 +896,7 @@ For an AXI error the channel is the AXI ID of the failing burst and the address 
      - weights or parameters past word 255 of the sub-bank, or overlapping each other
    * - 0x17
      - ``ERR_DESC_BUFFER``
-     - input buffers or output ring outside banks 0 to 27, overlapping each other, or (DW) overlapping banks 0 to 15
+     - input buffers or output ring outside banks 0 to 27, overlapping each other, or (DW) overlapping banks 0 to 15, a ring of more than 8 banks, or a ring of fewer than ``ceil(W C / 8) + 3`` words, where W is the output strip width and C the channels of one slice
    * - 0x18
      - ``ERR_DESC_ORDER``
      - channel-major with E above 1, pooling with an odd tile, or 3x3 pooling in PW mode with E above 1

@@ -301,6 +301,8 @@ module cmb_cmdproc_check
   logic        [ 8:0] ibuf_end_q;
   logic        [ 8:0] ring_end_q;
   logic        [ 7:0] pw_capacity_q;  // 28 E
+  logic        [12:0] slice_ch_q;  // channels of one output slice
+  logic        [20:0] row_events_q;  // events of a full output row of one slice
 
   logic        [10:0] halo_rows;
   logic        [10:0] carry_rows;
@@ -326,6 +328,7 @@ module cmb_cmdproc_check
       ibuf_end_q    <= '0;
       ring_end_q    <= '0;
       pw_capacity_q <= '0;
+      slice_ch_q    <= '0;
     end else if (state_q == CK_PRODUCT) begin
       group_words_q <= rows3_q * tile_w3_q;
       join_cols_q   <= 16'(desc.in_join * desc.in_strip_w);
@@ -347,6 +350,13 @@ module cmb_cmdproc_check
       ibuf_end_q    <= 9'(desc.ibuf_bank) + (9'd2 << desc.ibuf_banks_log2);
       ring_end_q    <= 9'(desc.ring_bank) + (9'd1 << desc.ring_banks_log2);
       pw_capacity_q <= 8'(desc.groups_e * 5'(ACC_DEPTH));
+      if (is_pw) begin
+        slice_ch_q <= 13'(pw_slice_ch_q);
+      end else if (17'(desc.out_c) > 17'(SLICE_CH)) begin
+        slice_ch_q <= 13'(SLICE_CH);
+      end else begin
+        slice_ch_q <= 13'(desc.out_c);
+      end
     end
   end
 
@@ -358,8 +368,10 @@ module cmb_cmdproc_check
     if (!rst_n) begin
       acc_words_q   <= '0;
       groups_last_q <= 4'd1;
+      row_events_q  <= '0;
     end else if (state_q == CK_SUM) begin
       acc_words_q <= groups_q * group_words_q;
+      row_events_q <= 21'(desc.tile_w >> pooled) * 21'(slice_ch_q);
       if (is_conv || is_dw) begin
         groups_last_q <= 4'((out_c_rest_q + 17'(GROUP_CH - 1)) >> $clog2(GROUP_CH));
       end else begin
@@ -378,6 +390,8 @@ module cmb_cmdproc_check
   logic weights_bad;
   logic buffers_overlap;
   logic buffer_bad;
+  logic [13:0] ring_words;
+  logic ring_short;
   logic order_bad;
   logic groups_bad;
   logic signed [3:0] band_signed;
@@ -420,7 +434,14 @@ module cmb_cmdproc_check
   assign weights_bad = (weight_end_q > WGT_LIMIT) || (param_end_q > WGT_LIMIT) || weights_overlap;
 
   assign buffers_overlap = (9'(desc.ibuf_bank) < ring_end_q) && (9'(desc.ring_bank) < ibuf_end_q);
+  // Fire hands a storage tile to the store only when its whole row is in the ring, so the ring
+  // must hold one full row of a slice with a spare word for each segment.
+  assign ring_words = 14'd256 << desc.ring_banks_log2;
+  assign ring_short = (desc.ring_banks_log2 > 3'd3)
+                      || (22'(ring_words) < 22'((row_events_q + 21'd7) >> 3) + 22'd3);
+
   assign buffer_bad = (ibuf_end_q > BANK_LIMIT) || (ring_end_q > BANK_LIMIT) || buffers_overlap
+                      || ring_short
                       || (is_dw && ((9'(desc.ibuf_bank) < DW_BANKS)
                                     || (9'(desc.ring_bank) < DW_BANKS)));
 

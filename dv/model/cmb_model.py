@@ -822,7 +822,11 @@ class LayerDesc:
                 return False
         if max(ibuf | ring) >= EVENT_BANKS or ibuf & ring:
             return False
-        return True
+        # The ring must hold one full output row of a slice, plus a word per segment.
+        if self.ring_banks_log2 > 3:
+            return False
+        row_events = (self.tile_w // self.pool_stride) * min(self.out_c, self.slice_channels)
+        return 256 << self.ring_banks_log2 >= ceil_div(row_events, 8) + 3
 
     def check_order(self):
         e = self.groups_e if self.mode == MODE_PW else 1
