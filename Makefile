@@ -46,7 +46,8 @@ endef
 UNIT_TESTS := unit-bfm unit-spad unit-spad-pe2 unit-spad-random unit-store \
               unit-cmdproc unit-cmdproc-random unit-dma \
               unit-acc unit-acc-pe2 unit-acc-small unit-acc-random unit-wstage unit-wstage-pe2 \
-              unit-fire unit-fire-pe2 unit-fire-random
+              unit-fire unit-fire-pe2 unit-fire-random \
+              unit-dispatch unit-dispatch-pe2 unit-dispatch-random
 
 test: unit model top
 
@@ -107,6 +108,15 @@ unit-fire-pe2:
 
 unit-fire-random:
 	$(call run_test,$@,dv/unit/fire/fire.f,tb_fire,$(call sim_random_state,11,cmb_fire))
+
+unit-dispatch:
+	$(call run_test,$@,dv/unit/dispatch/dispatch.f,cmb_dispatch_tb,)
+
+unit-dispatch-pe2:
+	$(call run_test,$@,dv/unit/dispatch/dispatch.f,cmb_dispatch_tb,-GNUM_PE=2)
+
+unit-dispatch-random:
+	$(call run_test,$@,dv/unit/dispatch/dispatch.f,cmb_dispatch_tb,$(call sim_random_state,3,cmb_dispatch))
 
 unit-store:
 	$(SIM_TEMPLATE) $(PYTHON) dv/unit/store/run_store.py --sim team --seeds 1,2

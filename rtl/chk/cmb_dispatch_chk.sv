@@ -1,0 +1,171 @@
+// Assertions of the event dispatcher and its hazard logic.
+module cmb_dispatch_chk
+  import cmb_dispatch_pkg::*;
+#(
+  parameter int NUM_PE = cmb_pkg::NUM_PE
+) (
+  input logic                                                         clk,
+  input logic                                                         rst_n,
+  input logic                                                         flush,
+  input logic                                                         job_accept,
+  input logic                                                         done_q,
+  input logic                                                         rd_valid,
+  input logic                                                         rd_ready,
+  input logic                [cmb_pkg::EVT_BANK_W-1:0]                rd_bank,
+  input logic                [    cmb_pkg::EVT_AW-1:0]                rd_addr,
+  input logic                                                         fetch_idle,
+  input logic                                                         fetch_overrun,
+  input logic                                                         word_valid,
+  input logic                                                         conv_empty,
+  input logic                                                         conv_valid,
+  input logic                [             NUM_PE-1:0]                issue_ready,
+  input cmb_pkg::cmb_issue_t                                          issue_item,
+  input logic                                                         event_issued,
+  input logic                                                         token_issued,
+  input logic                                                         hazard_wait,
+  input logic                                                         weight_wait,
+  input logic                [                    1:0]                busy,
+  input logic                [                    1:0][PENDING_W-1:0] pending,
+  input logic                [                    1:0][   NUM_PE-1:0] take,
+  input logic                [                    1:0][   NUM_PE-1:0] retire,
+  input logic                [                    1:0]                fire_ready,
+  input logic                [                    1:0]                release_half
+);
+
+  import cmb_pkg::*;
+
+  localparam int COUNT_W = PENDING_W + 1;
+
+  function automatic logic [COUNT_W-1:0] count_pes(logic [NUM_PE-1:0] bits);
+    logic [COUNT_W-1:0] total;
+    total = '0;
+    for (int p = 0; p < NUM_PE; p++) begin
+      total = total + COUNT_W'(bits[p]);
+    end
+    return total;
+  endfunction
+
+  function automatic logic banks_distinct(cmb_tgt_t [MULTS-1:0] targets);
+    logic distinct;
+    distinct = 1'b1;
+    for (int m = 0; m < MULTS; m++) begin
+      for (int n = m + 1; n < MULTS; n++) begin
+        if (targets[m].valid && targets[n].valid && (targets[m].bank == targets[n].bank)) begin
+          distinct = 1'b0;
+        end
+      end
+    end
+    return distinct;
+  endfunction
+
+  function automatic logic reaches_busy(cmb_tgt_t [MULTS-1:0] targets, logic [1:0] busy_halves);
+    logic hit;
+    hit = 1'b0;
+    for (int m = 0; m < MULTS; m++) begin
+      if (targets[m].valid && busy_halves[targets[m].half]) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic logic any_target(cmb_tgt_t [MULTS-1:0] targets);
+    logic hit;
+    hit = 1'b0;
+    for (int m = 0; m < MULTS; m++) begin
+      hit = hit | targets[m].valid;
+    end
+    return hit;
+  endfunction
+
+  // ISSUE
+  a_issue_needs_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) conv_valid |-> (&issue_ready));
+
+  a_issue_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n) conv_valid == (event_issued || token_issued));
+
+  a_event_has_target :
+  assert property (@(posedge clk) disable iff (!rst_n) event_issued |-> any_target(issue_item.op.tgt));
+
+  a_banks_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) event_issued |-> banks_distinct(issue_item.op.tgt));
+
+  a_event_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) event_issued |-> !reaches_busy(
+      issue_item.op.tgt, busy
+  ));
+
+  a_token_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) token_issued |-> !busy[issue_item.token_half]);
+
+  a_item_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) (hazard_wait || weight_wait) |=> ($stable(
+      issue_item
+  ) && (hazard_wait || weight_wait || conv_valid)));
+
+  // TOKENS
+  logic after_token_q;  // the job's token has gone
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || job_accept) begin
+      after_token_q <= 1'b0;
+    end else if (token_issued) begin
+      after_token_q <= 1'b1;
+    end
+  end
+
+  a_token_is_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    token_issued |-> (conv_empty && fetch_idle && !word_valid));
+
+  a_nothing_after_token :
+  assert property (@(posedge clk) disable iff (!rst_n) after_token_q |-> !conv_valid);
+
+  a_done_after_token :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) token_issued |=> done_q);
+
+  a_done_only_after_token :
+  assert property (@(posedge clk) disable iff (!rst_n) done_q |-> after_token_q);
+
+  // BUFFER READS
+  a_read_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    (rd_valid && !rd_ready) |=> (rd_valid && $stable(
+      rd_bank
+  ) && $stable(
+      rd_addr
+  )));
+
+  a_no_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) !fetch_overrun);
+
+  // HALVES
+  for (genvar h = 0; h < 2; h++) begin : g_half
+
+    a_pending_no_underflow :
+    assert property (@(posedge clk) disable iff (!rst_n) count_pes(retire[h]) <= COUNT_W'(pending[h]));
+
+    a_pending_no_overflow :
+    assert property (@(posedge clk) disable iff (!rst_n) (COUNT_W'(pending[h]) + count_pes(
+        take[h]
+    )) < COUNT_W'(1 << PENDING_W));
+
+    a_fire_ready_when_drained :
+    assert property (@(posedge clk) disable iff (!rst_n) fire_ready[h] |-> (busy[h] && (pending[h] == '0)));
+
+    a_fire_ready_held :
+    assert property (@(posedge clk) disable iff (!rst_n || flush)
+      (fire_ready[h] && !release_half[h]) |=> fire_ready[h]);
+
+    a_no_take_while_busy :
+    assert property (@(posedge clk) disable iff (!rst_n) busy[h] |-> (take[h] == '0));
+
+    a_release_of_busy_half :
+    assert property (@(posedge clk) disable iff (!rst_n) release_half[h] |-> busy[h]);
+
+  end
+
+endmodule
+
+bind cmb_dispatch cmb_dispatch_chk #(.NUM_PE(NUM_PE)) u_cmb_dispatch_chk (.*);

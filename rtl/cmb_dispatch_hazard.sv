@@ -1,0 +1,82 @@
+// Accumulator half interlocks: busy halves, operations in flight and end-of-tile tokens.
+module cmb_dispatch_hazard
+  import cmb_dispatch_pkg::*;
+#(
+  parameter int NUM_PE = cmb_pkg::NUM_PE
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic flush,
+
+  // DISPATCH
+  input  logic [1:0][NUM_PE-1:0] take,         // PEs queueing an operation that reaches half h
+  input  logic                   token_issue,
+  input  logic                   token_half,
+  output logic [1:0]             busy,
+
+  // ACCUMULATOR AND FIRE
+  input  logic [       1:0][   NUM_PE-1:0] retire,
+  input  logic [NUM_PE-1:0]                token_arrive,
+  input  logic [NUM_PE-1:0]                token_arrive_half,
+  input  logic [       1:0]                release_half,
+  output logic [       1:0]                fire_ready,
+  output logic [       1:0][PENDING_W-1:0] pending
+);
+
+  localparam int PE_COUNT_W = $clog2(NUM_PE + 1);
+
+  function automatic logic [PE_COUNT_W-1:0] count_pes(logic [NUM_PE-1:0] bits);
+    logic [PE_COUNT_W-1:0] total;
+    total = '0;
+    for (int p = 0; p < NUM_PE; p++) begin
+      total = total + PE_COUNT_W'(bits[p]);
+    end
+    return total;
+  endfunction
+
+  logic [1:0]                busy_q;
+  logic [1:0][   NUM_PE-1:0] arrived_q;
+  logic [1:0][PENDING_W-1:0] pending_q;
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+
+    localparam logic HALF = h[0];
+
+    // BUSY FROM TOKEN TO RELEASE
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        busy_q[h] <= 1'b0;
+      end else if (token_issue && (token_half == HALF)) begin
+        busy_q[h] <= 1'b1;
+      end else if (release_half[h]) begin
+        busy_q[h] <= 1'b0;
+      end
+    end
+
+    // TOKENS BACK FROM THE ACCUMULATORS
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        arrived_q[h] <= '0;
+      end else begin
+        arrived_q[h] <= (release_half[h] ? '0 : arrived_q[h])
+            | (token_arrive & ~(token_arrive_half ^ {NUM_PE{HALF}}));
+      end
+    end
+
+    // OPERATIONS IN FLIGHT
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        pending_q[h] <= '0;
+      end else begin
+        pending_q[h] <= pending_q[h] + PENDING_W'(count_pes(take[h])) - PENDING_W'(count_pes(retire[h]));
+      end
+    end
+
+    assign fire_ready[h] = busy_q[h] && (&arrived_q[h]) && (pending_q[h] == '0);
+
+  end
+
+  assign busy    = busy_q;
+  assign pending = pending_q;
+
+endmodule

@@ -1,0 +1,288 @@
+// Job control and event sweeps of the dispatcher, one pass over the input buffer per filter group and kernel pass.
+module cmb_dispatch_seq
+  import cmb_dispatch_pkg::*;
+#(
+  parameter int NUM_PE = cmb_pkg::NUM_PE
+) (
+  input logic               clk,
+  input logic               rst_n,
+  input logic               flush,
+  // verilator lint_off UNUSEDSIGNAL
+  // The descriptor and layer values serve every unit, and the sweeps read only a few fields.
+  input cmb_pkg::cmb_desc_t desc,
+  input cmb_pkg::cmb_geom_t geom,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // JOBS
+  input  logic                   job_valid,
+  output logic                   job_ready,
+  input  cmb_pkg::cmb_tile_job_t job,
+  input  logic                   job_finished,  // the job's tokens were issued
+  output disp_job_t              job_info,
+
+  // FETCH
+  output logic                           fetch_start,
+  output logic [            WORDS_W-1:0] fetch_words,
+  output logic [           SWEEPS_W-1:0] fetch_sweeps,
+  output logic [cmb_pkg::EVT_BANK_W-1:0] fetch_bank,
+  output logic [                    2:0] fetch_banks_log2,
+  input  logic                           word_valid,
+  input  logic [cmb_pkg::EVT_WORD_W-1:0] word_data,
+  input  logic                           word_last,
+  output logic                           word_pop,
+
+  // EVENTS
+  output logic        ev_valid,
+  input  logic        ev_ready,
+  output disp_event_t ev,
+  output logic        stall_input
+);
+
+  import cmb_pkg::*;
+
+  localparam int GROUP_FILTERS = NUM_PE * LANES;
+  localparam int SLICE_CH = NUM_PE * CH_PER_PE;
+  localparam logic signed [COORD_W-1:0] KERNEL_STEP = COORD_W'(3);
+
+  typedef enum logic [1:0] {
+    PH_IDLE,
+    PH_SETUP,  // job values
+    PH_START,  // first sweep and fetch
+    PH_RUN
+  } phase_e;
+
+  phase_e        phase_q;
+  cmb_tile_job_t job_q;
+  logic          accept;
+
+  // JOB ACCEPT
+  assign job_ready = rst_n && !flush && (phase_q == PH_IDLE);
+  assign accept    = job_valid && job_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      phase_q <= PH_IDLE;
+    end else begin
+      unique case (phase_q)
+        PH_IDLE:  if (accept) phase_q <= PH_SETUP;
+        PH_SETUP: phase_q <= PH_START;
+        PH_START: phase_q <= PH_RUN;
+        PH_RUN:   if (job_finished) phase_q <= PH_IDLE;
+        default:  phase_q <= PH_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      job_q <= job;
+    end
+  end
+
+  // The layer start matters to other units only.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_first;
+  assign unused_first = job_q.first_of_layer;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // JOB VALUES
+  logic        [         2:0] ksize;
+  logic signed [ COORD_W-1:0] frame_row;
+  logic signed [ COORD_W-1:0] frame_col;
+  logic        [ COORD_W-1:0] first_row_scaled;
+  logic        [ COORD_W-1:0] first_col_scaled;
+  logic        [         8:0] rows_with_spill;
+  logic        [SWEEPS_W-1:0] slice_sweeps;
+  logic        [ COORD_W-1:0] slice_first_filter;
+
+  logic signed [ COORD_W-1:0] row_origin_q;  // row base of the first pass
+  logic signed [ COORD_W-1:0] col_origin_q;
+  logic        [ WORDS_W-1:0] words_q;
+  logic        [         2:0] last_slot_q;
+  logic        [SWEEPS_W-1:0] sweeps_q;
+  logic        [SWEEPS_W-1:0] slice_sweeps_q;
+  logic signed [ COORD_W-1:0] slice_filters_q;  // filters from the slice's first on
+
+  // Tile rows or columns that exist: min(size, extent - first), within 0 to LOCAL_LIMIT.
+  function automatic logic [LIMIT_W-1:0] local_limit(logic [8:0] size, logic [15:0] extent,
+                                                     logic [15:0] first);
+    logic signed [17:0] avail;
+    logic        [ 8:0] bound;
+    avail = $signed({2'b00, extent}) - $signed({2'b00, first});
+    if (avail <= 18'sd0) begin
+      bound = '0;
+    end else if (avail < $signed({9'd0, size})) begin
+      bound = avail[8:0];
+    end else begin
+      bound = size;
+    end
+    return (bound > 9'(LOCAL_LIMIT)) ? LIMIT_W'(LOCAL_LIMIT) : bound[LIMIT_W-1:0];
+  endfunction
+
+  assign ksize              = desc.ctrl.ksize;
+  assign frame_row          = COORD_W'($signed(job_q.frame_row));
+  assign frame_col          = COORD_W'($signed(job_q.frame_col));
+  assign first_row_scaled   = desc.ctrl.stride2 ? COORD_W'({job_q.out_row, 1'b0}) : COORD_W'(job_q.out_row);
+  assign first_col_scaled   = desc.ctrl.stride2 ? COORD_W'({job_q.out_col, 1'b0}) : COORD_W'(job_q.out_col);
+  assign rows_with_spill    = {1'b0, job_q.rows} + (job_q.spill ? 9'(ksize - 3'd1) : 9'd0);
+  assign slice_sweeps       = SWEEPS_W'(job_q.slice * (geom.groups * geom.passes));
+  assign slice_first_filter = COORD_W'(job_q.slice * SLICE_CH);
+
+  always_ff @(posedge clk) begin
+    if (phase_q == PH_SETUP) begin
+      row_origin_q    <= frame_row + COORD_W'(desc.ctrl.pad) - first_row_scaled;
+      col_origin_q    <= frame_col + COORD_W'(desc.ctrl.pad) - first_col_scaled;
+      words_q         <= WORDS_W'(({1'b0, job_q.events} + 17'd7) >> 3);
+      last_slot_q     <= job_q.events[2:0] - 3'd1;
+      sweeps_q        <= SWEEPS_W'(job_q.groups * geom.passes);
+      slice_sweeps_q  <= slice_sweeps;
+      slice_filters_q <= COORD_W'(desc.out_c) - slice_first_filter;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase_q == PH_SETUP) begin
+      job_info.half       <= job_q.half;
+      job_info.stride2    <= desc.ctrl.stride2;
+      job_info.weight_sub <= desc.weight_sub;
+      job_info.rows       <= job_q.rows;
+      job_info.tile_h     <= desc.tile_h[LOCAL_W-1:0];
+      job_info.tile_w3    <= geom.tile_w3[ACC_AW-1:0];
+      job_info.row_limit  <= local_limit(rows_with_spill, desc.out_h, job_q.out_row);
+      job_info.col_limit  <= local_limit({1'b0, job_q.cols}, desc.out_w, job_q.out_col);
+    end
+  end
+
+  assign fetch_start      = (phase_q == PH_START);
+  assign fetch_words      = words_q;
+  assign fetch_sweeps     = sweeps_q;
+  assign fetch_bank       = job_q.buf_bank;
+  assign fetch_banks_log2 = job_q.buf_banks_log2;
+
+  // SWEEPS
+  logic                      running;
+  logic                      want_event;
+  logic                      take;
+  logic                      word_end;
+  logic                      sweep_end;
+  logic                      last_pass;
+  logic                      last_sweep;
+  logic        [ WGT_AW-1:0] waddr_start;
+
+  logic        [        2:0] slot_q;
+  logic        [        3:0] group_q;
+  logic        [        3:0] pass_q;
+  logic        [        1:0] px_q;
+  logic                      token_due_q;  // every event of the job has left
+  logic                      token_sent_q;
+  logic signed [COORD_W-1:0] row_base_q;
+  logic signed [COORD_W-1:0] col_base_q;
+  logic        [        3:0] ky_left_q;  // K - 3 py
+  logic        [        3:0] kx_left_q;
+  logic        [ ACC_AW-1:0] group_offset_q;
+  logic signed [COORD_W-1:0] filters_left_q;
+  logic        [ WGT_AW-1:0] waddr_q;
+
+  assign running     = (phase_q == PH_RUN);
+  assign want_event  = running && !token_due_q && !token_sent_q;
+  assign ev_valid    = (want_event && word_valid) || (running && token_due_q);
+  assign take        = ev_valid && ev_ready;
+  assign word_end    = (slot_q == (word_last ? last_slot_q : 3'd7));
+  assign word_pop    = take && !token_due_q && word_end;
+  assign sweep_end   = word_pop && word_last;
+  assign last_pass   = (pass_q == (geom.passes - 4'd1));
+  assign last_sweep  = last_pass && (group_q == (job_q.groups - 4'd1));
+  assign waddr_start = desc.weight_base + WGT_AW'(slice_sweeps_q * desc.in_c[WGT_AW-1:0]);
+  assign stall_input = want_event && !word_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      slot_q       <= '0;
+      group_q      <= '0;
+      pass_q       <= '0;
+      px_q         <= '0;
+      token_due_q  <= 1'b0;
+      token_sent_q <= 1'b0;
+    end else if (phase_q == PH_START) begin
+      slot_q       <= '0;
+      group_q      <= '0;
+      pass_q       <= '0;
+      px_q         <= '0;
+      token_due_q  <= (words_q == '0) || (sweeps_q == '0);
+      token_sent_q <= 1'b0;
+    end else if (take && token_due_q) begin
+      token_due_q  <= 1'b0;
+      token_sent_q <= 1'b1;
+    end else if (take) begin
+      slot_q <= word_end ? 3'd0 : slot_q + 3'd1;
+      if (sweep_end && last_sweep) begin
+        token_due_q <= 1'b1;
+      end else if (sweep_end && last_pass) begin
+        group_q <= group_q + 4'd1;
+        pass_q  <= '0;
+        px_q    <= '0;
+      end else if (sweep_end) begin
+        pass_q <= pass_q + 4'd1;
+        px_q   <= (px_q == (geom.passes_x - 2'd1)) ? 2'd0 : px_q + 2'd1;
+      end
+    end
+  end
+
+  // Sweep values follow the counters above and are loaded before the first event.
+  always_ff @(posedge clk) begin
+    if (phase_q == PH_START) begin
+      row_base_q     <= row_origin_q;
+      col_base_q     <= col_origin_q;
+      ky_left_q      <= {1'b0, ksize};
+      kx_left_q      <= {1'b0, ksize};
+      group_offset_q <= '0;
+      filters_left_q <= slice_filters_q;
+      waddr_q        <= waddr_start;
+    end else if (take && !token_due_q && sweep_end && !last_sweep) begin
+      waddr_q <= waddr_q + desc.in_c[WGT_AW-1:0];
+      if (last_pass) begin
+        row_base_q     <= row_origin_q;
+        col_base_q     <= col_origin_q;
+        ky_left_q      <= {1'b0, ksize};
+        kx_left_q      <= {1'b0, ksize};
+        group_offset_q <= group_offset_q + geom.group_words;
+        filters_left_q <= filters_left_q - COORD_W'(GROUP_FILTERS);
+      end else if (px_q == (geom.passes_x - 2'd1)) begin
+        row_base_q <= row_base_q - KERNEL_STEP;
+        ky_left_q  <= ky_left_q - 4'd3;
+        col_base_q <= col_origin_q;
+        kx_left_q  <= {1'b0, ksize};
+      end else begin
+        col_base_q <= col_base_q - KERNEL_STEP;
+        kx_left_q  <= kx_left_q - 4'd3;
+      end
+    end
+  end
+
+  // EVENT OUT
+  logic [FILTER_W-1:0] filters;
+
+  always_comb begin
+    if (filters_left_q <= 0) begin
+      filters = '0;
+    end else if (filters_left_q >= COORD_W'(GROUP_FILTERS)) begin
+      filters = FILTER_W'(GROUP_FILTERS);
+    end else begin
+      filters = filters_left_q[FILTER_W-1:0];
+    end
+  end
+
+  assign ev.token        = token_due_q;
+  assign ev.evt          = cmb_event_t'(word_data[32*slot_q+:32]);
+  assign ev.row_base     = row_base_q;
+  assign ev.col_base     = col_base_q;
+  assign ev.group_offset = group_offset_q;
+  assign ev.filters      = filters;
+  assign ev.waddr_base   = waddr_q;
+
+  for (genvar i = 0; i < 3; i++) begin : g_kmask
+    assign ev.row_kmask[i] = (ky_left_q > 4'(i));
+    assign ev.col_kmask[i] = (kx_left_q > 4'(i));
+  end
+
+endmodule
