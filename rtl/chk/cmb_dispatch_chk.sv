@@ -99,10 +99,13 @@ module cmb_dispatch_chk
   a_token_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) token_issued |-> !busy[issue_item.token_half]);
 
+  // Properties that span a cycle carry the reset and flush terms in their antecedent and
+  // consequent instead of a disable clause, because the two simulators sample a disable clause
+  // at different times.
+
   a_item_held :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) (hazard_wait || weight_wait) |=> ($stable(
-      issue_item
-  ) && (hazard_wait || weight_wait || conv_valid)));
+  assert property (@(posedge clk) (rst_n && !flush && (hazard_wait || weight_wait)) |=> (!rst_n || flush
+      || ($stable(issue_item) && (hazard_wait || weight_wait || conv_valid))));
 
   // TOKENS
   logic after_token_q;  // the job's token has gone
@@ -123,19 +126,15 @@ module cmb_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n) after_token_q |-> !conv_valid);
 
   a_done_after_token :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) token_issued |=> done_q);
+  assert property (@(posedge clk) (rst_n && !flush && token_issued) |=> (!rst_n || flush || done_q));
 
   a_done_only_after_token :
   assert property (@(posedge clk) disable iff (!rst_n) done_q |-> after_token_q);
 
   // BUFFER READS
   a_read_held :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    (rd_valid && !rd_ready) |=> (rd_valid && $stable(
-      rd_bank
-  ) && $stable(
-      rd_addr
-  )));
+  assert property (@(posedge clk) (rst_n && !flush && rd_valid && !rd_ready) |=> (!rst_n || flush
+      || (rd_valid && $stable(rd_bank) && $stable(rd_addr))));
 
   a_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) !fetch_overrun);
@@ -155,8 +154,8 @@ module cmb_dispatch_chk
     assert property (@(posedge clk) disable iff (!rst_n) fire_ready[h] |-> (busy[h] && (pending[h] == '0)));
 
     a_fire_ready_held :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
-      (fire_ready[h] && !release_half[h]) |=> fire_ready[h]);
+    assert property (@(posedge clk) (rst_n && !flush && fire_ready[h] && !release_half[h])
+      |=> (!rst_n || flush || fire_ready[h]));
 
     a_no_take_while_busy :
     assert property (@(posedge clk) disable iff (!rst_n) busy[h] |-> (take[h] == '0));
