@@ -66,16 +66,11 @@ unit-spad-pe2:
 unit-spad-random:
 	$(call run_test,$@,dv/unit/spad/spad.f,tb_spad,$(call sim_random_state,5,cmb_spad))
 
-# The fire parameter error case is a known failure, listed in the README.
 unit-cmdproc:
-	$(call run_test,$@,dv/unit/cmdproc/cmdproc.f,tb_cmdproc,+SKIP=fire_error)
+	$(call run_test,$@,dv/unit/cmdproc/cmdproc.f,tb_cmdproc,)
 
 unit-cmdproc-random:
-	$(call run_test,$@,dv/unit/cmdproc/cmdproc.f,tb_cmdproc,+SKIP=fire_error $(call sim_random_state,5,cmb_cmdproc))
-
-# Known failures: run on demand, never in CI.
-known-cmdproc-fire-error:
-	$(call run_test,$@,dv/unit/cmdproc/cmdproc.f,tb_cmdproc,+TEST=fire_error)
+	$(call run_test,$@,dv/unit/cmdproc/cmdproc.f,tb_cmdproc,$(call sim_random_state,5,cmb_cmdproc))
 
 # Scripted unit tests get the simulator command as a template.
 SIM_TEMPLATE   = SIM_RUN='$(call sim_run,{files},{top},{seed},)' SIM_RANDOM_STATE='$(call sim_random_state,{seed},{module})'

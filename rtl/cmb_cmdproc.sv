@@ -329,13 +329,14 @@ module cmb_cmdproc
           CP_RUN: if (seq_layer_done) state_q <= CP_COMPLETE;
           CP_COMPLETE: state_q <= CP_IDLE;
 
-          // Nothing new is offered here, so the DMA stays idle into the flush cycle.
+          // Nothing new is offered here, so the DMA stays idle into the flush cycle. A job
+          // offered just before the stop can never be taken, so the flush drops it.
           CP_DRAIN: begin
             if (flush_q) begin
               err_pending_q <= 1'b0;
               aborting_q    <= 1'b0;
               state_q       <= aborting_q ? CP_IDLE : CP_HALTED;
-            end else if (dma.idle && !fetch_valid_q && !seq_job_valid) begin
+            end else if (dma.idle) begin
               flush_q <= 1'b1;
             end
           end

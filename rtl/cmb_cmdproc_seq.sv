@@ -1,4 +1,4 @@
-// Layer sequencer that runs the loads, tiles, fires and stores of one layer.
+// Layer sequencer that overlaps the input loads, dispatch, fire and stores of a layer's work units.
 module cmb_cmdproc_seq
   import cmb_pkg::cmb_desc_t, cmb_pkg::cmb_geom_t;
   import cmb_pkg::cmb_dma_job_t, cmb_pkg::cmb_dma_done_t;
@@ -24,7 +24,7 @@ module cmb_cmdproc_seq
     input  logic          job_ready,
     output cmb_dma_job_t  job,
     input  logic          done_valid,
-    // A failing job raises the DMA error, which the ring control handles.
+    // Dones are matched by kind, so the tag is not read.
     // verilator lint_off UNUSEDSIGNAL
     input  cmb_dma_done_t done,
     // verilator lint_on UNUSEDSIGNAL
@@ -35,41 +35,62 @@ module cmb_cmdproc_seq
 
   import cmb_pkg::*;
 
-  typedef enum logic [4:0] {
+  typedef enum logic [2:0] {
     SQ_IDLE,
     SQ_WEIGHTS,
     SQ_WEIGHTS_WAIT,
     SQ_PARAMS,
     SQ_PARAMS_WAIT,
-    SQ_ROWS,
-    SQ_SPAN,
-    SQ_FRAME,
-    SQ_LOAD,
-    SQ_LOAD_WAIT,
-    SQ_TILE,
-    SQ_TILE_WAIT,
-    SQ_FIRE,
-    SQ_STORE,
-    SQ_UNIT_WAIT,
-    SQ_NEXT,
-    SQ_HOLD
+    SQ_RUN
   } seq_state_e;
 
-  seq_state_e              state_q;
+  typedef enum logic [2:0] {
+    LD_IDLE,
+    LD_ROWS,
+    LD_SPAN,
+    LD_FRAME,
+    LD_ISSUE
+  } load_state_e;
+
+  // Input tile held in buffer A or B
+  typedef struct packed {
+    logic signed [15:0] frame_row;
+    logic signed [15:0] frame_col;
+    logic [15:0]        out_row;
+    logic [15:0]        out_col;
+    logic [7:0]         rows;
+    logic [7:0]         cols;
+    logic [15:0]        strip;
+    logic [7:0]         records;
+    logic               spill;
+    logic               last;       // last input tile of the layer
+    logic [15:0]        events;
+  } tile_info_t;
+
+  // Work unit held in accumulator half 0 or 1
+  typedef struct packed {
+    cmb_fire_job_t fire;
+    logic [7:0]    records;
+    logic          first;
+    logic          last;     // last work unit of the layer
+  } unit_info_t;
+
+  seq_state_e               state_q;
+  load_state_e              load_state_q;
 
   // LAYER CONSTANTS
-  logic       [       2:0] ksize;
-  logic       [       1:0] pad;
-  logic                    stride2;
-  logic                    carry;
-  logic                    pool3;
-  logic       [       3:0] right_halo;  // K - 1 - pad - (S - 1), signed
-  logic       [AXI_AW-1:0] weight_addr;
-  logic       [AXI_AW-1:0] param_addr;
-  logic       [AXI_AW-1:0] in_ptab_addr;
-  logic       [AXI_AW-1:0] out_region_addr;
-  logic       [       4:0] image_pes;
-  logic       [       2:0] copies;
+  logic        [       2:0] ksize;
+  logic        [       1:0] pad;
+  logic                     stride2;
+  logic                     carry;
+  logic                     pool3;
+  logic        [       3:0] right_halo;  // K - 1 - pad - (S - 1), signed
+  logic        [AXI_AW-1:0] weight_addr;
+  logic        [AXI_AW-1:0] param_addr;
+  logic        [AXI_AW-1:0] in_ptab_addr;
+  logic        [AXI_AW-1:0] out_region_addr;
+  logic        [       4:0] image_pes;
+  logic        [       2:0] copies;
 
   assign ksize           = desc.ctrl.ksize;
   assign pad             = desc.ctrl.pad;
@@ -84,23 +105,33 @@ module cmb_cmdproc_seq
   assign image_pes       = (desc.ctrl.mode == MODE_PW) ? desc.groups_g : 5'(NUM_PE);
   assign copies          = (desc.ctrl.mode == MODE_PW) ? desc.groups_e : 3'd1;
 
-  // LOOP POSITION
+  // LOAD POSITION
   logic [15:0] strip_q;  // j
   logic [15:0] tile_q;  // t
-  logic [ 7:0] slice_q;
   logic [15:0] strip_col_q;  // j x tile_w
   logic [15:0] tile_row_q;  // t x tile_h
   logic [15:0] strip_first_q;  // j x in_join
-  logic        half_q;  // work unit index mod 2
-  logic        buffer_q;  // input tile index mod 2
-  logic        first_unit_q;
-  logic        last_slice;
+  logic        load_buffer_q;  // input tile index mod 2
   logic        last_tile;
   logic        last_strip;
 
-  assign last_slice = (16'(slice_q) + 16'd1 == 16'(geom.slices));
   assign last_tile  = (tile_q + 16'd1 == geom.tiles);
   assign last_strip = (strip_q + 16'd1 == geom.strips);
+
+  // DISPATCH POSITION
+  logic [7:0] slice_q;
+  logic       dispatch_buffer_q;
+  logic       dispatch_half_q;  // work unit index mod 2
+  logic       first_unit_q;
+  logic       units_given_q;  // every unit of the layer went to the dispatcher
+  logic       last_slice;
+
+  assign last_slice = (16'(slice_q) + 16'd1 == 16'(geom.slices));
+
+  // FIRE AND STORE POSITION
+  logic                         fire_half_q;
+  logic                         store_half_q;
+  logic                         final_store_q;  // the last unit's store is queued
 
   // TILE GEOMETRY
   // The 3x3 pooling overlap adds one conv row above and one column left of every tile but
@@ -108,7 +139,8 @@ module cmb_cmdproc_seq
   logic                         extend_row;
   logic                         extend_col;
   logic                         tile_spill;
-  logic        [EVT_BANK_W-1:0] buffer_bank;
+  logic        [EVT_BANK_W-1:0] load_bank;
+  logic        [EVT_BANK_W-1:0] dispatch_bank;
   logic        [          15:0] next_row_q;  // (t + 1) x tile_h
   logic        [          15:0] next_col_q;  // (j + 1) x tile_w
   logic        [          15:0] out_row_q;
@@ -124,13 +156,14 @@ module cmb_cmdproc_seq
   logic signed [          15:0] frame_col_q;
   logic        [          15:0] row_first_q;
   logic        [          15:0] row_last_q;
-  logic        [          15:0] events_q;
   logic        [           7:0] records_q;
 
-  assign extend_row  = pool3 && (tile_q != '0);
-  assign extend_col  = pool3 && (strip_q != '0);
-  assign tile_spill  = carry && !last_tile;
-  assign buffer_bank = desc.ibuf_bank + (buffer_q ? EVT_BANK_W'(1 << desc.ibuf_banks_log2) : '0);
+  assign extend_row = pool3 && (tile_q != '0);
+  assign extend_col = pool3 && (strip_q != '0);
+  assign tile_spill = carry && !last_tile;
+  assign load_bank = desc.ibuf_bank + (load_buffer_q ? EVT_BANK_W'(1 << desc.ibuf_banks_log2) : '0);
+  assign dispatch_bank = desc.ibuf_bank
+                         + (dispatch_buffer_q ? EVT_BANK_W'(1 << desc.ibuf_banks_log2) : '0);
 
   // Offsets that hold for the whole layer
   logic signed [17:0] carry_offset;  // K - S - pad
@@ -169,9 +202,9 @@ module cmb_cmdproc_seq
       row_last_q  <= '0;
       records_q   <= '0;
     end else begin
-      unique case (state_q)
+      unique case (load_state_q)
         // first conv row and column, and the tile size
-        SQ_ROWS: begin
+        LD_ROWS: begin
           out_row_q   <= tile_row_q - 16'(extend_row);
           out_col_q   <= strip_col_q - 16'(extend_col);
           body_rows_q <= (next_row_q > desc.out_h) ? 8'(desc.out_h - tile_row_q) : desc.tile_h;
@@ -179,7 +212,7 @@ module cmb_cmdproc_seq
           end_row_q   <= ((next_row_q > desc.out_h) ? desc.out_h : next_row_q) - 16'd1;
         end
         // input rows the tile reads, before clipping
-        SQ_SPAN: begin
+        LD_SPAN: begin
           rows_q      <= body_rows_q + 8'(extend_row);
           cols_q      <= body_cols_q + 8'(extend_col);
           frame_col_q <= 16'(col_scaled - 18'(pad));
@@ -197,7 +230,7 @@ module cmb_cmdproc_seq
           endcase
         end
         // frame and clipping to the layer
-        SQ_FRAME: begin
+        LD_FRAME: begin
           frame_row_q <= top_q[15:0];
           row_first_q <= top_q[17] ? '0 : (top_q[16] ? '1 : top_q[15:0]);
           row_last_q  <= (bottom_q > last_row) ? last_row[15:0] : bottom_q[15:0];
@@ -208,22 +241,71 @@ module cmb_cmdproc_seq
   end
 
   // SCOREBOARD
-  logic [1:0] buffer_busy_q;  // input buffers A and B hold a tile not yet dispatched
-  logic [1:0] half_busy_q;  // accumulator halves hold a unit not yet fired
-  logic [1:0] wsub_busy_q;  // weight sub-banks in use by a running layer
-  logic       ring_busy_q;  // output ring holds a unit not yet stored
-  logic       weights_free;
-  logic       buffer_free;
-  logic       halves_free;
-  logic       ring_free;
+  // A buffer is busy from its event load until every slice of its tile has been dispatched.
+  // A half is busy from its unit's tile job until that unit is fired and its store queued.
+  logic       [1:0] wsub_busy_q;  // weight sub-banks in use by the running layer
+  logic       [1:0] buffer_busy_q;
+  logic       [1:0] buffer_loaded_q;  // event load done
+  logic       [1:0] half_busy_q;
+  logic       [1:0] half_dispatched_q;  // dispatch done has pulsed
+  logic       [1:0] half_firing_q;  // fire has taken the unit's job
+  logic       [1:0] half_fired_q;  // fire done has pulsed
+  logic       [1:0] half_stored_q;  // store queued
+  logic       [1:0] half_retire;
+  logic             eload_busy_q;  // event load queued, done not yet seen
+  logic             eload_buffer_q;
+  logic             dispatch_busy_q;  // tile job given, done not yet pulsed
+  logic             dispatch_job_last_q;  // the job is the last slice of its tile
+  logic             dispatch_job_buffer_q;
+  logic             fire_busy_q;  // fire job given, done not yet pulsed
+  logic       [1:0] stores_q;  // stores queued and not done, at most two
+  tile_info_t [1:0] tile_info_q;
+  unit_info_t [1:0] unit_info_q;
+  logic             weights_free;
 
   assign weights_free = !wsub_busy_q[desc.weight_sub];
-  assign buffer_free  = !buffer_busy_q[buffer_q];
-  assign halves_free  = !half_busy_q[half_q] && !(tile_spill && half_busy_q[!half_q]);
-  assign ring_free    = !ring_busy_q;
+  assign half_retire  = half_fired_q & half_stored_q;
+
+  // DMA DONES
+  logic wload_done;
+  logic eload_done;
+  logic store_done;
+
+  assign wload_done = done_valid && (done.kind == JOB_WLOAD);
+  assign eload_done = done_valid && (done.kind == JOB_ELOAD);
+  assign store_done = done_valid && (done.kind == JOB_ESTORE);
+  assign last_store = store_done && final_store_q && (stores_q == 2'd1);
+
+  // ISSUE
+  // Weights go first, then stores ahead of loads, because fire's records wait for their store
+  // while a load has the rest of a tile's dispatch to finish in.
+  logic port_free;
+  logic want_store;
+  logic want_load;
+  logic issue_weights;
+  logic issue_params;
+  logic issue_store;
+  logic issue_load;
+  logic issue_tile;
+  logic issue_fire;
+  logic job_valid_q;
+
+  assign port_free = !job_valid_q && !stop;
+  assign want_store = half_firing_q[store_half_q] && !half_stored_q[store_half_q]
+                      && (stores_q != 2'd2);
+  assign want_load = (load_state_q == LD_ISSUE) && !buffer_busy_q[load_buffer_q] && !eload_busy_q;
+  assign issue_weights = port_free && (state_q == SQ_WEIGHTS) && weights_free
+                         && (desc.weight_words != '0);
+  assign issue_params = port_free && (state_q == SQ_PARAMS) && (desc.param_words != '0);
+  assign issue_store = port_free && want_store;
+  assign issue_load = port_free && want_load && !issue_weights && !issue_params && !want_store;
+
+  assign issue_tile = !stop && (state_q == SQ_RUN) && !units_given_q && !dispatch_busy_q
+                      && buffer_loaded_q[dispatch_buffer_q] && !half_busy_q[dispatch_half_q];
+  assign issue_fire = !stop && !fire_busy_q && half_dispatched_q[fire_half_q]
+                      && !half_firing_q[fire_half_q];
 
   // JOBS
-  logic                job_valid_q;
   cmb_dma_job_t        job_q;
   logic          [3:0] tag_q;
   logic                tile_valid_q;
@@ -233,72 +315,52 @@ module cmb_cmdproc_seq
   logic                job_taken;
   logic                tile_taken;
   logic                fire_taken;
-  logic                job_done;
+  cmb_dma_job_t        next_job;
+  tile_info_t          dispatch_tile;
+  logic          [7:0] store_records;
+  logic                store_first;
+  logic                store_last;
 
-  assign job_taken  = job_valid_q && job_ready;
-  assign tile_taken = tile_valid_q && tile.job_ready;
-  assign fire_taken = fire_valid_q && fire.job_ready;
-  assign job_done   = done_valid && (done.kind == job_q.kind) && (done.tag == job_q.tag);
-
-  cmb_dma_job_t next_job;
+  assign job_taken     = job_valid_q && job_ready;
+  assign tile_taken    = tile_valid_q && tile.job_ready;
+  assign fire_taken    = fire_valid_q && fire.job_ready;
+  assign dispatch_tile = tile_info_q[dispatch_buffer_q];
+  assign store_records = unit_info_q[store_half_q].records;
+  assign store_first   = unit_info_q[store_half_q].first;
+  assign store_last    = unit_info_q[store_half_q].last;
 
   always_comb begin
     next_job     = '0;
     next_job.tag = tag_q;
-    unique case (state_q)
-      SQ_WEIGHTS, SQ_PARAMS: begin
-        next_job.kind      = JOB_WLOAD;
-        next_job.addr      = (state_q == SQ_WEIGHTS) ? weight_addr : param_addr;
-        next_job.words     = (state_q == SQ_WEIGHTS) ? desc.weight_words : desc.param_words;
-        next_job.image_pes = image_pes;
-        next_job.copies    = copies;
-        next_job.sub       = desc.weight_sub;
-        next_job.dst_addr  = (state_q == SQ_WEIGHTS) ? desc.weight_base : desc.param_base;
-      end
-      SQ_LOAD: begin
-        next_job.kind           = JOB_ELOAD;
-        next_job.addr           = in_ptab_addr;
-        next_job.row_first      = row_first_q;
-        next_job.row_last       = row_last_q;
-        next_job.strip_first    = strip_first_q;
-        next_job.strip_join     = desc.in_join;
-        next_job.strips         = geom.in_strips;
-        next_job.slices         = desc.in_slices;
-        next_job.rows           = desc.in_h;
-        next_job.frame_row      = frame_row_q;
-        next_job.frame_col      = frame_col_q;
-        next_job.left_band      = (pad != '0);
-        next_job.right_band     = !right_halo[3] && (right_halo != '0);
-        next_job.buf_bank       = buffer_bank;
-        next_job.buf_banks_log2 = desc.ibuf_banks_log2;
-      end
-      default: begin
-        next_job.kind           = JOB_ESTORE;
-        next_job.addr           = out_region_addr;
-        next_job.records        = records_q;
-        next_job.first_of_layer = first_unit_q;
-      end
-    endcase
-  end
-
-  logic issue_job;
-  logic issue_tile;
-  logic issue_fire;
-
-  always_comb begin
-    issue_job  = 1'b0;
-    issue_tile = 1'b0;
-    issue_fire = 1'b0;
-    if (!stop) begin
-      unique case (state_q)
-        SQ_WEIGHTS: issue_job = !job_valid_q && weights_free && (desc.weight_words != '0);
-        SQ_PARAMS:  issue_job = !job_valid_q && (desc.param_words != '0);
-        SQ_LOAD:    issue_job = !job_valid_q && buffer_free;
-        SQ_STORE:   issue_job = !job_valid_q && (!fire_valid_q || fire_taken);
-        SQ_TILE:    issue_tile = !tile_valid_q && halves_free;
-        SQ_FIRE:    issue_fire = !fire_valid_q && ring_free;
-        default: ;
-      endcase
+    if (issue_weights || issue_params) begin
+      next_job.kind      = JOB_WLOAD;
+      next_job.addr      = issue_weights ? weight_addr : param_addr;
+      next_job.words     = issue_weights ? desc.weight_words : desc.param_words;
+      next_job.image_pes = image_pes;
+      next_job.copies    = copies;
+      next_job.sub       = desc.weight_sub;
+      next_job.dst_addr  = issue_weights ? desc.weight_base : desc.param_base;
+    end else if (issue_store) begin
+      next_job.kind           = JOB_ESTORE;
+      next_job.addr           = out_region_addr;
+      next_job.records        = store_records;
+      next_job.first_of_layer = store_first;
+    end else begin
+      next_job.kind           = JOB_ELOAD;
+      next_job.addr           = in_ptab_addr;
+      next_job.row_first      = row_first_q;
+      next_job.row_last       = row_last_q;
+      next_job.strip_first    = strip_first_q;
+      next_job.strip_join     = desc.in_join;
+      next_job.strips         = geom.in_strips;
+      next_job.slices         = desc.in_slices;
+      next_job.rows           = desc.in_h;
+      next_job.frame_row      = frame_row_q;
+      next_job.frame_col      = frame_col_q;
+      next_job.left_band      = (pad != '0);
+      next_job.right_band     = !right_halo[3] && (right_halo != '0);
+      next_job.buf_bank       = load_bank;
+      next_job.buf_banks_log2 = desc.ibuf_banks_log2;
     end
   end
 
@@ -312,7 +374,7 @@ module cmb_cmdproc_seq
       fire_valid_q <= 1'b0;
       fire_job_q   <= '0;
     end else begin
-      if (issue_job) begin
+      if (issue_weights || issue_params || issue_store || issue_load) begin
         job_valid_q <= 1'b1;
         job_q       <= next_job;
         tag_q       <= tag_q + 4'd1;
@@ -322,34 +384,27 @@ module cmb_cmdproc_seq
 
       if (issue_tile) begin
         tile_valid_q              <= 1'b1;
-        tile_job_q.half           <= half_q;
+        tile_job_q.half           <= dispatch_half_q;
         tile_job_q.first_of_layer <= first_unit_q;
-        tile_job_q.buf_bank       <= buffer_bank;
+        tile_job_q.buf_bank       <= dispatch_bank;
         tile_job_q.buf_banks_log2 <= desc.ibuf_banks_log2;
-        tile_job_q.events         <= events_q;
-        tile_job_q.frame_row      <= frame_row_q;
-        tile_job_q.frame_col      <= frame_col_q;
-        tile_job_q.out_row        <= out_row_q;
-        tile_job_q.out_col        <= out_col_q;
-        tile_job_q.rows           <= rows_q;
-        tile_job_q.cols           <= cols_q;
+        tile_job_q.events         <= dispatch_tile.events;
+        tile_job_q.frame_row      <= dispatch_tile.frame_row;
+        tile_job_q.frame_col      <= dispatch_tile.frame_col;
+        tile_job_q.out_row        <= dispatch_tile.out_row;
+        tile_job_q.out_col        <= dispatch_tile.out_col;
+        tile_job_q.rows           <= dispatch_tile.rows;
+        tile_job_q.cols           <= dispatch_tile.cols;
         tile_job_q.slice          <= slice_q;
         tile_job_q.groups         <= last_slice ? geom.groups_last : geom.groups;
-        tile_job_q.spill          <= tile_spill;
+        tile_job_q.spill          <= dispatch_tile.spill;
       end else if (tile_taken) begin
         tile_valid_q <= 1'b0;
       end
 
       if (issue_fire) begin
-        fire_valid_q       <= 1'b1;
-        fire_job_q.half    <= half_q;
-        fire_job_q.out_row <= out_row_q;
-        fire_job_q.out_col <= out_col_q;
-        fire_job_q.rows    <= rows_q;
-        fire_job_q.cols    <= cols_q;
-        fire_job_q.slice   <= slice_q;
-        fire_job_q.groups  <= last_slice ? geom.groups_last : geom.groups;
-        fire_job_q.strip   <= strip_q;
+        fire_valid_q <= 1'b1;
+        fire_job_q   <= unit_info_q[fire_half_q].fire;
       end else if (fire_taken) begin
         fire_valid_q <= 1'b0;
       end
@@ -364,153 +419,241 @@ module cmb_cmdproc_seq
   assign fire.job       = fire_job_q;
   assign fire_error     = fire.error;
 
-  // SEQUENCE
-  logic unit_stored;
-  logic fire_done_q;
-  logic store_done_q;
+  // TILE AND UNIT RECORDS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tile_info_q <= '0;
+      unit_info_q <= '0;
+    end else begin
+      if (issue_load) begin
+        tile_info_q[load_buffer_q] <= '{
+            frame_row: frame_row_q,
+            frame_col: frame_col_q,
+            out_row: out_row_q,
+            out_col: out_col_q,
+            rows: rows_q,
+            cols: cols_q,
+            strip: strip_q,
+            records: records_q,
+            spill: tile_spill,
+            last: last_tile && last_strip,
+            events: '0
+        };
+      end
+      if (eload_done) begin
+        tile_info_q[eload_buffer_q].events <= done.events;
+      end
 
-  assign unit_stored = (state_q == SQ_UNIT_WAIT) && job_done;
-  assign last_store  = unit_stored && last_slice && last_tile && last_strip;
+      if (issue_tile) begin
+        unit_info_q[dispatch_half_q] <= '{
+            fire: '{
+                half: dispatch_half_q,
+                out_row: dispatch_tile.out_row,
+                out_col: dispatch_tile.out_col,
+                rows: dispatch_tile.rows,
+                cols: dispatch_tile.cols,
+                slice: slice_q,
+                groups: last_slice ? geom.groups_last : geom.groups,
+                strip: dispatch_tile.strip
+            },
+            records: dispatch_tile.records,
+            first: first_unit_q,
+            last: dispatch_tile.last && last_slice
+        };
+      end
+    end
+  end
 
+  // SCOREBOARD UPDATES
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      state_q       <= SQ_IDLE;
-      strip_q       <= '0;
-      tile_q        <= '0;
-      slice_q       <= '0;
-      strip_col_q   <= '0;
-      tile_row_q    <= '0;
-      next_row_q    <= '0;
-      next_col_q    <= '0;
-      strip_first_q <= '0;
-      half_q        <= 1'b0;
-      buffer_q      <= 1'b0;
-      first_unit_q  <= 1'b0;
-      events_q      <= '0;
-      fire_done_q   <= 1'b0;
-      store_done_q  <= 1'b0;
-      layer_done    <= 1'b0;
-      buffer_busy_q <= '0;
-      half_busy_q   <= '0;
-      wsub_busy_q   <= '0;
-      ring_busy_q   <= 1'b0;
+      wsub_busy_q           <= '0;
+      buffer_busy_q         <= '0;
+      buffer_loaded_q       <= '0;
+      half_busy_q           <= '0;
+      half_dispatched_q     <= '0;
+      half_firing_q         <= '0;
+      half_fired_q          <= '0;
+      half_stored_q         <= '0;
+      eload_busy_q          <= 1'b0;
+      eload_buffer_q        <= 1'b0;
+      dispatch_busy_q       <= 1'b0;
+      dispatch_job_last_q   <= 1'b0;
+      dispatch_job_buffer_q <= 1'b0;
+      fire_busy_q           <= 1'b0;
+      stores_q              <= '0;
+    end else begin
+      // weight sub-banks
+      if ((state_q == SQ_WEIGHTS) && !stop) wsub_busy_q[desc.weight_sub] <= 1'b1;
+      if (last_store) wsub_busy_q <= '0;
+
+      // input buffers
+      if (issue_load) begin
+        buffer_busy_q[load_buffer_q] <= 1'b1;
+        eload_busy_q                 <= 1'b1;
+        eload_buffer_q               <= load_buffer_q;
+      end
+      if (eload_done) begin
+        eload_busy_q <= 1'b0;
+        if (!done.error) buffer_loaded_q[eload_buffer_q] <= 1'b1;
+      end
+      if (tile.done && dispatch_job_last_q) begin
+        buffer_busy_q[dispatch_job_buffer_q]   <= 1'b0;
+        buffer_loaded_q[dispatch_job_buffer_q] <= 1'b0;
+      end
+
+      // dispatcher
+      if (issue_tile) begin
+        dispatch_busy_q              <= 1'b1;
+        dispatch_job_last_q          <= last_slice;
+        dispatch_job_buffer_q        <= dispatch_buffer_q;
+        half_busy_q[dispatch_half_q] <= 1'b1;
+      end
+      if (tile.done) begin
+        dispatch_busy_q                    <= 1'b0;
+        half_dispatched_q[tile_job_q.half] <= 1'b1;
+      end
+
+      // fire
+      if (issue_fire) fire_busy_q <= 1'b1;
+      if (fire_taken) half_firing_q[fire_job_q.half] <= 1'b1;
+      if (fire.done) begin
+        fire_busy_q                   <= 1'b0;
+        half_fired_q[fire_job_q.half] <= 1'b1;
+      end
+
+      // stores
+      if (issue_store) half_stored_q[store_half_q] <= 1'b1;
+      stores_q <= stores_q + 2'(issue_store) - 2'(store_done);
+
+      // Retire a unit once it is fired and its store queued. Its half takes the unit two ahead.
+      for (int h = 0; h < 2; h++) begin
+        if (half_retire[h]) begin
+          half_busy_q[h]       <= 1'b0;
+          half_dispatched_q[h] <= 1'b0;
+          half_firing_q[h]     <= 1'b0;
+          half_fired_q[h]      <= 1'b0;
+          half_stored_q[h]     <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // SEQUENCE
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state_q           <= SQ_IDLE;
+      load_state_q      <= LD_IDLE;
+      strip_q           <= '0;
+      tile_q            <= '0;
+      strip_col_q       <= '0;
+      tile_row_q        <= '0;
+      next_row_q        <= '0;
+      next_col_q        <= '0;
+      strip_first_q     <= '0;
+      load_buffer_q     <= 1'b0;
+      slice_q           <= '0;
+      dispatch_buffer_q <= 1'b0;
+      dispatch_half_q   <= 1'b0;
+      first_unit_q      <= 1'b0;
+      units_given_q     <= 1'b0;
+      fire_half_q       <= 1'b0;
+      store_half_q      <= 1'b0;
+      final_store_q     <= 1'b0;
+      layer_done        <= 1'b0;
     end else begin
       layer_done <= 1'b0;
 
-      // scoreboard
-      if ((state_q == SQ_WEIGHTS) && !stop) wsub_busy_q[desc.weight_sub] <= 1'b1;
-      if (issue_job && (state_q == SQ_LOAD)) buffer_busy_q[buffer_q] <= 1'b1;
-      if (state_q == SQ_TILE_WAIT && tile.done && last_slice) begin
-        buffer_busy_q[buffer_q] <= 1'b0;
-      end
-      if (issue_tile) half_busy_q[half_q] <= 1'b1;
-      if (fire.done && ((state_q == SQ_STORE) || (state_q == SQ_UNIT_WAIT))) begin
-        half_busy_q[half_q] <= 1'b0;
-      end
-      if (issue_fire) ring_busy_q <= 1'b1;
-      if (unit_stored) ring_busy_q <= 1'b0;
-      if (last_store) wsub_busy_q <= '0;
+      // layer start, weights and parameters, completion
+      unique case (state_q)
+        SQ_IDLE: begin
+          if (start) begin
+            strip_q           <= '0;
+            tile_q            <= '0;
+            strip_col_q       <= '0;
+            tile_row_q        <= '0;
+            next_row_q        <= 16'(desc.tile_h);
+            next_col_q        <= 16'(desc.tile_w);
+            strip_first_q     <= '0;
+            load_buffer_q     <= 1'b0;
+            slice_q           <= '0;
+            dispatch_buffer_q <= 1'b0;
+            dispatch_half_q   <= 1'b0;
+            first_unit_q      <= 1'b1;
+            units_given_q     <= 1'b0;
+            fire_half_q       <= 1'b0;
+            store_half_q      <= 1'b0;
+            final_store_q     <= 1'b0;
+            load_state_q      <= LD_ROWS;
+            state_q           <= SQ_WEIGHTS;
+          end
+        end
+        SQ_WEIGHTS: begin
+          if (desc.weight_words == '0) state_q <= SQ_PARAMS;
+          else if (issue_weights) state_q <= SQ_WEIGHTS_WAIT;
+        end
+        SQ_WEIGHTS_WAIT: if (wload_done) state_q <= SQ_PARAMS;
+        SQ_PARAMS: begin
+          if (desc.param_words == '0) state_q <= SQ_RUN;
+          else if (issue_params) state_q <= SQ_PARAMS_WAIT;
+        end
+        SQ_PARAMS_WAIT: if (wload_done) state_q <= SQ_RUN;
+        SQ_RUN: begin
+          if (last_store) begin
+            layer_done <= 1'b1;
+            state_q    <= SQ_IDLE;
+          end
+        end
+        default: state_q <= SQ_IDLE;
+      endcase
 
-      if (stop) begin
-        // Offers already made stay up until taken or flushed, to keep every handshake whole.
-        if (!job_valid_q && !tile_valid_q && !fire_valid_q) state_q <= SQ_HOLD;
-      end else begin
-        unique case (state_q)
-          SQ_IDLE: begin
-            if (start) begin
-              strip_q       <= '0;
+      // input tiles in strip and tile order, one ahead of the dispatch
+      unique case (load_state_q)
+        LD_ROWS:  load_state_q <= LD_SPAN;
+        LD_SPAN:  load_state_q <= LD_FRAME;
+        LD_FRAME: load_state_q <= LD_ISSUE;
+        LD_ISSUE: begin
+          if (issue_load) begin
+            load_buffer_q <= !load_buffer_q;
+            if (!last_tile) begin
+              tile_q       <= tile_q + 16'd1;
+              tile_row_q   <= next_row_q;
+              next_row_q   <= next_row_q + 16'(desc.tile_h);
+              load_state_q <= LD_ROWS;
+            end else if (!last_strip) begin
               tile_q        <= '0;
-              slice_q       <= '0;
-              strip_col_q   <= '0;
               tile_row_q    <= '0;
               next_row_q    <= 16'(desc.tile_h);
-              next_col_q    <= 16'(desc.tile_w);
-              strip_first_q <= '0;
-              half_q        <= 1'b0;
-              buffer_q      <= 1'b0;
-              first_unit_q  <= 1'b1;
-              state_q       <= SQ_WEIGHTS;
-            end
-          end
-
-          // weights and parameters
-          SQ_WEIGHTS: begin
-            if (desc.weight_words == '0) state_q <= SQ_PARAMS;
-            else if (issue_job) state_q <= SQ_WEIGHTS_WAIT;
-          end
-          SQ_WEIGHTS_WAIT: if (job_done) state_q <= SQ_PARAMS;
-          SQ_PARAMS: begin
-            if (desc.param_words == '0) state_q <= SQ_ROWS;
-            else if (issue_job) state_q <= SQ_PARAMS_WAIT;
-          end
-          SQ_PARAMS_WAIT:  if (job_done) state_q <= SQ_ROWS;
-
-          // input tile
-          SQ_ROWS:  state_q <= SQ_SPAN;
-          SQ_SPAN:  state_q <= SQ_FRAME;
-          SQ_FRAME: state_q <= SQ_LOAD;
-          SQ_LOAD:  if (issue_job) state_q <= SQ_LOAD_WAIT;
-          SQ_LOAD_WAIT: begin
-            if (job_done) begin
-              events_q <= done.events;
-              state_q  <= SQ_TILE;
-            end
-          end
-
-          // work unit
-          SQ_TILE:      if (issue_tile) state_q <= SQ_TILE_WAIT;
-          SQ_TILE_WAIT: if (tile.done && (tile_taken || !tile_valid_q)) state_q <= SQ_FIRE;
-          // The store engine takes fire's records only while it holds a store job, so the
-          // store is issued as soon as fire has taken its job.
-          SQ_FIRE:      if (issue_fire) state_q <= SQ_STORE;
-          SQ_STORE: begin
-            if (fire.done) fire_done_q <= 1'b1;
-            if (issue_job) state_q <= SQ_UNIT_WAIT;
-          end
-          SQ_UNIT_WAIT: begin
-            if (fire.done) fire_done_q <= 1'b1;
-            if (job_done) store_done_q <= 1'b1;
-            if ((fire_done_q || fire.done) && (store_done_q || job_done)) begin
-              fire_done_q  <= 1'b0;
-              store_done_q <= 1'b0;
-              first_unit_q <= 1'b0;
-              half_q       <= !half_q;
-              state_q      <= SQ_NEXT;
-            end
-          end
-
-          // loop advance
-          SQ_NEXT: begin
-            if (!last_slice) begin
-              slice_q <= slice_q + 8'd1;
-              state_q <= SQ_TILE;
+              strip_q       <= strip_q + 16'd1;
+              strip_col_q   <= next_col_q;
+              next_col_q    <= next_col_q + 16'(desc.tile_w);
+              strip_first_q <= strip_first_q + 16'(desc.in_join);
+              load_state_q  <= LD_ROWS;
             end else begin
-              slice_q  <= '0;
-              buffer_q <= !buffer_q;
-              if (!last_tile) begin
-                tile_q     <= tile_q + 16'd1;
-                tile_row_q <= next_row_q;
-                next_row_q <= next_row_q + 16'(desc.tile_h);
-                state_q    <= SQ_ROWS;
-              end else if (!last_strip) begin
-                tile_q        <= '0;
-                tile_row_q    <= '0;
-                next_row_q    <= 16'(desc.tile_h);
-                strip_q       <= strip_q + 16'd1;
-                strip_col_q   <= next_col_q;
-                next_col_q    <= next_col_q + 16'(desc.tile_w);
-                strip_first_q <= strip_first_q + 16'(desc.in_join);
-                state_q       <= SQ_ROWS;
-              end else begin
-                layer_done <= 1'b1;
-                state_q    <= SQ_IDLE;
-              end
+              load_state_q <= LD_IDLE;
             end
           end
+        end
+        default:  ;
+      endcase
 
-          SQ_HOLD: ;
-          default: state_q <= SQ_IDLE;
-        endcase
+      // work units in strip, tile and slice order
+      if (issue_tile) begin
+        first_unit_q    <= 1'b0;
+        dispatch_half_q <= !dispatch_half_q;
+        if (!last_slice) begin
+          slice_q <= slice_q + 8'd1;
+        end else begin
+          slice_q           <= '0;
+          dispatch_buffer_q <= !dispatch_buffer_q;
+          if (dispatch_tile.last) units_given_q <= 1'b1;
+        end
+      end
+
+      if (issue_fire) fire_half_q <= !fire_half_q;
+      if (issue_store) begin
+        store_half_q <= !store_half_q;
+        if (store_last) final_store_q <= 1'b1;
       end
     end
   end

@@ -8,7 +8,7 @@ TOP_MEASURED := target_56x56
 TOP_JOBS     ?= 4
 
 # Cases that fail against the model, described in dv/FAILURES.md.
-TOP_KNOWN    := param_error
+TOP_KNOWN    :=
 
 TOP_CASES := \
 	conv3x3_s1_p1_relu \

@@ -22,6 +22,7 @@ module cmb_cmdproc_chk
     input logic                       fetch_valid,
     input logic                       fetch_last,
     input logic                       dma_idle,
+    input logic                       dma_stop,
     // dispatcher and fire
     input logic                       tile_valid,
     input logic                       tile_ready,
@@ -39,6 +40,7 @@ module cmb_cmdproc_chk
     input logic          [       2:0] irq_status,
     input logic          [       2:0] irq_enable,
     input logic                       layer_running,
+    input logic                       layer_complete,
     input logic                       busy,
     input logic                       halted
 );
@@ -88,10 +90,18 @@ module cmb_cmdproc_chk
   a_flush_pulse :
   assert property (flush |=> !flush);
 
-  // ONE JOB OF EACH KIND
-  logic [5:0] dma_open_q;
-  logic       tile_open_q;
-  logic       fire_open_q;
+  // JOBS IN FLIGHT
+  // The store engine holds two jobs, every other engine one.
+  logic [5:0][1:0] dma_open_q;
+  logic            tile_open_q;
+  logic            fire_open_q;
+  logic            job_take;
+  logic            tile_take;
+  logic            fire_take;
+
+  assign job_take  = job_valid && job_ready;
+  assign tile_take = tile_valid && tile_ready;
+  assign fire_take = fire_valid && fire_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -100,27 +110,144 @@ module cmb_cmdproc_chk
       fire_open_q <= 1'b0;
     end else begin
       for (int k = 0; k < 6; k++) begin
-        if (job_valid && job_ready && (int'(job.kind) == k)) dma_open_q[k] <= 1'b1;
-        else if (done_valid && (int'(done_kind) == k)) dma_open_q[k] <= 1'b0;
+        dma_open_q[k] <= dma_open_q[k] + 2'(job_take && (int'(job.kind) == k))
+                         - 2'(done_valid && (int'(done_kind) == k));
       end
-      if (tile_valid && tile_ready) tile_open_q <= 1'b1;
+      if (tile_take) tile_open_q <= 1'b1;
       else if (tile_done) tile_open_q <= 1'b0;
-      if (fire_valid && fire_ready) fire_open_q <= 1'b1;
+      if (fire_take) fire_open_q <= 1'b1;
       else if (fire_done) fire_open_q <= 1'b0;
     end
   end
 
   a_one_dma_job_per_kind :
-  assert property (job_valid && job_ready |-> !dma_open_q[job.kind]);
+  assert property (job_take && (job.kind != JOB_ESTORE) |-> dma_open_q[job.kind] == '0);
+
+  a_two_stores :
+  assert property (job_take && (job.kind == JOB_ESTORE) |-> dma_open_q[JOB_ESTORE] < 2'd2);
+
+  // A load or store is offered only when its engine has room, so that it never blocks the port.
+  a_load_offer :
+  assert property (job_valid && (job.kind == JOB_ELOAD) |-> dma_open_q[JOB_ELOAD] == '0);
+
+  a_store_offer :
+  assert property (job_valid && (job.kind == JOB_ESTORE) |-> dma_open_q[JOB_ESTORE] < 2'd2);
 
   a_done_of_open_job :
-  assert property (done_valid |-> dma_open_q[done_kind]);
+  assert property (done_valid |-> dma_open_q[done_kind] != '0);
 
   a_one_tile_job :
-  assert property (tile_valid && tile_ready |-> !tile_open_q);
+  assert property (tile_take |-> !tile_open_q);
 
   a_one_fire_job :
-  assert property (fire_valid && fire_ready |-> !fire_open_q);
+  assert property (fire_take |-> !fire_open_q);
+
+  a_layer_closed :
+  assert property (layer_complete |-> (dma_open_q == '0) && !tile_open_q && !fire_open_q);
+
+  // NOTHING NEW WHILE STOPPED
+  a_stop_job :
+  assert property (dma_stop && !job_valid && !flush |=> !job_valid);
+
+  a_stop_tile :
+  assert property (dma_stop && !tile_valid && !flush |=> !tile_valid);
+
+  a_stop_fire :
+  assert property (dma_stop && !fire_valid && !flush |=> !fire_valid);
+
+  // INPUT BUFFERS
+  // Buffer B is the one placed above the descriptor's first input bank. A buffer is free
+  // again once the last slice of its tile has pulsed its dispatch done.
+  logic [1:0] buffer_busy_q;
+  logic [1:0] buffer_loaded_q;
+  logic       eload_buffer_q;
+  logic       tile_buffer_q;
+  logic       tile_last_slice_q;
+  logic       job_buffer;
+  logic       tile_buffer;
+
+  assign job_buffer  = (job.buf_bank != desc.ibuf_bank);
+  assign tile_buffer = (tile_job.buf_bank != desc.ibuf_bank);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      buffer_busy_q     <= '0;
+      buffer_loaded_q   <= '0;
+      eload_buffer_q    <= 1'b0;
+      tile_buffer_q     <= 1'b0;
+      tile_last_slice_q <= 1'b0;
+    end else begin
+      if (job_take && (job.kind == JOB_ELOAD)) begin
+        buffer_busy_q[job_buffer] <= 1'b1;
+        eload_buffer_q            <= job_buffer;
+      end
+      if (done_valid && (done_kind == JOB_ELOAD)) buffer_loaded_q[eload_buffer_q] <= 1'b1;
+      if (tile_take) begin
+        tile_buffer_q     <= tile_buffer;
+        tile_last_slice_q <= (16'(tile_job.slice) + 16'd1 == 16'(geom.slices));
+      end
+      if (tile_done && tile_last_slice_q) begin
+        buffer_busy_q[tile_buffer_q]   <= 1'b0;
+        buffer_loaded_q[tile_buffer_q] <= 1'b0;
+      end
+    end
+  end
+
+  a_load_into_free_buffer :
+  assert property (job_take && (job.kind == JOB_ELOAD) |-> !buffer_busy_q[job_buffer]);
+
+  a_dispatch_loaded_buffer :
+  assert property (tile_take |-> buffer_loaded_q[tile_buffer]);
+
+  // ACCUMULATOR HALVES, FIRE AND STORE ORDER
+  // A half is held from its unit's tile job to that unit's fire done. Units alternate halves
+  // from half 0 at each layer start, and fire and the stores follow the unit order.
+  logic [1:0] half_held_q;
+  logic [1:0] half_dispatched_q;
+  logic       tile_half_q;  // half of the next tile job
+  logic       fire_half_q;  // half of the next fire job
+  logic [1:0] fire_lead_q;  // fire jobs taken ahead of their stores
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      half_held_q       <= '0;
+      half_dispatched_q <= '0;
+      tile_half_q       <= 1'b0;
+      fire_half_q       <= 1'b0;
+      fire_lead_q       <= '0;
+    end else begin
+      if (tile_take) begin
+        half_held_q[tile_job.half] <= 1'b1;
+        tile_half_q                <= !tile_job.half;
+        if (tile_job.first_of_layer) fire_half_q <= 1'b0;
+      end
+      if (tile_done) half_dispatched_q[tile_job.half] <= 1'b1;
+      if (fire_take) fire_half_q <= !fire_job.half;
+      if (fire_done) begin
+        half_held_q[fire_job.half]       <= 1'b0;
+        half_dispatched_q[fire_job.half] <= 1'b0;
+      end
+      fire_lead_q <= fire_lead_q + 2'(fire_take) - 2'(job_take && (job.kind == JOB_ESTORE));
+    end
+  end
+
+  a_tile_half_order :
+  assert property (tile_take |-> tile_job.half == (tile_job.first_of_layer ? 1'b0 : tile_half_q));
+
+  a_tile_half_free :
+  assert property (tile_take |-> !half_held_q[tile_job.half]);
+
+  a_fire_order :
+  assert property (fire_take |-> fire_job.half == fire_half_q);
+
+  a_fire_after_dispatch :
+  assert property (fire_take |-> half_dispatched_q[fire_job.half]);
+
+  a_store_after_fire_job :
+  assert property (job_take && (job.kind == JOB_ESTORE) |-> fire_lead_q != '0);
+
+  a_fire_lead :
+  assert property (fire_lead_q <= 2'd2);
 
   // FETCHED BEATS
   logic [7:0] fetch_beats_q;
@@ -157,37 +284,39 @@ module cmb_cmdproc_chk
 endmodule
 
 bind cmb_cmdproc cmb_cmdproc_chk u_cmb_cmdproc_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .psel         (apb.psel),
-    .penable      (apb.penable),
-    .pwrite       (apb.pwrite),
-    .pready       (apb.pready),
-    .prdata       (apb.prdata),
-    .pslverr      (apb.pslverr),
-    .job_valid    (dma.job_valid),
-    .job_ready    (dma.job_ready),
-    .job          (dma.job),
-    .done_valid   (dma.done_valid),
-    .done_kind    (dma.done.kind),
-    .fetch_valid  (dma.fetch_valid),
-    .fetch_last   (dma.fetch_last),
-    .dma_idle     (dma.idle),
-    .tile_valid   (tile.job_valid),
-    .tile_ready   (tile.job_ready),
-    .tile_job     (tile.job),
-    .tile_done    (tile.done),
-    .fire_valid   (fire.job_valid),
-    .fire_ready   (fire.job_ready),
-    .fire_job     (fire.job),
-    .fire_done    (fire.done),
-    .desc         (desc),
-    .geom         (geom),
-    .flush        (flush),
-    .irq          (irq),
-    .irq_status   (u_regs.irq_status_q),
-    .irq_enable   (u_regs.irq_enable_q),
-    .layer_running(state_q == CP_RUN),
-    .busy         (busy),
-    .halted       (halted)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .psel          (apb.psel),
+    .penable       (apb.penable),
+    .pwrite        (apb.pwrite),
+    .pready        (apb.pready),
+    .prdata        (apb.prdata),
+    .pslverr       (apb.pslverr),
+    .job_valid     (dma.job_valid),
+    .job_ready     (dma.job_ready),
+    .job           (dma.job),
+    .done_valid    (dma.done_valid),
+    .done_kind     (dma.done.kind),
+    .fetch_valid   (dma.fetch_valid),
+    .fetch_last    (dma.fetch_last),
+    .dma_idle      (dma.idle),
+    .dma_stop      (dma.stop),
+    .tile_valid    (tile.job_valid),
+    .tile_ready    (tile.job_ready),
+    .tile_job      (tile.job),
+    .tile_done     (tile.done),
+    .fire_valid    (fire.job_valid),
+    .fire_ready    (fire.job_ready),
+    .fire_job      (fire.job),
+    .fire_done     (fire.done),
+    .desc          (desc),
+    .geom          (geom),
+    .flush         (flush),
+    .irq           (irq),
+    .irq_status    (u_regs.irq_status_q),
+    .irq_enable    (u_regs.irq_enable_q),
+    .layer_running (state_q == CP_RUN),
+    .layer_complete(layer_complete),
+    .busy          (busy),
+    .halted        (halted)
 );

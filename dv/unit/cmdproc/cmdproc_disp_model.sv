@@ -13,6 +13,7 @@ module cmdproc_disp_model
   typedef struct {
     cmb_tile_job_t job;
     longint        cycle;
+    longint        done_cycle;  // cycle in which the DUT sees the done, or -1
   } tile_entry_t;
 
   // SETTINGS
@@ -75,7 +76,7 @@ module cmdproc_disp_model
       busy = 1'b0;
     end else begin
       if (tile.job_valid && tile.job_ready) begin
-        log_q.push_back('{job: tile.job, cycle: cycle});
+        log_q.push_back('{job: tile.job, cycle: cycle, done_cycle: -1});
         busy        = 1'b1;
         events_left = int'(tile.job.events);
         delay       = $urandom_range(1, max_delay);
@@ -93,6 +94,7 @@ module cmdproc_disp_model
         end else begin
           done_next = 1'b1;
           busy      = 1'b0;
+          if (log_q.size() > 0) log_q[$].done_cycle = cycle + 1;
         end
         sum_events += longint'(event_next);
         sum_macs += longint'(macs_next);

@@ -13,11 +13,13 @@ module cmdproc_dma_model
 );
 
   localparam int KINDS = 6;
+  localparam int STORE_SLOTS = 2;
 
   typedef struct {
     cmb_dma_job_t job;
     longint       cycle;
-    logic [15:0]  events;  // event count returned by an event load
+    logic [15:0]  events;      // event count returned by an event load
+    longint       done_cycle;  // cycle in which the DUT sees the done, or -1
   } job_entry_t;
 
   typedef struct {
@@ -28,6 +30,7 @@ module cmdproc_dma_model
     logic [15:0]  events;
     logic         released;  // store only: fire has handed over its records
     logic         fail;
+    int           entry;     // index in the log
   } slot_t;
 
   // SETTINGS
@@ -35,6 +38,8 @@ module cmdproc_dma_model
   int unsigned done_percent = 75;
   int unsigned max_delay = 12;
   int unsigned beat_gap_percent = 20;
+  int unsigned max_events = 300;  // events of an event load
+  int unsigned store_delay = 0;  // longest store write-back after fire's records, 0 for max_delay
 
   // LOG
   job_entry_t log_q[$];
@@ -78,14 +83,18 @@ module cmdproc_dma_model
   endfunction
 
   // STATE
-  slot_t                      slots         [KINDS];
-  cmb_dma_done_t              done_list     [    $];
+  // Stores are held in order in their own queue, as the store engine takes two jobs.
+  slot_t                      slots                                    [KINDS];
+  slot_t                      stores                                   [    $];
+  cmb_dma_done_t              done_list                                [    $];
+  int                         done_entry                               [    $];
   logic                       error_pending;
   logic                       error_shown;
   int                         error_wait;
 
   // OUTPUT REGISTERS
-  logic          [ KINDS-1:0] busy_q;
+  logic          [ KINDS-1:0] busy_q;  // no room for a job of the kind
+  logic                       store_active_q;
   logic                       ready_q;
   logic                       idle_q;
   logic                       error_q;
@@ -106,7 +115,7 @@ module cmdproc_dma_model
   assign dma.error_chan  = error_q ? fail_chan : CHAN_NONE;
   assign dma.error_addr  = error_q ? fail_addr : '0;
   assign dma.idle        = idle_q;
-  assign store_active    = busy_q[JOB_ESTORE];
+  assign store_active    = store_active_q;
 
   function automatic void clear_slots();
     foreach (slots[k]) begin
@@ -114,32 +123,49 @@ module cmdproc_dma_model
       slots[k].released = 1'b0;
       slots[k].fail     = 1'b0;
     end
+    stores.delete();
     done_list.delete();
+    done_entry.delete();
     error_pending = 1'b0;
+  endfunction
+
+  function automatic void finish_job(input cmb_job_e kind, input slot_t slot);
+    done_list.push_back('{kind: kind, tag: slot.job.tag,
+                        events: (kind == JOB_ELOAD) ? slot.events : '0, error: 1'b0});
+    done_entry.push_back(slot.entry);
+  endfunction
+
+  function automatic void fail_job();
+    error_pending = 1'b1;
+    error_wait    = $urandom_range(1, 6);
   endfunction
 
   function automatic void take_job(input cmb_dma_job_t job);
     job_entry_t entry;
-    cmb_job_e   k;
-    k                 = job.kind;
-    entry.job         = job;
-    entry.cycle       = cycle;
-    entry.events      = 16'($urandom_range(0, 300));
-    slots[k].busy     = 1'b1;
-    slots[k].job      = job;
-    slots[k].delay    = $urandom_range(1, max_delay);
-    slots[k].beat     = 0;
-    slots[k].events   = entry.events;
-    slots[k].released = 1'b0;
-    slots[k].fail     = 1'b0;
+    slot_t      slot;
+    entry.job = job;
+    entry.cycle = cycle;
+    entry.events = 16'($urandom_range(0, max_events));
+    entry.done_cycle = -1;
+    slot.busy = 1'b1;
+    slot.job = job;
+    slot.delay = $urandom_range(
+        1, ((job.kind == JOB_ESTORE) && (store_delay != 0)) ? store_delay : max_delay);
+    slot.beat = 0;
+    slot.events = entry.events;
+    slot.released = 1'b0;
+    slot.fail = 1'b0;
+    slot.entry = log_q.size();
     if (fail_armed && (job.kind == fail_kind)) begin
       if (fail_skip == 0) begin
-        slots[k].fail = 1'b1;
-        fail_armed    = 1'b0;
+        slot.fail  = 1'b1;
+        fail_armed = 1'b0;
       end else begin
         fail_skip--;
       end
     end
+    if (job.kind == JOB_ESTORE) stores.push_back(slot);
+    else slots[job.kind] = slot;
     log_q.push_back(entry);
   endfunction
 
@@ -149,6 +175,7 @@ module cmdproc_dma_model
     logic                       beat_last;
     logic                       show_done;
     cmb_dma_done_t              done_next;
+    logic                       unreleased;
 
     cycle++;
     beat_valid = 1'b0;
@@ -168,11 +195,22 @@ module cmdproc_dma_model
       error_shown = 1'b0;
     end else begin
       if (dma.job_valid && dma.job_ready) take_job(dma.job);
-      if (store_release && slots[JOB_ESTORE].busy) slots[JOB_ESTORE].released = 1'b1;
+
+      // fire's records go to the oldest store that has not had them
+      if (store_release) begin
+        foreach (stores[i]) begin
+          if (!stores[i].released) begin
+            stores[i].released = 1'b1;
+            break;
+          end
+        end
+      end
 
       // a stopped store that has taken no record gives up its job, as the real store does
-      if (dma.stop && slots[JOB_ESTORE].busy && !slots[JOB_ESTORE].released) begin
-        slots[JOB_ESTORE].busy = 1'b0;
+      if (dma.stop) begin
+        for (int i = stores.size() - 1; i >= 0; i--) begin
+          if (!stores[i].released && !stores[i].fail) stores.delete(i);
+        end
       end
 
       // fetch beats in order, then the done
@@ -181,8 +219,7 @@ module cmdproc_dma_model
           slots[JOB_FETCH].delay--;
         end else if (slots[JOB_FETCH].fail) begin
           slots[JOB_FETCH].busy = 1'b0;
-          error_pending         = 1'b1;
-          error_wait            = $urandom_range(1, 6);
+          fail_job();
         end else if (slots[JOB_FETCH].beat < int'(slots[JOB_FETCH].job.beats)) begin
           if ($urandom_range(99) >= beat_gap_percent) begin
             beat_valid = 1'b1;
@@ -192,28 +229,35 @@ module cmdproc_dma_model
             if (beat_last) slots[JOB_FETCH].delay = $urandom_range(1, 4);
           end
         end else begin
-          done_list.push_back('{kind: JOB_FETCH, tag: slots[JOB_FETCH].job.tag, events: '0,
-                              error: 1'b0});
+          finish_job(JOB_FETCH, slots[JOB_FETCH]);
           slots[JOB_FETCH].busy = 1'b0;
         end
       end
 
-      // other jobs; a store also waits for fire's records
+      // other jobs
       for (int k = 1; k < KINDS; k++) begin
-        if (slots[k].busy && ((k != int'(JOB_ESTORE)) || slots[k].released || slots[k].fail)) begin
+        if (slots[k].busy) begin
           if (slots[k].delay > 0) begin
             slots[k].delay--;
           end else if (slots[k].fail) begin
             slots[k].busy = 1'b0;
-            error_pending = 1'b1;
-            error_wait    = $urandom_range(1, 6);
+            fail_job();
           end else begin
-            done_list.push_back('{kind: cmb_job_e'(k), tag: slots[k].job.tag,
-                                events: (k == int'(JOB_ELOAD)) ? slots[k].events : '0, error: 1'b0
-                                });
+            finish_job(cmb_job_e'(k), slots[k]);
             slots[k].busy = 1'b0;
           end
         end
+      end
+
+      // stores wait for fire's records and complete in order
+      foreach (stores[i]) begin
+        if ((stores[i].released || stores[i].fail) && (stores[i].delay > 0)) stores[i].delay--;
+      end
+      if ((stores.size() > 0) && (stores[0].released || stores[0].fail)
+          && (stores[0].delay == 0)) begin
+        if (stores[0].fail) fail_job();
+        else finish_job(JOB_ESTORE, stores[0]);
+        void'(stores.pop_front());
       end
 
       // the error shows once nothing is in flight and holds until the flush
@@ -229,6 +273,7 @@ module cmdproc_dma_model
       if ((done_list.size() > 0) && ($urandom_range(99) < done_percent)) begin
         show_done = 1'b1;
         done_next = done_list.pop_front();
+        log_q[done_entry.pop_front()].done_cycle = cycle + 1;
         if (done_next.kind == JOB_ESTORE) last_store_done_cycle = cycle + 1;
       end
     end
@@ -238,13 +283,17 @@ module cmdproc_dma_model
     fetch_last_q  <= beat_last;
     done_valid_q  <= show_done;
     done_out_q    <= done_next;
+    unreleased = 1'b0;
+    foreach (stores[i]) unreleased |= !stores[i].released;
     for (int k = 0; k < KINDS; k++) busy_q[k] <= slots[k].busy;
+    busy_q[JOB_ESTORE] <= (stores.size() >= STORE_SLOTS);
+    store_active_q <= unreleased;
     error_q <= error_shown;
     ready_q <= rst_n && !flush && !dma.stop && !error_pending && !error_shown && ($urandom_range(
         99
     ) < ready_percent);
     idle_q  <= rst_n && (flush || (!slots[0].busy && !slots[1].busy && !slots[2].busy
-                                        && !slots[3].busy && !slots[4].busy && !slots[5].busy
+                                        && !slots[4].busy && !slots[5].busy && (stores.size() == 0)
                                         && (done_list.size() == 0) && !error_pending
                                         && !show_done));
   end

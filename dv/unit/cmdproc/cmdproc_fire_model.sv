@@ -14,6 +14,7 @@ module cmdproc_fire_model
   typedef struct {
     cmb_fire_job_t job;
     longint        cycle;
+    longint        done_cycle;  // cycle in which the DUT sees the done, or -1
   } fire_entry_t;
 
   // SETTINGS
@@ -62,7 +63,7 @@ module cmdproc_fire_model
       if (!rst_n) fail_armed = 1'b0;
     end else begin
       if (fire.job_valid && fire.job_ready) begin
-        log_q.push_back('{job: fire.job, cycle: cycle});
+        log_q.push_back('{job: fire.job, cycle: cycle, done_cycle: -1});
         busy  = 1'b1;
         delay = $urandom_range(1, max_delay);
         if (fail_armed) begin
@@ -86,6 +87,7 @@ module cmdproc_fire_model
           end else begin
             done_next = 1'b1;
             busy      = 1'b0;
+            if (log_q.size() > 0) log_q[$].done_cycle = cycle + 1;
           end
         end
         sum_output += longint'(output_next);

@@ -710,16 +710,16 @@ module tb_cmdproc;
   // - an event load follows the previous load done and the last tile done of the tile two
   //   back, whose buffer it takes.
   task automatic check_layer_jobs(input expect_t e, input int dma_from);
-    longint        load_cycle  [$];
-    longint        load_done   [$];
-    logic   [15:0] load_events [$];
-    longint        store_cycle [$];
-    longint        store_done  [$];
-    int            last_unit   [$];  // last work unit of each input tile
+    longint        load_cycle [$];
+    longint        load_done  [$];
+    logic   [15:0] load_events[$];
+    longint        store_cycle[$];
+    longint        store_done [$];
+    int            last_unit  [$];  // last work unit of each input tile
     int            n;
     check_eq(u_dma.log_q.size() - dma_from, e.dma_q.size(), "DMA jobs of the layer");
     for (int k = 0; k < 6; k++) begin
-      cmb_dma_job_t got[$];
+      cmb_dma_job_t got [$];
       cmb_dma_job_t want[$];
       for (int i = dma_from; i < u_dma.log_q.size(); i++) begin
         if (int'(u_dma.log_q[i].job.kind) == k) begin
@@ -1570,7 +1570,7 @@ module tb_cmdproc;
     u_fire.max_delay = 300;
     run_layer(l, 16'h1006, DESC_AREA);
     check(half_waits > 0, "no tile job waited for its half");
-    u_fire.max_delay = 10;
+    u_fire.max_delay  = 10;
     u_dma.store_delay = 400;
     run_layer(l, 16'h1007, DESC_AREA);
     check(store_waits > 0, "no store waited for a free slot");
@@ -1654,11 +1654,11 @@ module tb_cmdproc;
   endtask
 
   task automatic t_dma_error();
-    layer_t      l;
-    layer_t      l2;
-    int          slot;
-    int          loads;
-    logic [31:0] data;
+    layer_t        l;
+    layer_t        l2;
+    int            slot;
+    int            loads;
+    logic   [31:0] data;
     begin_test("dma_error");
     do_reset();
     ring_init(RING_ADDR, 8);
