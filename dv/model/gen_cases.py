@@ -576,6 +576,13 @@ def case_desc_error_tile(case):
     descriptor_error_case(case, layer)
 
 
+def case_desc_error_strip(case):
+    # Strips of 2 columns with bands of 2 leave the right bands empty.
+    layer = case.conv(in_w=20, in_h=6, in_c=8, out_c=16, tile_w=2, tile_h=3, carry=True, in_strip_w=2,
+                      in_band=2, in_join=1, check=False, density=0.2)
+    descriptor_error_case(case, layer)
+
+
 def case_ibuf_overflow(case):
     # One bank per buffer holds 2,048 events and the first tile loads more.
     layer = case.conv(in_w=32, in_h=9, in_c=32, out_c=16, tile_w=32, tile_h=3, carry=True, density=0.7,
@@ -920,6 +927,7 @@ CASES = {
     "desc_error_carry": (119, case_desc_error_carry),
     "desc_error_acc": (120, case_desc_error_acc),
     "desc_error_tile": (121, case_desc_error_tile),
+    "desc_error_strip": (134, case_desc_error_strip),
     "ibuf_overflow": (122, case_ibuf_overflow),
     "out_overflow": (123, case_out_overflow),
     "bad_opcode": (124, case_bad_opcode),

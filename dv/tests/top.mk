@@ -7,7 +7,7 @@ TOP_MODEL    := dv/model/cmb_model.py dv/model/gen_cases.py
 TOP_MEASURED := target_56x56
 TOP_JOBS     ?= 4
 
-# Cases that fail against the model, described in dv/FAILURES.md.
+# Cases that fail against the model, each listed in the README under Known issues.
 TOP_KNOWN    :=
 
 TOP_CASES := \
@@ -32,6 +32,7 @@ TOP_CASES := \
 	desc_error_carry \
 	desc_error_acc \
 	desc_error_tile \
+	desc_error_strip \
 	ibuf_overflow \
 	out_overflow \
 	bad_opcode \

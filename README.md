@@ -56,20 +56,19 @@ make lint elab test
 | `make model` | the reference model's own tests, including the cross-check against onnxruntime ConvInteger and NumPy |
 | `make top` | top-level cases against the reference model (`top-regress`, every case but the known failures) |
 | `make top-target_56x56` | the 56x56 64-to-64 3x3 layer at 50 % activation sparsity, with its utilization figure |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy against the test named in its row |
 
 ## Measured results
 
 | figure | target | measured | make target |
 |---|---|---|---|
-| multiplier utilization, 56x56 64-to-64 3x3 stride 1, 50 % sparsity | at least 80 % | 68.5 % | `make top-target_56x56` |
+| multiplier utilization, 56x56 64-to-64 3x3 stride 1, 50 % sparsity | at least 80 % | 92.2 % | `make top-target_56x56` |
 
-The other targets of the requirements (1x1 utilization, depthwise cycles, DRAM activation reads and the area share of the dispatcher, hazard logic and fire compaction) are not measured yet.
+Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the 36 KiB weight load are included. The other targets of the requirements (1x1 utilization, depthwise cycles, DRAM activation reads and the area share of the dispatcher, hazard logic and fire compaction) are not measured yet.
 
 ## Known issues
 
-- The 56x56 3x3 target layer reaches 68.5 % utilization against 80 %, because the tile sequencer runs each work unit's load, dispatch, fire and store one after another.
 - PW (1x1), depthwise, fully connected, pooling, channel-major output, INT4 weights, streamed weights, dense input and MERGE are specified but not built. Their descriptors are refused with `ERR_DESC_MODE`.
 - Depthwise needs 16 events per cycle from the scratchpad, and the dispatcher has one 8-event read port. The event loader writes at most 8 events per cycle, about 7.7 at 50 % density.
-- The next layer's descriptor, weights and first tile are not prefetched.
+- The next layer's descriptor and weights are not prefetched while a layer runs. Within a layer, the next input tile loads while the current one is dispatched, and fire and stores overlap the next tile's dispatch.
 - Line and branch coverage, the formal proofs and `make synth` are not run yet.
