@@ -140,7 +140,7 @@ After reset every register holds its reset value, the ring is empty, the block i
 Registers
 ---------
 
-The register file is 32 bits wide. Accesses complete with no wait state. ``pstrb`` selects the bytes written in read-write registers. A write to a read-only register is ignored and answered without error. An access to an address not in the table is answered with ``pslverr`` high and ``prdata`` zero, and has no effect. The C header ``sw/include/cmb_regs.h`` carries the same map.
+The register file is 32 bits wide. Accesses complete with no wait state. ``pstrb`` selects the bytes written in read-write registers. A write to a read-only register is ignored and answered without error. An access to an address not in the table is answered with ``pslverr`` high and ``prdata`` zero, and has no effect. ``prdata`` is zero except in the access phase of a read. The C header ``sw/include/cmb_regs.h`` carries the same map.
 
 .. list-table::
    :header-rows: 1

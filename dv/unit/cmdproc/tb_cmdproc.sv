@@ -186,6 +186,14 @@ module tb_cmdproc;
     end
   endtask
 
+  // READ DATA OUTSIDE READS
+  // prdata must be zero except in the access phase of a read.
+  always @(posedge clk) begin
+    if (rst_n && !(apb.psel && apb.penable && !apb.pwrite) && (apb.prdata !== '0)) begin
+      check(1'b0, $sformatf("prdata 0x%0h outside the access phase of a read", apb.prdata));
+    end
+  end
+
   // APB DRIVER
   // Requests change on the falling edge, so they never race the DUT's sampling edge.
   initial begin
