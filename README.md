@@ -43,7 +43,7 @@ Every other mode of the specification is refused by the descriptor check with `E
 The test command is
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 `.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions are listed in `tools/README.rst`.
@@ -56,7 +56,8 @@ make lint elab test
 | `make model` | the reference model's own tests, including the cross-check against onnxruntime ConvInteger and NumPy |
 | `make top` | top-level cases against the reference model (`top-regress`, every case but the known failures) |
 | `make top-target_56x56` | the 56x56 64-to-64 3x3 layer at 50 % activation sparsity, with its utilization figure |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy against the test named in its row |
+| `make mutants` | the 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy against the test named in its row (one waiver, in `dv/mutants/waivers.tsv`) |
+| `make top-verilator` | builds the top-level testbench in Verilator, which will measure coverage (`top-verilator-all` runs every case there) |
 
 ## Measured results
 
@@ -71,4 +72,4 @@ Utilization is the layer's effectual multiply-accumulates over 576 times its cyc
 - PW (1x1), depthwise, fully connected, pooling, channel-major output, INT4 weights, streamed weights, dense input and MERGE are specified but not built. Their descriptors are refused with `ERR_DESC_MODE`.
 - Depthwise needs 16 events per cycle from the scratchpad, and the dispatcher has one 8-event read port. The event loader writes at most 8 events per cycle, about 7.7 at 50 % density.
 - The next layer's descriptor and weights are not prefetched while a layer runs. Within a layer, the next input tile loads while the current one is dispatched, and fire and stores overlap the next tile's dispatch.
-- Line and branch coverage, the formal proofs and `make synth` are not run yet.
+- Line and branch coverage, the formal proofs and `make synth` are not run yet. The Verilator build of the top-level testbench is not part of CI.
