@@ -95,8 +95,16 @@ module cmb_fire_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     (|acc_valid) |-> (releases_q == '0));
 
+  // A flush or reset between a read and its data drops the data, so the check allows it.
+  logic [1:0] cut_q;
+
+  always_ff @(posedge clk) begin
+    cut_q <= {cut_q[0], !rst_n || flush};
+  end
+
   a_read_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_valid[0] |-> ##2 (acc_rvalid == '1));
+  assert property (@(posedge clk) (rst_n && !flush && acc_valid[0])
+    |-> ##2 ((acc_rvalid == '1) || (cut_q != '0) || !rst_n || flush));
 
   // RELEASE
   a_release_own_half :
