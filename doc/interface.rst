@@ -133,7 +133,7 @@ Every burst is INCR with 16-byte beats, at most 16 beats long, and never crosses
 Reset
 ~~~~~
 
-``rst_n`` resets the whole block. While it is low and in the cycle it rises, ``pready`` and every AXI valid and ready output are low, so no port takes or starts a transfer. The first APB access or AXI handshake can happen in the first cycle after the cycle in which ``rst_n`` is sampled high. Reset discards every transfer in flight. AXI requires both ends of a link to be reset together, so the system must reset the interconnect and the memory side with ``rst_n``. Software that must stop the block while memory stays up uses abort (section Abort) and waits for ``STATUS.BUSY`` to clear.
+``rst_n`` resets the whole block. From the first rising edge of ``clk`` at which ``rst_n`` is low until the first rising edge at which it is high, ``pready`` and every AXI valid and ready output are low, so no port takes or starts a transfer. The first APB access or AXI handshake can happen in the cycle that follows the edge at which ``rst_n`` is sampled high. Reset discards every transfer in flight. AXI requires both ends of a link to be reset together, so the system must reset the interconnect and the memory side with ``rst_n``. Software that must stop the block while memory stays up uses abort (section Abort) and waits for ``STATUS.BUSY`` to clear.
 
 After reset every register holds its reset value, the ring is empty, the block is disabled and nothing in the scratchpad or accumulators is assumed.
 
