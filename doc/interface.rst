@@ -935,4 +935,4 @@ Shared resources
 Counters
 --------
 
-``CNT_CYCLES`` counts the cycles from the one in which the LAYER command's fetch is issued to the one in which its last B response arrives, both included. ``CNT_EVENTS`` counts event issues to the array, once per event and per filter group and pass in CONV mode. ``CNT_MACS`` counts effectual products: for each issue, the products whose output lies in the work unit's tile (or, under carry, in the next tile) times the filters of the issue that exist (below ``out_c``). An event read again as halo by a second tile counts again there. Multiplier utilization is ``CNT_MACS / (576 * CNT_CYCLES)``.
+``CNT_CYCLES`` counts the cycles from the one in which the LAYER command's fetch is issued to the one in which the layer completes, a few cycles after its last B response, both included. ``CNT_EVENTS`` counts event issues to the array, once per event and per filter group and pass in CONV mode. ``CNT_MACS`` counts effectual products: for each issue, the products whose output lies in the work unit's tile (or, under carry, in the next tile) times the filters of the issue that exist (below ``out_c``). An event read again as halo by a second tile counts again there. Multiplier utilization is ``CNT_MACS / (576 * CNT_CYCLES)``.
