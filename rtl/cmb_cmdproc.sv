@@ -279,7 +279,11 @@ module cmb_cmdproc
   // RING CONTROL
   logic flush_q;
 
-  assign busy           = (state_q != CP_IDLE) && (state_q != CP_HALTED);
+  // BUSY also covers the idle cycle between two commands, so that it never drops while the
+  // ring still holds work for an enabled block.
+  assign busy           = ((state_q != CP_IDLE) && (state_q != CP_HALTED))
+                          || ((state_q == CP_IDLE) && enable && (ring_head != ring_tail))
+                          || !dma.idle;
   assign halted         = (state_q == CP_HALTED);
   assign check_start    = (state_q == CP_DESC_WAIT) && fetch_done && !error_now;
   assign seq_start      = (state_q == CP_CHECK) && check_done && !error_now && !abort_req;
