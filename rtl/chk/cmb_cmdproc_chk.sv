@@ -42,7 +42,8 @@ module cmb_cmdproc_chk
     input logic                       layer_running,
     input logic                       layer_complete,
     input logic                       busy,
-    input logic                       halted
+    input logic                       halted,
+    input logic                       work_waiting
 );
 
   import cmb_pkg::*;
@@ -57,6 +58,10 @@ module cmb_cmdproc_chk
   // cycle in which reset is released.
   a_no_ready_in_reset :
   assert property (disable iff (1'b0) !rst_n |=> !pready);
+
+  // STATUS
+  a_busy_with_work :
+  assert property ((work_waiting && !halted) |-> busy);
 
   a_zero_wait :
   assert property ($past(rst_n) && psel && penable |-> pready);
@@ -318,5 +323,6 @@ bind cmb_cmdproc cmb_cmdproc_chk u_cmb_cmdproc_chk (
     .layer_running (state_q == CP_RUN),
     .layer_complete(layer_complete),
     .busy          (busy),
-    .halted        (halted)
+    .halted        (halted),
+    .work_waiting  (enable && (ring_head != ring_tail))
 );
