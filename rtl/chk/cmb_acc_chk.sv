@@ -79,19 +79,21 @@ module cmb_acc_chk
 
   assign expect_write = expect_valid_q[WRITE_DELAY-1];
 
+  // Reset and flush terms sit inside the properties, because the simulators sample a disable clause
+  // at different times.
   a_write_once :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) write_valid_q == expect_write)
+  assert property (@(posedge clk) (rst_n && !flush) |-> write_valid_q == expect_write)
   else $error("accumulator write without its update, or an update never written");
 
   a_write_place :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    expect_write |-> (write_half_q == expect_half_q[WRITE_DELAY-1])
-                  && (write_addr_q == expect_addr_q[WRITE_DELAY-1]))
+  assert property (@(posedge clk) (rst_n && !flush && expect_write)
+    |-> (write_half_q == expect_half_q[WRITE_DELAY-1])
+     && (write_addr_q == expect_addr_q[WRITE_DELAY-1]))
   else $error("accumulator write to another half or address than its update");
 
   a_write_sum :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    expect_write |-> (write_sum_q == expect_sum_q[WRITE_DELAY-1]))
+  assert property (@(posedge clk) (rst_n && !flush && expect_write)
+    |-> (write_sum_q == expect_sum_q[WRITE_DELAY-1]))
   else
     $error(
         "accumulator sum lost an update in flight: wrote %0h, expected %0h",
@@ -101,12 +103,11 @@ module cmb_acc_chk
 
   // ADDRESSES
   a_update_addr :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) upd_valid |-> in_range)
+  assert property (@(posedge clk) (rst_n && !flush && upd_valid) |-> in_range)
   else $error("update address %0d beyond the slice depth", upd_addr);
 
   a_fire_addr :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    fire_read |-> (int'(fire_addr) < DEPTH))
+  assert property (@(posedge clk) (rst_n && !flush && fire_read) |-> (int'(fire_addr) < DEPTH))
   else $error("fire address %0d beyond the slice depth", fire_addr);
 
   // HALF OWNERSHIP
@@ -126,17 +127,17 @@ module cmb_acc_chk
   end
 
   a_fire_idle_half :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) fire_read |-> !busy[fire_half])
+  assert property (@(posedge clk) (rst_n && !flush && fire_read) |-> !busy[fire_half])
   else $error("fire read of half %0d with updates in flight", fire_half);
 
   a_clear_idle_half :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) (clear_half & busy) == '0)
+  assert property (@(posedge clk) (rst_n && !flush) |-> (clear_half & busy) == '0)
   else $error("half released with updates in flight");
 
   // FIRE DATA
   a_fire_word :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    (fire_read && (int'(fire_addr) < DEPTH) && !busy[fire_half]) |->
+  assert property (@(posedge clk)
+    (rst_n && !flush && fire_read && (int'(fire_addr) < DEPTH) && !busy[fire_half]) |->
       (fire_word == (shadow_valid[fire_half][fire_addr] ? shadow_sum[fire_half][fire_addr] : '0)))
   else $error("fire read returned %0h for half %0d word %0d", fire_word, fire_half, fire_addr);
 

@@ -80,20 +80,21 @@ module cmb_fire_chk #(
   end
 
   // ACCUMULATOR READS
+  // Reset and flush terms sit inside the properties, because the simulators sample a disable clause
+  // at different times.
   a_read_after_fire_ready :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) (|acc_valid) |-> ready_seen_q);
+  assert property (@(posedge clk) (rst_n && !flush && (|acc_valid)) |-> ready_seen_q);
 
   a_read_lockstep :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) (rst_n && !flush) |->
     (acc_valid == '0) || (acc_valid == '1));
 
   a_read_own_half :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    (|acc_valid) |-> (acc_half == {NUM_PE{job_half_q}}));
+  assert property (@(posedge clk) (rst_n && !flush && (|acc_valid))
+    |-> (acc_half == {NUM_PE{job_half_q}}));
 
   a_no_read_after_release :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    (|acc_valid) |-> (releases_q == '0));
+  assert property (@(posedge clk) (rst_n && !flush && (|acc_valid)) |-> (releases_q == '0));
 
   // A flush or reset between a read and its data drops the data, so the check allows it.
   logic [1:0] cut_q;
@@ -108,19 +109,17 @@ module cmb_fire_chk #(
 
   // RELEASE
   a_release_own_half :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    (|release_half) |-> (active_q && (release_half == (2'b01 << job_half_q))));
+  assert property (@(posedge clk) (rst_n && !flush && (|release_half))
+    |-> (active_q && (release_half == (2'b01 << job_half_q))));
 
   a_release_once :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    (|release_half) |-> (releases_q == '0));
+  assert property (@(posedge clk) (rst_n && !flush && (|release_half)) |-> (releases_q == '0));
 
   a_done_after_release :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    done |-> (active_q && (releases_q == 2'd1)));
+  assert property (@(posedge clk) (rst_n && !flush && done) |-> (active_q && (releases_q == 2'd1)));
 
   a_no_job_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) job_ready |-> (!active_q || done));
+  assert property (@(posedge clk) (rst_n && !flush && job_ready) |-> (!active_q || done));
 
   // A flush is sampled in the antecedent of the next-cycle checks, since it clears their state.
   a_error_held :
@@ -198,10 +197,10 @@ module cmb_fire_chk #(
   end
 
   a_channel_order :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) (pair_valid && pair_ready) |-> order_ok);
+  assert property (@(posedge clk) (rst_n && !flush && pair_valid && pair_ready) |-> order_ok);
 
   a_dense_pairs :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) (pair_valid && pair_ready) |-> dense_ok);
+  assert property (@(posedge clk) (rst_n && !flush && pair_valid && pair_ready) |-> dense_ok);
 
   // RING OWNERSHIP
   // Published words stay untouched until the store frees them.
@@ -245,17 +244,17 @@ module cmb_fire_chk #(
   end
 
   a_free_only_published :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    free_valid |-> ((RING_W + 1)'(free_words) <= unfreed_q));
+  assert property (@(posedge clk) (rst_n && !flush && free_valid)
+    |-> ((RING_W + 1)'(free_words) <= unfreed_q));
 
   a_ring_write_owned0 :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) (ring_valid0 && ring_ready0) |-> write_ok0);
+  assert property (@(posedge clk) (rst_n && !flush && ring_valid0 && ring_ready0) |-> write_ok0);
 
   a_ring_write_owned1 :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) (ring_valid1 && ring_ready1) |-> write_ok1);
+  assert property (@(posedge clk) (rst_n && !flush && ring_valid1 && ring_ready1) |-> write_ok1);
 
   a_unfreed_in_ring :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) unfreed_q <= ring_size);
+  assert property (@(posedge clk) (rst_n && !flush) |-> unfreed_q <= ring_size);
 
 endmodule
 

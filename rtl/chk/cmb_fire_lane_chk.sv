@@ -17,20 +17,22 @@ module cmb_fire_lane_chk #(
     input logic                loading_q
 );
 
+  // Reset and flush terms sit inside the properties, because the simulators sample a disable clause
+  // at different times.
   a_queue_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) sum_valid |-> queue_in_ready);
+  assert property (@(posedge clk) (rst_n && !flush && sum_valid) |-> queue_in_ready);
 
   a_result_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-    (rq_valid && out_step_end) |-> result_in_ready);
+  assert property (@(posedge clk) (rst_n && !flush && rq_valid && out_step_end)
+    |-> result_in_ready);
 
   a_reserved_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
+  assert property (@(posedge clk) (rst_n && !flush) |->
     (reserved_q <= RCOUNT_W'(RESULT_DEPTH)) && (result_count <= reserved_q));
 
   // Reads granted just before a flush still return in the two cycles after it.
   a_param_return_expected :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) prm_rvalid |-> (loading_q || $past(
+  assert property (@(posedge clk) (rst_n && !flush && prm_rvalid) |-> (loading_q || $past(
       flush
   ) || $past(
       flush, 2

@@ -65,20 +65,22 @@ module cmb_pe_chk
       end
     end
 
+    // Reset and flush terms sit inside the properties, because the simulators sample a
+    // disable clause at different times.
     a_distinct_banks :
-    assert property (@(posedge clk) disable iff (!rst_n || flush) in_valid[p] |-> !bank_clash)
+    assert property (@(posedge clk) (rst_n && !flush && in_valid[p]) |-> !bank_clash)
     else $error("PE %0d: two targets of one operation in the same bank", p);
 
     a_bank_range :
-    assert property (@(posedge clk) disable iff (!rst_n || flush) in_valid[p] |-> bank_range)
+    assert property (@(posedge clk) (rst_n && !flush && in_valid[p]) |-> bank_range)
     else $error("PE %0d: target bank beyond the banks", p);
 
     a_addr_range :
-    assert property (@(posedge clk) disable iff (!rst_n || flush) in_valid[p] |-> addr_range)
+    assert property (@(posedge clk) (rst_n && !flush && in_valid[p]) |-> addr_range)
     else $error("PE %0d: target address beyond the accumulator depth", p);
 
     a_event_or_token :
-    assert property (@(posedge clk) disable iff (!rst_n || flush) !(in_valid[p] && in_token[p]))
+    assert property (@(posedge clk) (rst_n && !flush) |-> !(in_valid[p] && in_token[p]))
     else $error("PE %0d: event and token in one cycle", p);
 
     // PRODUCT ROUTING
@@ -126,7 +128,7 @@ module cmb_pe_chk
     for (genvar b = 0; b < ACC_BANKS; b++) begin : g_bank
 
       a_route_valid :
-      assert property (@(posedge clk) disable iff (!rst_n || flush)
+      assert property (@(posedge clk) (rst_n && !flush) |->
         upd_valid[p][b] == route_valid_q[ROUTE_DELAY-1][b])
       else
         $error(
@@ -138,15 +140,15 @@ module cmb_pe_chk
         );
 
       a_route_target :
-      assert property (@(posedge clk) disable iff (!rst_n || flush)
-        (|upd_valid[p][b]) |-> (upd_half[p][b] == route_half_q[ROUTE_DELAY-1][b])
-                            && (upd_addr[p][b] == route_addr_q[ROUTE_DELAY-1][b]))
+      assert property (@(posedge clk) (rst_n && !flush && (|upd_valid[p][b]))
+        |-> (upd_half[p][b] == route_half_q[ROUTE_DELAY-1][b])
+         && (upd_addr[p][b] == route_addr_q[ROUTE_DELAY-1][b]))
       else $error("PE %0d bank %0d: update to the wrong half or address", p, b);
 
       for (genvar l = 0; l < LANES; l++) begin : g_lane
         a_route_product :
-        assert property (@(posedge clk) disable iff (!rst_n || flush)
-          upd_valid[p][b][l] |-> (upd_product[p][b][l] == route_product_q[ROUTE_DELAY-1][b][l]))
+        assert property (@(posedge clk) (rst_n && !flush && upd_valid[p][b][l])
+          |-> (upd_product[p][b][l] == route_product_q[ROUTE_DELAY-1][b][l]))
         else $error("PE %0d bank %0d lane %0d: wrong product", p, b, l);
       end
 
@@ -193,20 +195,20 @@ module cmb_pe_chk
     end
 
     a_order_room :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
+    assert property (@(posedge clk) (rst_n && !flush) |->
       !(order_push && (int'(order_count_q) == ORDER_DEPTH)))
     else $error("PE %0d: more items in flight than the order check holds", p);
 
     a_retire_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
-      (retire[p] != '0) |-> (order_count_q != '0) && !order_token[order_head_q]
-                         && (retire[p] == order_halves[order_head_q]) && !token[p])
+    assert property (@(posedge clk) (rst_n && !flush && (retire[p] != '0))
+      |-> (order_count_q != '0) && !order_token[order_head_q]
+       && (retire[p] == order_halves[order_head_q]) && !token[p])
     else $error("PE %0d: retire %b out of order", p, retire[p]);
 
     a_token_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
-      token[p] |-> (order_count_q != '0) && order_token[order_head_q]
-                && (order_halves[order_head_q] == {token_half[p], !token_half[p]}))
+    assert property (@(posedge clk) (rst_n && !flush && token[p])
+      |-> (order_count_q != '0) && order_token[order_head_q]
+       && (order_halves[order_head_q] == {token_half[p], !token_half[p]}))
     else $error("PE %0d: token overtook an operation or carries the wrong half", p);
 
     // HALF OWNERSHIP
@@ -217,21 +219,21 @@ module cmb_pe_chk
     end
 
     a_fire_idle_half :
-    assert property (@(posedge clk) disable iff (!rst_n || flush) rd_valid[p] |-> !busy[rd_half[p]])
+    assert property (@(posedge clk) (rst_n && !flush && rd_valid[p]) |-> !busy[rd_half[p]])
     else $error("PE %0d: fire read of half %0d with updates in flight", p, rd_half[p]);
 
     a_fire_bank :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
-      rd_valid[p] |-> (int'(rd_bank[p]) < ACC_BANKS))
+    assert property (@(posedge clk) (rst_n && !flush && rd_valid[p])
+      |-> (int'(rd_bank[p]) < ACC_BANKS))
     else $error("PE %0d: fire read of bank %0d", p, rd_bank[p]);
 
     a_fire_addr :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
-      rd_valid[p] |-> (int'(rd_addr[p]) < DEPTH))
+    assert property (@(posedge clk) (rst_n && !flush && rd_valid[p])
+      |-> (int'(rd_addr[p]) < DEPTH))
     else $error("PE %0d: fire read of word %0d", p, rd_addr[p]);
 
     a_release_idle_half :
-    assert property (@(posedge clk) disable iff (!rst_n || flush) (release_half & busy) == '0)
+    assert property (@(posedge clk) (rst_n && !flush) |-> (release_half & busy) == '0)
     else $error("PE %0d: half released with updates in flight", p);
 
     // FIRE READ LATENCY
@@ -246,7 +248,7 @@ module cmb_pe_chk
     end
 
     a_read_latency :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
+    assert property (@(posedge clk) (rst_n && !flush) |->
       rd_rvalid[p] == read_q[RD_LATENCY-1])
     else $error("PE %0d: fire read data not returned after %0d cycles", p, RD_LATENCY);
 

@@ -63,25 +63,27 @@ module cmb_wstage_chk
       end
     end
 
+    // Reset and flush terms sit inside the properties, because the simulators sample a
+    // disable clause at different times.
     a_order_room :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
+    assert property (@(posedge clk) (rst_n && !flush) |->
       !(order_push && (int'(order_count_q) == ORDER_DEPTH)))
     else $error("PE %0d: more items than the stager can hold", p);
 
     a_event_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
-      pe_valid[p] |-> (order_count_q != '0) && !order_token[order_head_q]
-                   && (pe_op[p] == order_op[order_head_q]))
+    assert property (@(posedge clk) (rst_n && !flush && pe_valid[p])
+      |-> (order_count_q != '0) && !order_token[order_head_q]
+       && (pe_op[p] == order_op[order_head_q]))
     else $error("PE %0d: operation out of order or changed", p);
 
     a_token_in_order :
-    assert property (@(posedge clk) disable iff (!rst_n || flush)
-      pe_token[p] |-> (order_count_q != '0) && order_token[order_head_q]
-                   && (pe_token_half[p] == order_token_half[order_head_q]))
+    assert property (@(posedge clk) (rst_n && !flush && pe_token[p])
+      |-> (order_count_q != '0) && order_token[order_head_q]
+       && (pe_token_half[p] == order_token_half[order_head_q]))
     else $error("PE %0d: token out of order", p);
 
     a_event_or_token :
-    assert property (@(posedge clk) disable iff (!rst_n || flush) !(pe_valid[p] && pe_token[p]))
+    assert property (@(posedge clk) (rst_n && !flush) |-> !(pe_valid[p] && pe_token[p]))
     else $error("PE %0d: event and token in one cycle", p);
 
     // READ LATENCY
@@ -109,8 +111,7 @@ module cmb_wstage_chk
     else $error("PE %0d: weight word not returned after %0d cycles", p, SPAD_RD_LATENCY);
 
     a_event_has_word :
-    assert property (@(posedge clk) disable iff (!rst_n || flush || flushed_q)
-      pe_valid[p] |-> rvalid_q)
+    assert property (@(posedge clk) (rst_n && !flush && !flushed_q && pe_valid[p]) |-> rvalid_q)
     else $error("PE %0d: operation left without its weight word", p);
 
     a_no_read_in_flush :

@@ -74,7 +74,6 @@ Utilization is the layer's effectual multiply-accumulates over 576 times its cyc
 - The next layer's descriptor and weights are not prefetched while a layer runs. Within a layer, the next input tile loads while the current one is dispatched, and fire and stores overlap the next tile's dispatch.
 - Dense loads and stores, the ingest and merge units, and the depthwise scatter of the event loader are not built.
 - Unit synthesis runs outside the Makefile showed the DMA's burst splitter, pointer-address adders and unpacker mask stage about 0.47 ns short of 384 MHz at the slow corner under the default area goal (met under the speed goal). There is no `make synth` yet to measure it.
-- The accumulator, PE, stager and fire checkers still disable their cycle-spanning properties with a flush term in a disable clause, which the two simulators sample differently. The dispatcher's checker showed false failures at a top-level flush for that reason and was rewritten. The others have not failed so far.
 - Synthesis lint warns that a read of an accumulator slice's valid bits can pass the end of its 28 words (the address is held below 28 by the dispatcher, and the checkers assert it).
 - The issue record has no channel parity, which INT4 needs to pick the nibble half, and the dispatcher's event counter pulse is one bit wide, where 1x1 mode issues up to four events a cycle.
 - Line and branch coverage, the formal proofs and `make synth` are not run yet. The Verilator build of the top-level testbench is not part of CI.
