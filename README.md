@@ -52,7 +52,7 @@ make lint elab test mutants
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the top at 16 and at 2 PEs, waivers with reasons in `rtl/lint.vlt` |
 | `make elab` | synthesis lint with chip rules: no latch, combinational loop, undriven or multiply driven net |
-| `make unit` | unit testbenches of the scratchpad, command processor, DMA, store, dispatcher, accumulator, stager and fire, at 16 and 2 PEs and from a random start state |
+| `make unit` | unit testbenches of the scratchpad, command processor, DMA, store, dispatcher, accumulator, stager and fire (the PE-array units also at 2 PEs, and most from a random start state) |
 | `make model` | the reference model's own tests, including the cross-check against onnxruntime ConvInteger and NumPy |
 | `make top` | top-level cases against the reference model (`top-regress`, every case but the known failures) |
 | `make top-target_56x56` | the 56x56 64-to-64 3x3 layer at 50 % activation sparsity, with its utilization figure |
