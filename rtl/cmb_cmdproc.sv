@@ -274,7 +274,7 @@ module cmb_cmdproc
   assign dma.job_valid = fetch_valid_q || seq_job_valid;
   assign dma.job       = fetch_valid_q ? fetch_job_q : seq_job;
   // Every unit stops issuing while an error or abort drains, so that the DMA can reach idle.
-  assign dma.stop      = (state_q == CP_DRAIN);
+  assign dma.stop      = seq_stop;
 
   // RING CONTROL
   logic flush_q;
