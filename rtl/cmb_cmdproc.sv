@@ -168,7 +168,7 @@ module cmb_cmdproc
       .start            (fetch_taken && (state_q == CP_CMD)),
       .stop             (seq_last_store),
       .latch            (layer_complete),
-      .stat_event       (tile.stat_event),
+      .stat_events      (tile.stat_events),
       .stat_macs        (tile.stat_macs),
       .stat_stall_hazard(tile.stat_stall_hazard),
       .stat_stall_input (tile.stat_stall_input),

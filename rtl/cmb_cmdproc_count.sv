@@ -5,7 +5,7 @@ module cmb_cmdproc_count (
     input  logic        start,              // command fetch accepted
     input  logic        stop,               // last store of the layer acknowledged
     input  logic        latch,              // layer completed
-    input  logic        stat_event,
+    input  logic [4:0]  stat_events,
     input  logic [15:0] stat_macs,
     input  logic        stat_stall_hazard,
     input  logic        stat_stall_input,
@@ -22,7 +22,7 @@ module cmb_cmdproc_count (
 );
 
   // INPUT REGISTERS
-  logic        event_q;
+  logic [4:0]  event_q;
   logic [15:0] macs_q;
   logic        hazard_q;
   logic        input_q;
@@ -31,15 +31,15 @@ module cmb_cmdproc_count (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      event_q  <= 1'b0;
+      event_q  <= '0;
       macs_q   <= '0;
       hazard_q <= 1'b0;
       input_q  <= 1'b0;
       output_q <= 1'b0;
       weight_q <= 1'b0;
     end else begin
-      event_q  <= stat_event;
-      macs_q   <= stat_event ? stat_macs : '0;
+      event_q  <= stat_events;
+      macs_q   <= (stat_events != '0) ? stat_macs : '0;
       hazard_q <= stat_stall_hazard;
       input_q  <= stat_stall_input;
       output_q <= stat_stall_output;

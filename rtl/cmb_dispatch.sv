@@ -214,7 +214,7 @@ module cmb_dispatch
   end
 
   assign tile.done              = done_q;
-  assign tile.stat_event        = stat_event_q;
+  assign tile.stat_events       = 5'(stat_event_q);
   assign tile.stat_macs         = stat_macs_q;
   assign tile.stat_stall_hazard = stat_stall_hazard_q;
   assign tile.stat_stall_weight = stat_stall_weight_q;

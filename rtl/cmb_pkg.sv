@@ -309,8 +309,10 @@ package cmb_pkg;
     logic             token;                             // end-of-tile token instead of an event
     logic             token_half;
     logic             sub;
-    logic [WGT_AW-1:0] waddr;
-    cmb_pe_op_t       op;
+    logic [WGT_AW-1:0] waddr;                            // weight word, or FC pointer word
+    logic             nibble;                            // INT4: channel parity, picks the nibble half
+    logic [2:0]       fc_slot;                           // FC: pointer of the input within its pointer word
+    cmb_pe_op_t       op;                                // FC: value and half only, targets come from the entries
   } cmb_issue_t;
 
   typedef struct packed {

@@ -57,6 +57,11 @@ module cmb_wstage #(
 
     assign issue.ready[p] = queue_ready && live;
 
+    // INT4 and FC fields are not read yet
+    logic unused_head;
+
+    assign unused_head = ^{head.nibble, head.fc_slot};
+
     // WEIGHT READ
     // Tokens leave the queue without a read and take the same slots as events, which keeps order.
     assign wrd.valid[p]   = live && head_valid && !head.token;

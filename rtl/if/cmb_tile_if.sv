@@ -8,8 +8,8 @@ interface cmb_tile_if;
   logic          done;                                   // pulse: every event and token of the job queued
 
   // COUNTER PULSES
-  logic          stat_event;                             // one event issue to the array
-  logic [15:0]   stat_macs;                              // its effectual products
+  logic [4:0]    stat_events;                            // event issues to the array this cycle
+  logic [15:0]   stat_macs;                              // their effectual products
   logic          stat_stall_hazard;
   logic          stat_stall_weight;
   logic          stat_stall_input;
@@ -17,12 +17,12 @@ interface cmb_tile_if;
   modport seq (
     output job_valid, job,
     input  job_ready, done,
-    input  stat_event, stat_macs, stat_stall_hazard, stat_stall_weight, stat_stall_input
+    input  stat_events, stat_macs, stat_stall_hazard, stat_stall_weight, stat_stall_input
   );
 
   modport disp (
     input  job_valid, job,
     output job_ready, done,
-    output stat_event, stat_macs, stat_stall_hazard, stat_stall_weight, stat_stall_input
+    output stat_events, stat_macs, stat_stall_hazard, stat_stall_weight, stat_stall_input
   );
 endinterface

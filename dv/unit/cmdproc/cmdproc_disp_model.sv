@@ -50,7 +50,7 @@ module cmdproc_disp_model
 
   assign tile.job_ready         = ready_q;
   assign tile.done              = done_q;
-  assign tile.stat_event        = event_q;
+  assign tile.stat_events       = 5'(event_q);
   assign tile.stat_macs         = macs_q;
   assign tile.stat_stall_hazard = hazard_q;
   assign tile.stat_stall_input  = input_q;

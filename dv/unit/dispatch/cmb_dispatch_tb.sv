@@ -421,8 +421,8 @@ module cmb_dispatch_tb #(
       token_now = (issue.valid[0] && issue.ready[0] && issue.item[0].token);
       if (!monitor_skip) begin
         if (tile.done !== prev_token) fail("done does not follow the token issue");
-        if (tile.stat_event !== prev_event) fail("stat_event does not follow the event issue");
-        if (tile.stat_event) begin
+        if (tile.stat_events !== 5'(prev_event)) fail("stat_events does not follow the event issue");
+        if (tile.stat_events != '0) begin
           macs_seen[prev_job] += longint'(tile.stat_macs);
         end else if (tile.stat_macs != '0) begin
           fail("stat_macs without an event");
