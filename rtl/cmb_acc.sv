@@ -11,13 +11,13 @@ module cmb_acc
   input logic flush,
 
   // UPDATES
-  input logic [ACC_BANKS-1:0][ LANES-1:0]                upd_valid,
-  input logic [ACC_BANKS-1:0]                            upd_half,
-  input logic [ACC_BANKS-1:0][ACC_AW-1:0]                upd_addr,
-  input logic [ACC_BANKS-1:0][ LANES-1:0][PRODUCT_W-1:0] upd_product,
-  input logic [          1:0]                            upd_halves,
-  input logic                                            upd_token,
-  input logic                                            upd_token_half,
+  input logic [ACC_BANKS-1:0][LANES-1:0]                upd_valid,
+  input logic [ACC_BANKS-1:0]                           upd_half,
+  input logic [ACC_BANKS-1:0][LANES-1:0][   ACC_AW-1:0] upd_addr,
+  input logic [ACC_BANKS-1:0][LANES-1:0][PRODUCT_W-1:0] upd_product,
+  input logic [          1:0]                           upd_retire,
+  input logic                                           upd_token,
+  input logic                                           upd_token_half,
 
   // HAZARD
   input  logic [1:0] release_half,
@@ -46,23 +46,23 @@ module cmb_acc
 
   // OPERATION PIPELINE
   // Every slice writes in the same stage, so retire and tokens follow the operation two cycles on.
-  logic [1:0] add_halves_q;
+  logic [1:0] add_retire_q;
   logic       add_token_q;
   logic       add_token_half_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      add_halves_q     <= '0;
+      add_retire_q     <= '0;
       add_token_q      <= 1'b0;
       add_token_half_q <= 1'b0;
       retire           <= '0;
       token            <= 1'b0;
       token_half       <= 1'b0;
     end else begin
-      add_halves_q     <= upd_halves;
+      add_retire_q     <= upd_retire;
       add_token_q      <= upd_token;
       add_token_half_q <= upd_token_half;
-      retire           <= add_halves_q;
+      retire           <= add_retire_q;
       token            <= add_token_q;
       token_half       <= add_token_half_q;
     end
@@ -122,7 +122,7 @@ module cmb_acc
         .flush      (flush),
         .upd_valid  (upd_valid[b][l]),
         .upd_half   (upd_half[b]),
-        .upd_addr   (upd_addr[b][ADDR_W-1:0]),
+        .upd_addr   (upd_addr[b][l][ADDR_W-1:0]),
         .upd_product(upd_product[b][l]),
         .clear_half (clear_half_q),
         .fire_read  (fire_read[b]),

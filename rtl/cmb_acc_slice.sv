@@ -34,7 +34,6 @@ module cmb_acc_slice
   logic [   ADDR_W-1:0]            add_addr_q;
   logic [PRODUCT_W-1:0]            add_product_q;
   logic [    SUM_W-1:0]            add_base_q;
-  logic                            add_forward_q;
 
   logic                            write_valid_q;
   logic                            write_half_q;
@@ -69,33 +68,55 @@ module cmb_acc_slice
   end
 
   // VALID BITS
+  // The bits are selected by comparing with every word, because an address field reaches past
+  // a depth that is not a power of two. An address beyond the depth selects no bit and reads zero.
+  logic [1:0][DEPTH-1:0] write_select;
+  logic [1:0]            upd_word_valid;
+  logic [1:0]            fire_word_valid;
+
+  always_comb begin
+    write_select    = '0;
+    upd_word_valid  = '0;
+    fire_word_valid = '0;
+    for (int h = 0; h < 2; h++) begin
+      for (int a = 0; a < DEPTH; a++) begin
+        write_select[h][a] = write_valid_q && (write_half_q == 1'(h))
+                             && (write_addr_q == ADDR_W'(a));
+        if (upd_addr == ADDR_W'(a)) begin
+          upd_word_valid[h] = word_valid_q[h][a];
+        end
+        if (fire_addr == ADDR_W'(a)) begin
+          fire_word_valid[h] = word_valid_q[h][a];
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       word_valid_q <= '0;
     end else begin
       for (int h = 0; h < 2; h++) begin
-        if (clear_half[h]) begin
-          word_valid_q[h] <= '0;
-        end
-      end
-      if (write_valid_q) begin
-        word_valid_q[write_half_q][write_addr_q] <= 1'b1;
+        word_valid_q[h] <= (clear_half[h] ? '0 : word_valid_q[h]) | write_select[h];
       end
     end
   end
 
   // READ STAGE
   // The word written in this cycle is not yet in the array, so an update of the same sum takes it
-  // from the write register. An update one cycle behind is forwarded in the add stage instead.
+  // from the write register. An update one cycle behind takes the sum leaving the adder, which keeps
+  // the forwarding select out of the add stage, where its fan-out to every bit would sit in front of
+  // the carry chain.
   logic             write_hit;
   logic             add_hit;
   logic [SUM_W-1:0] stored;
   logic [SUM_W-1:0] base;
+  logic [SUM_W-1:0] sum;
 
   assign write_hit = write_valid_q && (write_half_q == upd_half) && (write_addr_q == upd_addr);
   assign add_hit   = add_valid_q && (add_half_q == upd_half) && (add_addr_q == upd_addr);
-  assign stored    = word_valid_q[upd_half][upd_addr] ? ram_rdata[upd_half] : '0;
-  assign base      = write_hit ? write_sum_q : stored;
+  assign stored    = upd_word_valid[upd_half] ? ram_rdata[upd_half] : '0;
+  assign base      = add_hit ? sum : (write_hit ? write_sum_q : stored);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -111,16 +132,11 @@ module cmb_acc_slice
       add_addr_q    <= upd_addr;
       add_product_q <= upd_product;
       add_base_q    <= base;
-      add_forward_q <= add_hit;
     end
   end
 
   // ADD STAGE
-  logic [SUM_W-1:0] operand;
-  logic [SUM_W-1:0] sum;
-
-  assign operand = add_forward_q ? write_sum_q : add_base_q;
-  assign sum     = operand + SUM_W'($signed(add_product_q));
+  assign sum = add_base_q + SUM_W'($signed(add_product_q));
 
   // WRITE STAGE
   always_ff @(posedge clk) begin
@@ -140,6 +156,6 @@ module cmb_acc_slice
   end
 
   // FIRE READ
-  assign fire_word = word_valid_q[fire_half][fire_addr] ? ram_rdata[fire_half] : '0;
+  assign fire_word = fire_word_valid[fire_half] ? ram_rdata[fire_half] : '0;
 
 endmodule

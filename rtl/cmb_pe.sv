@@ -9,46 +9,47 @@ module cmb_pe
   input logic flush,
 
   // OPERATION
-  input logic                                   in_valid,
-  input logic                                   in_token,
-  input logic                                   in_token_half,
-  input cmb_pe_op_t                             in_op,
-  input logic       [LANES-1:0][MULTS-1:0][7:0] in_weight,
+  input logic                                     in_valid,
+  input logic                                     in_token,
+  input logic                                     in_token_half,
+  input cmb_lane_op_t                             in_op,
+  input logic         [LANES-1:0][MULTS-1:0][7:0] in_weight,
 
   // UPDATES PER BANK AND LANE
-  output logic [ACC_BANKS-1:0][ LANES-1:0]                upd_valid,
-  output logic [ACC_BANKS-1:0]                            upd_half,
-  output logic [ACC_BANKS-1:0][ACC_AW-1:0]                upd_addr,
-  output logic [ACC_BANKS-1:0][ LANES-1:0][PRODUCT_W-1:0] upd_product,
-  output logic [          1:0]                            upd_halves,
-  output logic                                            upd_token,
-  output logic                                            upd_token_half
+  output logic [ACC_BANKS-1:0][LANES-1:0]                upd_valid,
+  output logic [ACC_BANKS-1:0]                           upd_half,
+  output logic [ACC_BANKS-1:0][LANES-1:0][   ACC_AW-1:0] upd_addr,
+  output logic [ACC_BANKS-1:0][LANES-1:0][PRODUCT_W-1:0] upd_product,
+  output logic [          1:0]                           upd_retire,
+  output logic                                           upd_token,
+  output logic                                           upd_token_half
 );
 
   // PRODUCT REGISTER
-  logic                                           prod_valid_q;
-  logic                                           prod_token_q;
-  logic                                           prod_token_half_q;
-  logic     [LANES-1:0]                           prod_lane_en_q;
-  cmb_tgt_t [MULTS-1:0]                           prod_tgt_q;
-  logic     [LANES-1:0][MULTS-1:0][PRODUCT_W-1:0] prod_q;
+  logic                                                prod_valid_q;
+  logic                                                prod_token_q;
+  logic                                                prod_token_half_q;
+  logic          [      1:0]                           prod_retire_q;
+  cmb_mult_tgt_t [MULTS-1:0]                           prod_tgt_q;
+  logic          [LANES-1:0][MULTS-1:0][PRODUCT_W-1:0] prod_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       prod_valid_q      <= 1'b0;
       prod_token_q      <= 1'b0;
       prod_token_half_q <= 1'b0;
+      prod_retire_q     <= '0;
     end else begin
       prod_valid_q      <= in_valid;
       prod_token_q      <= in_token;
       prod_token_half_q <= in_token_half;
+      prod_retire_q     <= in_valid ? in_op.retire : '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      prod_lane_en_q <= in_op.lane_en;
-      prod_tgt_q     <= in_op.tgt;
+      prod_tgt_q <= in_op.tgt;
     end
   end
 
@@ -57,7 +58,7 @@ module cmb_pe
 
       logic load;
 
-      assign load = in_valid && in_op.lane_en[l] && in_op.tgt[m].valid;
+      assign load = in_valid && in_op.tgt[m].lane_en[l];
 
       always_ff @(posedge clk) begin
         if (load) begin
@@ -69,37 +70,32 @@ module cmb_pe
   end
 
   // ROTATION
-  // Every valid target of an operation names its own bank, so each bank selects at most one
+  // Every multiplier with an enabled lane names its own bank, so each bank selects at most one
   // multiplier and the selection is a one-hot AND-OR.
-  logic [ACC_BANKS-1:0][ MULTS-1:0]                select;
-  logic [ACC_BANKS-1:0]                            bank_hit;
-  logic [ACC_BANKS-1:0]                            rot_half;
-  logic [ACC_BANKS-1:0][ACC_AW-1:0]                rot_addr;
-  logic [ACC_BANKS-1:0][ LANES-1:0][PRODUCT_W-1:0] rot_product;
-  logic [          1:0]                            rot_halves;
+  logic [ACC_BANKS-1:0][MULTS-1:0]                select;
+  logic [ACC_BANKS-1:0][LANES-1:0]                rot_valid;
+  logic [ACC_BANKS-1:0]                           rot_half;
+  logic [ACC_BANKS-1:0][LANES-1:0][   ACC_AW-1:0] rot_addr;
+  logic [ACC_BANKS-1:0][LANES-1:0][PRODUCT_W-1:0] rot_product;
 
   always_comb begin
     select      = '0;
+    rot_valid   = '0;
     rot_half    = '0;
     rot_addr    = '0;
     rot_product = '0;
-    rot_halves  = '0;
     for (int b = 0; b < ACC_BANKS; b++) begin
       for (int m = 0; m < MULTS; m++) begin
-        select[b][m] = prod_valid_q && prod_tgt_q[m].valid && (prod_tgt_q[m].bank == 4'(b));
+        select[b][m] = prod_valid_q && (prod_tgt_q[m].lane_en != '0)
+                       && (prod_tgt_q[m].bank == 4'(b));
         if (select[b][m]) begin
-          rot_half[b] = rot_half[b] | prod_tgt_q[m].half;
-          rot_addr[b] = rot_addr[b] | prod_tgt_q[m].addr;
+          rot_valid[b] = rot_valid[b] | prod_tgt_q[m].lane_en;
+          rot_half[b]  = rot_half[b] | prod_tgt_q[m].half;
           for (int l = 0; l < LANES; l++) begin
+            rot_addr[b][l]    = rot_addr[b][l] | prod_tgt_q[m].addr[l];
             rot_product[b][l] = rot_product[b][l] | prod_q[l][m];
           end
         end
-      end
-      bank_hit[b] = |select[b];
-    end
-    for (int m = 0; m < MULTS; m++) begin
-      if (prod_valid_q && prod_tgt_q[m].valid) begin
-        rot_halves[prod_tgt_q[m].half] = 1'b1;
       end
     end
   end
@@ -109,14 +105,12 @@ module cmb_pe
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       upd_valid      <= '0;
-      upd_halves     <= '0;
+      upd_retire     <= '0;
       upd_token      <= 1'b0;
       upd_token_half <= 1'b0;
     end else begin
-      for (int b = 0; b < ACC_BANKS; b++) begin
-        upd_valid[b] <= bank_hit[b] ? prod_lane_en_q : '0;
-      end
-      upd_halves     <= rot_halves;
+      upd_valid      <= rot_valid;
+      upd_retire     <= prod_retire_q;
       upd_token      <= prod_token_q;
       upd_token_half <= prod_token_half_q;
     end
@@ -124,10 +118,14 @@ module cmb_pe
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < ACC_BANKS; b++) begin
-      if (bank_hit[b]) begin
-        upd_half[b]    <= rot_half[b];
-        upd_addr[b]    <= rot_addr[b];
-        upd_product[b] <= rot_product[b];
+      if (rot_valid[b] != '0) begin
+        upd_half[b] <= rot_half[b];
+      end
+      for (int l = 0; l < LANES; l++) begin
+        if (rot_valid[b][l]) begin
+          upd_addr[b][l]    <= rot_addr[b][l];
+          upd_product[b][l] <= rot_product[b][l];
+        end
       end
     end
   end

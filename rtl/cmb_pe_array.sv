@@ -15,19 +15,19 @@ module cmb_pe_array #(
 
   localparam int PRODUCT_W = 16;  // signed 8 x 8
 
-  logic [NUM_PE-1:0][ACC_BANKS-1:0][ LANES-1:0]                upd_valid;
-  logic [NUM_PE-1:0][ACC_BANKS-1:0]                            upd_half;
-  logic [NUM_PE-1:0][ACC_BANKS-1:0][ACC_AW-1:0]                upd_addr;
-  logic [NUM_PE-1:0][ACC_BANKS-1:0][ LANES-1:0][PRODUCT_W-1:0] upd_product;
-  logic [NUM_PE-1:0][          1:0]                            upd_halves;
-  logic [NUM_PE-1:0]                                           upd_token;
-  logic [NUM_PE-1:0]                                           upd_token_half;
+  logic [NUM_PE-1:0][ACC_BANKS-1:0][LANES-1:0]                upd_valid;
+  logic [NUM_PE-1:0][ACC_BANKS-1:0]                           upd_half;
+  logic [NUM_PE-1:0][ACC_BANKS-1:0][LANES-1:0][   ACC_AW-1:0] upd_addr;
+  logic [NUM_PE-1:0][ACC_BANKS-1:0][LANES-1:0][PRODUCT_W-1:0] upd_product;
+  logic [NUM_PE-1:0][          1:0]                           upd_retire;
+  logic [NUM_PE-1:0]                                          upd_token;
+  logic [NUM_PE-1:0]                                          upd_token_half;
 
-  logic [NUM_PE-1:0][          1:0]                            retire;
-  logic [NUM_PE-1:0]                                           token;
-  logic [NUM_PE-1:0]                                           token_half;
-  logic [NUM_PE-1:0]                                           rd_rvalid;
-  logic [NUM_PE-1:0][    LANES-1:0][ SUM_W-1:0]                rd_data;
+  logic [NUM_PE-1:0][          1:0]                           retire;
+  logic [NUM_PE-1:0]                                          token;
+  logic [NUM_PE-1:0]                                          token_half;
+  logic [NUM_PE-1:0]                                          rd_rvalid;
+  logic [NUM_PE-1:0][    LANES-1:0][SUM_W-1:0]                rd_data;
 
   for (genvar p = 0; p < NUM_PE; p++) begin : g_pe
 
@@ -46,7 +46,7 @@ module cmb_pe_array #(
       .upd_half      (upd_half[p]),
       .upd_addr      (upd_addr[p]),
       .upd_product   (upd_product[p]),
-      .upd_halves    (upd_halves[p]),
+      .upd_retire    (upd_retire[p]),
       .upd_token     (upd_token[p]),
       .upd_token_half(upd_token_half[p])
     );
@@ -62,7 +62,7 @@ module cmb_pe_array #(
       .upd_half      (upd_half[p]),
       .upd_addr      (upd_addr[p]),
       .upd_product   (upd_product[p]),
-      .upd_halves    (upd_halves[p]),
+      .upd_retire    (upd_retire[p]),
       .upd_token     (upd_token[p]),
       .upd_token_half(upd_token_half[p]),
       .release_half  (hazard.release_half),

@@ -1,3 +1,4 @@
+rtl/cmb_wstage_pe.sv
 rtl/cmb_wstage.sv
 rtl/cmb_pe.sv
 rtl/cmb_acc_slice.sv

@@ -7,30 +7,31 @@ module cmb_pe_chk
   parameter int PRODUCT_W  = 16,
   parameter int RD_LATENCY = 2
 ) (
-  input logic                                                                clk,
-  input logic                                                                rst_n,
-  input logic                                                                flush,
-  input logic       [PE_COUNT-1:0]                                           in_valid,
-  input logic       [PE_COUNT-1:0]                                           in_token,
-  input logic       [PE_COUNT-1:0]                                           in_token_half,
-  input cmb_pe_op_t [PE_COUNT-1:0]                                           in_op,
-  input logic       [PE_COUNT-1:0][    LANES-1:0][ MULTS-1:0][          7:0] in_weight,
-  input logic       [PE_COUNT-1:0][ACC_BANKS-1:0][ LANES-1:0]                upd_valid,
-  input logic       [PE_COUNT-1:0][ACC_BANKS-1:0]                            upd_half,
-  input logic       [PE_COUNT-1:0][ACC_BANKS-1:0][ACC_AW-1:0]                upd_addr,
-  input logic       [PE_COUNT-1:0][ACC_BANKS-1:0][ LANES-1:0][PRODUCT_W-1:0] upd_product,
-  input logic       [PE_COUNT-1:0][          1:0]                            retire,
-  input logic       [PE_COUNT-1:0]                                           token,
-  input logic       [PE_COUNT-1:0]                                           token_half,
-  input logic       [         1:0]                                           release_half,
-  input logic       [PE_COUNT-1:0]                                           rd_valid,
-  input logic       [PE_COUNT-1:0]                                           rd_half,
-  input logic       [PE_COUNT-1:0][          3:0]                            rd_bank,
-  input logic       [PE_COUNT-1:0][   ACC_AW-1:0]                            rd_addr,
-  input logic       [PE_COUNT-1:0]                                           rd_rvalid
+  input logic                                                                 clk,
+  input logic                                                                 rst_n,
+  input logic                                                                 flush,
+  input logic         [PE_COUNT-1:0]                                          in_valid,
+  input logic         [PE_COUNT-1:0]                                          in_token,
+  input logic         [PE_COUNT-1:0]                                          in_token_half,
+  input cmb_lane_op_t [PE_COUNT-1:0]                                          in_op,
+  input logic         [PE_COUNT-1:0][    LANES-1:0][MULTS-1:0][          7:0] in_weight,
+  input logic         [PE_COUNT-1:0][ACC_BANKS-1:0][LANES-1:0]                upd_valid,
+  input logic         [PE_COUNT-1:0][ACC_BANKS-1:0]                           upd_half,
+  input logic         [PE_COUNT-1:0][ACC_BANKS-1:0][LANES-1:0][   ACC_AW-1:0] upd_addr,
+  input logic         [PE_COUNT-1:0][ACC_BANKS-1:0][LANES-1:0][PRODUCT_W-1:0] upd_product,
+  input logic         [PE_COUNT-1:0][          1:0]                           retire,
+  input logic         [PE_COUNT-1:0]                                          token,
+  input logic         [PE_COUNT-1:0]                                          token_half,
+  input logic         [         1:0]                                          release_half,
+  input logic         [PE_COUNT-1:0]                                          rd_valid,
+  input logic         [PE_COUNT-1:0]                                          rd_half,
+  input logic         [PE_COUNT-1:0][          3:0]                           rd_bank,
+  input logic         [PE_COUNT-1:0][   ACC_AW-1:0]                           rd_addr,
+  input logic         [PE_COUNT-1:0]                                          rd_rvalid
 );
 
   localparam int ROUTE_DELAY = 2;  // operation input to update register
+  localparam int BUSY_DELAY = 4;  // operation input to the accumulator write stage
   localparam int ORDER_DEPTH = 8;  // items in flight per PE, with margin
   localparam int ORDER_W = $clog2(ORDER_DEPTH);
 
@@ -48,16 +49,19 @@ module cmb_pe_chk
       addr_range = 1'b1;
       op_halves  = '0;
       for (int m = 0; m < MULTS; m++) begin
-        if (in_op[p].tgt[m].valid) begin
+        if (in_op[p].tgt[m].lane_en != '0) begin
           op_halves[in_op[p].tgt[m].half] = 1'b1;
           if (int'(in_op[p].tgt[m].bank) >= ACC_BANKS) begin
             bank_range = 1'b0;
           end
-          if (int'(in_op[p].tgt[m].addr) >= DEPTH) begin
-            addr_range = 1'b0;
+          for (int l = 0; l < LANES; l++) begin
+            if (in_op[p].tgt[m].lane_en[l] && (int'(in_op[p].tgt[m].addr[l]) >= DEPTH)) begin
+              addr_range = 1'b0;
+            end
           end
           for (int n = m + 1; n < MULTS; n++) begin
-            if (in_op[p].tgt[n].valid && (in_op[p].tgt[n].bank == in_op[p].tgt[m].bank)) begin
+            if ((in_op[p].tgt[n].lane_en != '0)
+                && (in_op[p].tgt[n].bank == in_op[p].tgt[m].bank)) begin
               bank_clash = 1'b1;
             end
           end
@@ -69,7 +73,7 @@ module cmb_pe_chk
     // disable clause at different times.
     a_distinct_banks :
     assert property (@(posedge clk) (rst_n && !flush && in_valid[p]) |-> !bank_clash)
-    else $error("PE %0d: two targets of one operation in the same bank", p);
+    else $error("PE %0d: two multipliers of one operation in the same bank", p);
 
     a_bank_range :
     assert property (@(posedge clk) (rst_n && !flush && in_valid[p]) |-> bank_range)
@@ -84,11 +88,12 @@ module cmb_pe_chk
     else $error("PE %0d: event and token in one cycle", p);
 
     // PRODUCT ROUTING
-    // Each product goes to the bank its target names, in its own lane slice, and nowhere else.
-    logic [ACC_BANKS-1:0][ LANES-1:0]                route_valid;
-    logic [ACC_BANKS-1:0]                            route_half;
-    logic [ACC_BANKS-1:0][ACC_AW-1:0]                route_addr;
-    logic [ACC_BANKS-1:0][ LANES-1:0][PRODUCT_W-1:0] route_product;
+    // Each product goes to the bank its multiplier names, in its own lane slice and at its lane's
+    // address, and nowhere else.
+    logic [ACC_BANKS-1:0][LANES-1:0]                route_valid;
+    logic [ACC_BANKS-1:0]                           route_half;
+    logic [ACC_BANKS-1:0][LANES-1:0][   ACC_AW-1:0] route_addr;
+    logic [ACC_BANKS-1:0][LANES-1:0][PRODUCT_W-1:0] route_product;
 
     always_comb begin
       route_valid   = '0;
@@ -96,11 +101,12 @@ module cmb_pe_chk
       route_addr    = '0;
       route_product = '0;
       for (int m = 0; m < MULTS; m++) begin
-        if (in_valid[p] && in_op[p].tgt[m].valid && (int'(in_op[p].tgt[m].bank) < ACC_BANKS)) begin
+        if (in_valid[p] && (in_op[p].tgt[m].lane_en != '0)
+            && (int'(in_op[p].tgt[m].bank) < ACC_BANKS)) begin
           route_half[in_op[p].tgt[m].bank] = in_op[p].tgt[m].half;
-          route_addr[in_op[p].tgt[m].bank] = in_op[p].tgt[m].addr;
           for (int l = 0; l < LANES; l++) begin
-            route_valid[in_op[p].tgt[m].bank][l] = in_op[p].lane_en[l];
+            route_valid[in_op[p].tgt[m].bank][l] = in_op[p].tgt[m].lane_en[l];
+            route_addr[in_op[p].tgt[m].bank][l] = in_op[p].tgt[m].addr[l];
             route_product[in_op[p].tgt[m].bank][l] =
                 PRODUCT_W'($signed(in_weight[p][l][m]) * $signed(in_op[p].value));
           end
@@ -108,10 +114,10 @@ module cmb_pe_chk
       end
     end
 
-    logic [ROUTE_DELAY-1:0][ACC_BANKS-1:0][ LANES-1:0]                route_valid_q;
-    logic [ROUTE_DELAY-1:0][ACC_BANKS-1:0]                            route_half_q;
-    logic [ROUTE_DELAY-1:0][ACC_BANKS-1:0][ACC_AW-1:0]                route_addr_q;
-    logic [ROUTE_DELAY-1:0][ACC_BANKS-1:0][ LANES-1:0][PRODUCT_W-1:0] route_product_q;
+    logic [ROUTE_DELAY-1:0][ACC_BANKS-1:0][LANES-1:0]                route_valid_q;
+    logic [ROUTE_DELAY-1:0][ACC_BANKS-1:0]                           route_half_q;
+    logic [ROUTE_DELAY-1:0][ACC_BANKS-1:0][LANES-1:0][   ACC_AW-1:0] route_addr_q;
+    logic [ROUTE_DELAY-1:0][ACC_BANKS-1:0][LANES-1:0][PRODUCT_W-1:0] route_product_q;
 
     // The delay lines drop what enters during reset and flush, as the pipelines do.
     always_ff @(posedge clk) begin
@@ -139,13 +145,17 @@ module cmb_pe_chk
             route_valid_q[ROUTE_DELAY-1][b]
         );
 
-      a_route_target :
-      assert property (@(posedge clk) (rst_n && !flush && (|upd_valid[p][b]))
-        |-> (upd_half[p][b] == route_half_q[ROUTE_DELAY-1][b])
-         && (upd_addr[p][b] == route_addr_q[ROUTE_DELAY-1][b]))
-      else $error("PE %0d bank %0d: update to the wrong half or address", p, b);
+      a_route_half :
+      assert property (@(posedge clk) (rst_n && !flush && (upd_valid[p][b] != '0))
+        |-> (upd_half[p][b] == route_half_q[ROUTE_DELAY-1][b]))
+      else $error("PE %0d bank %0d: update to the wrong half", p, b);
 
       for (genvar l = 0; l < LANES; l++) begin : g_lane
+        a_route_addr :
+        assert property (@(posedge clk) (rst_n && !flush && upd_valid[p][b][l])
+          |-> (upd_addr[p][b][l] == route_addr_q[ROUTE_DELAY-1][b][l]))
+        else $error("PE %0d bank %0d lane %0d: update to the wrong address", p, b, l);
+
         a_route_product :
         assert property (@(posedge clk) (rst_n && !flush && upd_valid[p][b][l])
           |-> (upd_product[p][b][l] == route_product_q[ROUTE_DELAY-1][b][l]))
@@ -155,20 +165,19 @@ module cmb_pe_chk
     end
 
     // RETIRE AND TOKEN ORDER
-    // Items leave in the order they came: an operation as one retire pulse on the halves it
-    // targets, a token as a token pulse after every earlier operation has retired.
-    logic [ORDER_DEPTH-1:0]            order_token;
-    logic [ORDER_DEPTH-1:0][      1:0] order_halves;
-    logic [    ORDER_W-1:0]            order_head_q;
-    logic [    ORDER_W-1:0]            order_tail_q;
-    logic [      ORDER_W:0]            order_count_q;
-    logic                              order_push;
-    logic                              order_pop;
-    logic [            1:0]            push_halves;
-    logic [            1:0][ORDER_W:0] inflight_q;
+    // Items leave in the order they came: an operation that ends an item as one retire pulse on
+    // the halves it names, a token as a token pulse after every earlier retire.
+    logic [ORDER_DEPTH-1:0]      order_token;
+    logic [ORDER_DEPTH-1:0][1:0] order_halves;
+    logic [    ORDER_W-1:0]      order_head_q;
+    logic [    ORDER_W-1:0]      order_tail_q;
+    logic [      ORDER_W:0]      order_count_q;
+    logic                        order_push;
+    logic                        order_pop;
+    logic [            1:0]      push_halves;
 
-    assign order_push  = (in_valid[p] && (op_halves != '0)) || in_token[p];
-    assign push_halves = in_token[p] ? {in_token_half[p], !in_token_half[p]} : op_halves;
+    assign order_push  = (in_valid[p] && (in_op[p].retire != '0)) || in_token[p];
+    assign push_halves = in_token[p] ? {in_token_half[p], !in_token_half[p]} : in_op[p].retire;
     assign order_pop   = (retire[p] != '0) || token[p];
 
     always_ff @(posedge clk) begin
@@ -176,7 +185,6 @@ module cmb_pe_chk
         order_head_q  <= '0;
         order_tail_q  <= '0;
         order_count_q <= '0;
-        inflight_q    <= '0;
       end else begin
         if (order_push) begin
           order_token[order_tail_q]  <= in_token[p];
@@ -187,10 +195,6 @@ module cmb_pe_chk
           order_head_q <= order_head_q + 1'b1;
         end
         order_count_q <= order_count_q + (ORDER_W + 1)'(order_push) - (ORDER_W + 1)'(order_pop);
-        for (int h = 0; h < 2; h++) begin
-          inflight_q[h] <= inflight_q[h] + (ORDER_W + 1)'(in_valid[p] && op_halves[h])
-                                         - (ORDER_W + 1)'(retire[p][h]);
-        end
       end
     end
 
@@ -212,10 +216,23 @@ module cmb_pe_chk
     else $error("PE %0d: token overtook an operation or carries the wrong half", p);
 
     // HALF OWNERSHIP
-    logic [1:0] busy;
+    // A half is busy from an operation's input until its products leave the write stage.
+    logic [BUSY_DELAY-1:0][1:0] busy_q;
+    logic [           1:0]      busy;
 
-    for (genvar h = 0; h < 2; h++) begin : g_half
-      assign busy[h] = (inflight_q[h] != '0) || (in_valid[p] && op_halves[h]);
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        busy_q <= '0;
+      end else begin
+        busy_q <= {busy_q[BUSY_DELAY-2:0], in_valid[p] ? op_halves : 2'b00};
+      end
+    end
+
+    always_comb begin
+      busy = in_valid[p] ? op_halves : 2'b00;
+      for (int s = 0; s < BUSY_DELAY; s++) begin
+        busy = busy | busy_q[s];
+      end
     end
 
     a_fire_idle_half :
@@ -228,8 +245,7 @@ module cmb_pe_chk
     else $error("PE %0d: fire read of bank %0d", p, rd_bank[p]);
 
     a_fire_addr :
-    assert property (@(posedge clk) (rst_n && !flush && rd_valid[p])
-      |-> (int'(rd_addr[p]) < DEPTH))
+    assert property (@(posedge clk) (rst_n && !flush && rd_valid[p]) |-> (int'(rd_addr[p]) < DEPTH))
     else $error("PE %0d: fire read of word %0d", p, rd_addr[p]);
 
     a_release_idle_half :
@@ -248,8 +264,7 @@ module cmb_pe_chk
     end
 
     a_read_latency :
-    assert property (@(posedge clk) (rst_n && !flush) |->
-      rd_rvalid[p] == read_q[RD_LATENCY-1])
+    assert property (@(posedge clk) (rst_n && !flush) |-> rd_rvalid[p] == read_q[RD_LATENCY-1])
     else $error("PE %0d: fire read data not returned after %0d cycles", p, RD_LATENCY);
 
   end

@@ -7,7 +7,7 @@ interface cmb_pe_if #(
   logic [NUM_PE-1:0]                                  valid;
   logic [NUM_PE-1:0]                                  token;       // end-of-tile token, no update
   logic [NUM_PE-1:0]                                  token_half;
-  cmb_pe_op_t [NUM_PE-1:0]                            op;
+  cmb_lane_op_t [NUM_PE-1:0]                          op;
   logic [NUM_PE-1:0][LANES-1:0][MULTS-1:0][7:0]       weight;      // signed INT8, lane l mult m
 
   modport stage (

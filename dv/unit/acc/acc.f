@@ -13,3 +13,4 @@ rtl/chk/cmb_pe_chk.sv
 rtl/chk/cmb_acc_chk.sv
 dv/unit/acc/cmb_acc_tb.sv
 dv/unit/acc/cmb_wstage_tb.sv
+dv/unit/acc/cmb_stream_tb.sv

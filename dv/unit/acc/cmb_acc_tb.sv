@@ -75,7 +75,7 @@ module cmb_acc_tb #(
   logic            [NUM_PE-1:0]             stage_valid;
   logic            [NUM_PE-1:0]             stage_token;
   logic            [NUM_PE-1:0]             stage_token_half;
-  cmb_pe_op_t      [NUM_PE-1:0]             stage_op;
+  cmb_lane_op_t    [NUM_PE-1:0]             stage_op;
   weights_t        [NUM_PE-1:0]             stage_weight;
   logic            [NUM_PE-1:0]             stage_rd_valid;
   logic            [NUM_PE-1:0]             stage_rd_half;
@@ -127,8 +127,12 @@ module cmb_acc_tb #(
     return (((p * 2 + half) * ACC_BANKS + bank) * LANES + lane) * ACC_DEPTH + addr;
   endfunction
 
+  // A new array holds unknown values, which would compare as neither equal nor unequal.
   function automatic void clear_model();
     model_sum = new[MODEL_WORDS];
+    foreach (model_sum[i]) begin
+      model_sum[i] = '0;
+    end
   endfunction
 
   function automatic void drop_in_flight();
@@ -201,7 +205,7 @@ module cmb_acc_tb #(
               read_t read;
               read = reads[p].pop_front();
               reads_checked++;
-              if (acc_rd.rdata[p] != read.data) begin
+              if (acc_rd.rdata[p] !== read.data) begin
                 fail($sformatf(
                      "PE %0d half %0d bank %0d word %0d: read %h, expected %h",
                      p,
@@ -285,41 +289,89 @@ module cmb_acc_tb #(
     return op;
   endfunction
 
-  // One sum in every bank: the same half and word for all nine targets.
-  function automatic cmb_pe_op_t word_op(int unsigned half, int unsigned addr);
+  // One sum in every bank: the same half and word for all nine targets. In PW order multiplier m
+  // writes bank m.
+  function automatic cmb_pe_op_t word_op(int unsigned half, int unsigned addr, bit pw = 1'b0);
     cmb_pe_op_t op;
     op = random_op(1, half, 100);
     for (int m = 0; m < MULTS; m++) begin
       op.tgt[m].addr = ACC_AW'(addr);
+      if (pw) begin
+        op.tgt[m].bank = 4'(m);
+      end
     end
     return op;
   endfunction
 
-  function automatic void stage_update(int p, cmb_pe_op_t op, weights_t weight);
+  // A CONV or PW operation as the stager hands it on: the shared targets on every enabled lane,
+  // retiring the halves it targets.
+  function automatic cmb_lane_op_t lane_op(cmb_pe_op_t op);
+    cmb_lane_op_t result;
+    result       = '0;
+    result.value = op.value;
+    for (int m = 0; m < MULTS; m++) begin
+      result.tgt[m].half = op.tgt[m].half;
+      result.tgt[m].bank = op.tgt[m].bank;
+      for (int l = 0; l < LANES; l++) begin
+        result.tgt[m].addr[l]    = op.tgt[m].addr;
+        result.tgt[m].lane_en[l] = op.tgt[m].valid && op.lane_en[l];
+      end
+      if (op.tgt[m].valid) begin
+        result.retire[op.tgt[m].half] = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  // An FC entry word: multiplier k writes bank k, each lane at its own word, all in one half.
+  function automatic cmb_lane_op_t fc_op(int unsigned half, int unsigned addr_span, bit last,
+                                         int unsigned lane_percent);
+    cmb_lane_op_t op;
+    op       = '0;
+    op.value = random_value();
+    if (last) begin
+      op.retire[half] = 1'b1;
+    end
+    for (int k = 0; k < MULTS; k++) begin
+      op.tgt[k].half = 1'(half);
+      op.tgt[k].bank = 4'(k);
+      for (int l = 0; l < LANES; l++) begin
+        op.tgt[k].lane_en[l] = ($urandom_range(99, 0) < lane_percent);
+        op.tgt[k].addr[l]    = ACC_AW'($urandom_range(addr_span - 1, 0));
+      end
+    end
+    return op;
+  endfunction
+
+  // Items count from their first operation to the retire on their last, so an FC item's earlier
+  // operations start the count and only the last one adds to the retire order.
+  function automatic void stage_update(int p, cmb_lane_op_t op, weights_t weight, bit first = 1'b1,
+                                       int unsigned item_half = 0);
     item_t item;
     item.token      = 1'b0;
-    item.halves     = '0;
+    item.halves     = op.retire;
     stage_valid[p]  = 1'b1;
     stage_op[p]     = op;
     stage_weight[p] = weight;
     for (int m = 0; m < MULTS; m++) begin
-      if (op.tgt[m].valid) begin
-        item.halves[op.tgt[m].half] = 1'b1;
-        for (int l = 0; l < LANES; l++) begin
-          if (op.lane_en[l]) begin
-            model_sum[
-                model_index(p, int'(op.tgt[m].half), int'(op.tgt[m].bank), l, int'(op.tgt[m].addr))]
-                += SUM_W'($signed(weight[l][m]) * $signed(op.value));
-          end
+      for (int l = 0; l < LANES; l++) begin
+        if (op.tgt[m].lane_en[l]) begin
+          model_sum[model_index(p, int'(op.tgt[m].half), int'(op.tgt[m].bank), l,
+                                int'(op.tgt[m].addr[l]))] +=
+              SUM_W'($signed(weight[l][m]) * $signed(op.value));
         end
       end
     end
-    for (int h = 0; h < 2; h++) begin
-      if (item.halves[h]) begin
-        inflight[p][h]++;
+    if (first) begin
+      for (int h = 0; h < 2; h++) begin
+        if ((op.retire == '0) ? (h == item_half) : op.retire[h]) begin
+          inflight[p][h]++;
+        end
       end
     end
-    items[p].push_back(item);
+    if (op.retire != '0) begin
+      items[p].push_back(item);
+    end
   endfunction
 
   function automatic void stage_token_item(int p, int unsigned half);
@@ -372,7 +424,8 @@ module cmb_acc_tb #(
       int unsigned dice;
       dice = $urandom_range(99, 0);
       if (dice < op_percent) begin
-        stage_update(p, random_op(addr_span, half_mode, $urandom_range(100, 20)), random_weights());
+        stage_update(p, lane_op(random_op(addr_span, half_mode, $urandom_range(100, 20))),
+                     random_weights());
       end else if (dice < op_percent + token_percent) begin
         stage_token_item(p, (half_mode == 2) ? $urandom_range(1, 0) : half_mode);
       end
@@ -393,6 +446,7 @@ module cmb_acc_tb #(
     PH_RESET,
     PH_TRAFFIC,
     PH_CHAIN,
+    PH_FC,
     PH_DRAIN,
     PH_SWEEP,
     PH_RELEASE
@@ -438,8 +492,14 @@ module cmb_acc_tb #(
   endfunction
 
   function automatic void add_chain(int unsigned distance, bit bubbles, bit across,
-                                    int unsigned op_percent);
-    add(PH_CHAIN, 0, 0, ACC_DEPTH, 2, op_percent, 0, -1, END_NONE, distance, bubbles, across);
+                                    int unsigned op_percent, bit pw = 1'b0);
+    add(PH_CHAIN, 32'(pw), 0, ACC_DEPTH, 2, op_percent, 0, -1, END_NONE, distance, bubbles, across);
+  endfunction
+
+  function automatic void add_fc(int unsigned cycles, int unsigned addr_span,
+                                 int unsigned half_mode, int unsigned op_percent,
+                                 int read_half = -1);
+    add(PH_FC, 0, cycles, addr_span, half_mode, op_percent, 0, read_half);
   endfunction
 
   function automatic void add_test(string name);
@@ -512,9 +572,50 @@ module cmb_acc_tb #(
           half = phase.across ? (first_half ^ ((k / phase.distance) % 2)) : first_half;
           for (int p = 0; p < NUM_PE; p++) begin
             if (link && ($urandom_range(99, 0) < phase.op_percent)) begin
-              stage_update(p, word_op(half, addr), random_weights());
+              stage_update(p, lane_op(word_op(half, addr, phase.value[0])), random_weights());
             end else if (!link && !phase.bubbles && (ACC_DEPTH > 1)) begin
-              stage_update(p, word_op(half, other), random_weights());
+              stage_update(p, lane_op(word_op(half, other, phase.value[0])), random_weights());
+            end
+          end
+          step();
+        end
+      end
+
+      // FC entry streams. Every PE works through items of its own length, one operation per entry
+      // word, and an item without entry words is one operation that only retires. PEs 0 and 3
+      // take long lists, the others short or empty ones. Open items are finished at the end.
+      PH_FC: begin
+        int unsigned left     [NUM_PE];
+        int unsigned item_half[NUM_PE];
+        bit          empty    [NUM_PE];
+        bit          open;
+        for (int p = 0; p < NUM_PE; p++) begin
+          left[p] = 0;
+        end
+        for (int c = 0; open || (c < phase.cycles); c++) begin
+          open = 1'b0;
+          for (int p = 0; p < NUM_PE; p++) begin
+            if (((c < phase.cycles) && ($urandom_range(
+                    99, 0
+                ) < phase.op_percent)) || ((c >= phase.cycles) && (left[p] != 0))) begin
+              bit first;
+              first = (left[p] == 0);
+              if (first) begin
+                int unsigned words;
+                words = (p % 4 == 0) ? $urandom_range(24, 6) :
+                    (($urandom_range(2, 0) == 0) ? 0 : $urandom_range(2, 1));
+                empty[p] = (words == 0);
+                left[p] = empty[p] ? 1 : words;
+                item_half[p] = (phase.half_mode == 2) ? $urandom_range(1, 0) : phase.half_mode;
+              end
+              stage_update(p, fc_op(item_half[p], phase.addr_span, left[p] == 1, empty[p] ? 0 : 40),
+                           random_weights(), first, item_half[p]);
+              left[p]--;
+            end
+            open = open || (left[p] != 0);
+            if ((phase.read_half >= 0) && (c < phase.cycles)) begin
+              stage_read(p, phase.read_half, $urandom_range(ACC_BANKS - 1, 0), $urandom_range(
+                         ACC_DEPTH - 1, 0));
             end
           end
           step();
@@ -585,6 +686,31 @@ module cmb_acc_tb #(
       end
     end
     add_test("distance");
+
+    // the same, with PW targets: multiplier m on bank m, every lane at one word
+    add(PH_BEGIN);
+    for (int d = 1; d <= 4; d++) begin
+      for (int bubbles = 0; bubbles < 2; bubbles++) begin
+        add_chain(d, 1'(bubbles), 1'b0, 100, 1'b1);
+        add_check_and_release();
+      end
+    end
+    add_test("pw_distance");
+
+    // FC entry words with a word per lane, items of very different lengths per PE, empty items,
+    // and fire reading the other half meanwhile
+    add(PH_BEGIN);
+    for (int round = 0; round < 6; round++) begin
+      add_fc(150, ((round % 2 == 0) && (ACC_DEPTH > 2)) ? 2 : ACC_DEPTH, 2, 50 + 10 * round);
+      add_check_and_release();
+    end
+    for (int half = 0; half < 2; half++) begin
+      add_traffic(60, ACC_DEPTH, half, 80, 0);
+      add(PH_DRAIN);
+      add_fc(200, ACC_DEPTH, 1 - half, 90, half);
+      add_check_and_release();
+    end
+    add_test("fc_lanes");
 
     // the same sum with links missing at random, as in a depthwise stream
     add(PH_BEGIN);

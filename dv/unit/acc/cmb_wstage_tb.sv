@@ -11,10 +11,10 @@ module cmb_wstage_tb #(
   typedef logic [LANES-1:0][MULTS-1:0][7:0] weights_t;
 
   typedef struct {
-    bit         token;
-    bit         token_half;
-    cmb_pe_op_t op;
-    weights_t   weight;
+    bit           token;
+    bit           token_half;
+    cmb_lane_op_t op;
+    weights_t     weight;
   } expect_t;
 
   // CLOCK AND RESET
@@ -32,17 +32,19 @@ module cmb_wstage_tb #(
   cmb_wrd_if #(.NUM_PE(NUM_PE)) wrd ();
   cmb_pe_if #(.NUM_PE(NUM_PE)) pe ();
   cmb_desc_t desc;
+  logic [8:0] stat_macs;
 
   cmb_wstage #(
     .NUM_PE(NUM_PE)
   ) u_dut (
-    .clk  (clk),
-    .rst_n(rst_n),
-    .flush(flush),
-    .desc (desc),
-    .issue(issue),
-    .wrd  (wrd),
-    .pe   (pe)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .flush    (flush),
+    .desc     (desc),
+    .issue    (issue),
+    .wrd      (wrd),
+    .pe       (pe),
+    .stat_macs(stat_macs)
   );
 
   // WEIGHT BANK MODEL
@@ -82,28 +84,61 @@ module cmb_wstage_tb #(
     $error("%s", text);
   endfunction
 
-  function automatic weights_t unpack_int8(logic [WGT_WORD_W-1:0] word);
+  // INT8: byte 9 l + m. INT4: nibble 36 (c mod 2) + 9 l + m, sign-extended.
+  function automatic weights_t unpack(logic [WGT_WORD_W-1:0] word, bit int4, bit parity);
     weights_t weight;
     for (int l = 0; l < LANES; l++) begin
       for (int m = 0; m < MULTS; m++) begin
-        weight[l][m] = word[8*(9*l+m)+:8];
+        if (int4) begin
+          int n;
+          n            = 36 * int'(parity) + 9 * l + m;
+          weight[l][m] = {{4{word[4*n+3]}}, word[4*n+:4]};
+        end else begin
+          weight[l][m] = word[8*(9*l+m)+:8];
+        end
       end
     end
     return weight;
+  endfunction
+
+  // Targets shared by the lanes become one address per lane, enabled on the item's lanes.
+  function automatic cmb_lane_op_t expected_op(cmb_pe_op_t op);
+    cmb_lane_op_t result;
+    result       = '0;
+    result.value = op.value;
+    for (int m = 0; m < MULTS; m++) begin
+      result.tgt[m].half = op.tgt[m].half;
+      result.tgt[m].bank = op.tgt[m].bank;
+      for (int l = 0; l < LANES; l++) begin
+        result.tgt[m].addr[l]    = op.tgt[m].addr;
+        result.tgt[m].lane_en[l] = op.tgt[m].valid && op.lane_en[l];
+      end
+      if (op.tgt[m].valid) begin
+        result.retire[op.tgt[m].half] = 1'b1;
+      end
+    end
+    return result;
   endfunction
 
   initial
     forever begin
       @(posedge clk);
       issue_taken = issue.valid & issue.ready;
+      if (rst_n && (stat_macs !== '0)) begin
+        fail("FC entry count outside FC mode");
+      end
       if (rst_n) begin
         for (int p = 0; p < NUM_PE; p++) begin
           if (issue_taken[p]) begin
             expect_t item;
-            item.token      = issue.item[p].token;
+            item.token = issue.item[p].token;
             item.token_half = issue.item[p].token_half;
-            item.op         = issue.item[p].op;
-            item.weight     = unpack_int8(bank_word[p][issue.item[p].sub][issue.item[p].waddr]);
+            item.op = expected_op(issue.item[p].op);
+            item.weight = unpack(
+                bank_word[p][issue.item[p].sub][issue.item[p].waddr],
+                desc.ctrl.int4,
+                issue.item[p].nibble
+            );
             expected[p].push_back(item);
           end
           if (pe.valid[p] || pe.token[p]) begin
@@ -120,8 +155,8 @@ module cmb_wstage_tb #(
                 if (!pe.token[p] || pe.valid[p] || (pe.token_half[p] != item.token_half)) begin
                   fail($sformatf("PE %0d: expected token of half %0d", p, item.token_half));
                 end
-              end else if (!pe.valid[p] || pe.token[p] || (pe.op[p] != item.op) ||
-                         (pe.weight[p] != item.weight)) begin
+              end else if (!pe.valid[p] || pe.token[p] || (pe.op[p] !== item.op) ||
+                         (pe.weight[p] !== item.weight)) begin
                 fail($sformatf("PE %0d: operation or weights differ from the issued item", p));
               end
             end
@@ -161,6 +196,7 @@ module cmb_wstage_tb #(
     end else begin
       item.sub        = 1'($urandom);
       item.waddr      = WGT_AW'($urandom);
+      item.nibble     = 1'($urandom);
       item.op.lane_en = 4'($urandom);
       item.op.value   = 8'($urandom);
       for (int m = 0; m < MULTS; m++) begin
@@ -292,6 +328,24 @@ module cmb_wstage_tb #(
     finish_test("flush", errors_before);
   endtask
 
+  // Both nibble halves of random words, whose nibbles take every value from -8 to 7.
+  task automatic test_int4();
+    int unsigned errors_before;
+    errors_before  = errors;
+    desc.ctrl.int4 = 1'b1;
+    repeat (2) @(posedge clk);
+    #1;
+    for (int round = 0; round < 3; round++) begin
+      grant_percent = 40 + 30 * round;
+      traffic(400, 80, 10);
+      drain();
+    end
+    desc.ctrl.int4 = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    finish_test("int4", errors_before);
+  endtask
+
   initial begin
     errors            = 0;
     outputs_checked   = 0;
@@ -321,6 +375,7 @@ module cmb_wstage_tb #(
     test_random_grants();
     test_throughput();
     test_flush();
+    test_int4();
 
     if (outputs_checked == 0) begin
       fail("no output was checked");
