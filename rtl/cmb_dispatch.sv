@@ -19,6 +19,9 @@ module cmb_dispatch
 
   // SWEEPS
   disp_job_t                                   job_info;
+  disp_pw_t                                    pw_info;
+  disp_fc_t                                    fc_info;
+  logic        [    GROUPS-1:0][   NUM_PE-1:0] pw_members;
   logic                                        fetch_start;
   logic        [   WORDS_W-1:0]                fetch_words;
   logic        [  SWEEPS_W-1:0]                fetch_sweeps;
@@ -31,7 +34,9 @@ module cmb_dispatch
   logic                                        ev_valid;
   logic                                        ev_ready;
   disp_event_t                                 ev;
+  logic        [EVT_WORD_W-1:0]                ev_word;
   logic                                        stall_input;
+  logic                                        job_finished;
 
   // BUFFER READS
   logic                                        rd_valid;
@@ -41,19 +46,48 @@ module cmb_dispatch
   logic                                        rd_rvalid;
 
   // TARGETS AND ISSUE
+  logic                                        mode_pw;
+  logic                                        mode_fc;
   logic        [           1:0]                busy;
-  logic                                        conv_valid;
   logic        [    NUM_PE-1:0]                issue_ready;
+  logic                                        conv_ev_valid;
+  logic                                        conv_ev_ready;
+  logic                                        conv_valid;
   cmb_issue_t                                  issue_item;
   logic                                        event_issued;
   logic                                        token_issued;
   logic        [           1:0]                issue_halves;
   logic        [    MACS_W-1:0]                issue_macs;
+  logic                                        conv_hazard_wait;
+  logic                                        conv_weight_wait;
+  logic                                        fc_ev_valid;
+  logic                                        fc_ev_ready;
+  logic                                        fc_valid;
+  cmb_issue_t                                  fc_item;
+  logic                                        fc_event_issued;
+  logic                                        fc_token_issued;
+  logic                                        fc_hazard_wait;
+  logic                                        fc_weight_wait;
+  logic                                        pw_ev_valid;
+  logic                                        pw_ev_ready;
+  logic        [           1:0][   TAKE_W-1:0] pw_take;
+  logic                                        pw_token_queued;
+  logic                                        pw_token_half;
+  logic        [    NUM_PE-1:0]                pw_valid;
+  cmb_issue_t  [    NUM_PE-1:0]                pw_items;
+  logic        [           2:0]                pw_events_issued;
+  logic        [    MACS_W-1:0]                pw_macs;
+  logic                                        pw_hazard_wait;
+  logic                                        pw_weight_wait;
+  logic                                        pw_idle;
   logic                                        hazard_wait;
   logic                                        weight_wait;
 
   // HAZARDS
-  logic        [           1:0][   NUM_PE-1:0] take;
+  logic        [           1:0][   TAKE_W-1:0] take;
+  logic                                        token_queued;
+  logic                                        token_half;
+  logic        [    NUM_PE-1:0]                token_pes;
   logic        [           1:0][   NUM_PE-1:0] retire;
   logic        [           1:0]                release_half;
   logic        [           1:0]                fire_ready;
@@ -64,6 +98,7 @@ module cmb_dispatch
   logic                                        fetch_idle;
   logic                                        fetch_overrun;
   logic                                        conv_empty;
+  logic                                        fc_empty;
   logic        [           1:0][PENDING_W-1:0] pending;
   // verilator lint_on UNUSEDSIGNAL
 
@@ -79,8 +114,12 @@ module cmb_dispatch
     .job_valid       (tile.job_valid),
     .job_ready       (tile.job_ready),
     .job             (tile.job),
-    .job_finished    (token_issued),
+    .job_finished    (job_finished),
+    .drained         (pw_idle),
     .job_info        (job_info),
+    .pw_info         (pw_info),
+    .fc_info         (fc_info),
+    .pw_members      (pw_members),
     .fetch_start     (fetch_start),
     .fetch_words     (fetch_words),
     .fetch_sweeps    (fetch_sweeps),
@@ -93,6 +132,7 @@ module cmb_dispatch
     .ev_valid        (ev_valid),
     .ev_ready        (ev_ready),
     .ev              (ev),
+    .ev_word         (ev_word),
     .stall_input     (stall_input)
   );
 
@@ -122,15 +162,23 @@ module cmb_dispatch
     .word_pop  (word_pop)
   );
 
-  assign rd_ready     = buf_rd.ready;
-  assign rd_rvalid    = buf_rd.rvalid;
-  assign buf_rd.valid = rd_valid;
-  assign buf_rd.write = 1'b0;
-  assign buf_rd.bank  = rd_bank;
-  assign buf_rd.addr  = rd_addr;
-  assign buf_rd.wdata = '0;
+  assign rd_ready      = buf_rd.ready;
+  assign rd_rvalid     = buf_rd.rvalid;
+  assign buf_rd.valid  = rd_valid;
+  assign buf_rd.write  = 1'b0;
+  assign buf_rd.bank   = rd_bank;
+  assign buf_rd.addr   = rd_addr;
+  assign buf_rd.wdata  = '0;
 
   // TARGETS AND ISSUE
+  // The mode changes only at a layer start, after the PW groups have drained.
+  assign mode_pw       = (job_info.mode == MODE_PW);
+  assign mode_fc       = (job_info.mode == MODE_FC);
+  assign conv_ev_valid = ev_valid && !mode_pw && !mode_fc;
+  assign fc_ev_valid   = ev_valid && mode_fc;
+  assign pw_ev_valid   = ev_valid && mode_pw;
+  assign ev_ready      = mode_pw ? pw_ev_ready : (mode_fc ? fc_ev_ready : conv_ev_ready);
+
   cmb_dispatch_conv #(
     .NUM_PE(NUM_PE)
   ) u_conv (
@@ -138,8 +186,8 @@ module cmb_dispatch
     .rst_n       (rst_n),
     .flush       (flush),
     .job_info    (job_info),
-    .ev_valid    (ev_valid),
-    .ev_ready    (ev_ready),
+    .ev_valid    (conv_ev_valid),
+    .ev_ready    (conv_ev_ready),
     .ev          (ev),
     .busy        (busy),
     .issue_valid (conv_valid),
@@ -149,21 +197,106 @@ module cmb_dispatch
     .token_issued(token_issued),
     .issue_halves(issue_halves),
     .issue_macs  (issue_macs),
-    .hazard_wait (hazard_wait),
-    .weight_wait (weight_wait),
+    .hazard_wait (conv_hazard_wait),
+    .weight_wait (conv_weight_wait),
     .empty       (conv_empty)
   );
 
+  cmb_dispatch_fc #(
+    .NUM_PE(NUM_PE)
+  ) u_fc (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .flush       (flush),
+    .job_info    (job_info),
+    .fc_info     (fc_info),
+    .ev_valid    (fc_ev_valid),
+    .ev_ready    (fc_ev_ready),
+    .ev          (ev),
+    .busy        (busy),
+    .issue_valid (fc_valid),
+    .issue_ready (issue_ready),
+    .issue_item  (fc_item),
+    .event_issued(fc_event_issued),
+    .token_issued(fc_token_issued),
+    .hazard_wait (fc_hazard_wait),
+    .weight_wait (fc_weight_wait),
+    .empty       (fc_empty)
+  );
+
+  cmb_dispatch_pw #(
+    .NUM_PE(NUM_PE)
+  ) u_pw (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush        (flush),
+    .job_info     (job_info),
+    .pw_info      (pw_info),
+    .members      (pw_members),
+    .ev_valid     (pw_ev_valid),
+    .ev_ready     (pw_ev_ready),
+    .ev           (ev),
+    .ev_word      (ev_word),
+    .busy         (busy),
+    .take         (pw_take),
+    .token_queued (pw_token_queued),
+    .token_half   (pw_token_half),
+    .issue_valid  (pw_valid),
+    .issue_ready  (issue_ready),
+    .issue_item   (pw_items),
+    .events_issued(pw_events_issued),
+    .issue_macs   (pw_macs),
+    .hazard_wait  (pw_hazard_wait),
+    .weight_wait  (pw_weight_wait),
+    .idle         (pw_idle)
+  );
+
   assign issue_ready = issue.ready;
-  assign issue.valid = {NUM_PE{conv_valid}};
 
   for (genvar p = 0; p < NUM_PE; p++) begin : g_pe
-    assign issue.item[p] = issue_item;
+    always_comb begin
+      if (mode_pw) begin
+        issue.valid[p] = pw_valid[p];
+        issue.item[p]  = pw_items[p];
+      end else if (mode_fc) begin
+        issue.valid[p] = fc_valid;
+        issue.item[p]  = fc_item;
+      end else begin
+        issue.valid[p] = conv_valid;
+        issue.item[p]  = issue_item;
+      end
+    end
   end
 
+  assign hazard_wait = conv_hazard_wait || fc_hazard_wait || pw_hazard_wait;
+  assign weight_wait = conv_weight_wait || fc_weight_wait || pw_weight_wait;
+
   // HAZARDS
-  assign take[0]           = {NUM_PE{event_issued && issue_halves[0]}};
-  assign take[1]           = {NUM_PE{event_issued && issue_halves[1]}};
+  // CONV and FC operations are counted as they enter the PE queues, PW events as they enter a
+  // group queue, once for every PE of the group.
+  localparam logic [TAKE_W-1:0] ALL_PES = TAKE_W'(NUM_PE);
+
+  always_comb begin
+    take = pw_take;
+    if (event_issued) begin
+      take[0] = issue_halves[0] ? ALL_PES : '0;
+      take[1] = issue_halves[1] ? ALL_PES : '0;
+    end else if (fc_event_issued) begin
+      take[job_info.half] = ALL_PES;
+    end
+  end
+
+  assign token_queued = token_issued || fc_token_issued || pw_token_queued;
+  assign token_half   = mode_pw ? pw_token_half : job_info.half;
+  always_comb begin
+    token_pes = '0;
+    for (int k = 0; k < GROUPS; k++) begin
+      token_pes = token_pes | pw_members[k];
+    end
+    if (!mode_pw) token_pes = '1;
+  end
+
+  assign job_finished      = token_queued;
   assign retire            = hazard.retire;
   assign release_half      = hazard.release_half;
   assign hazard.fire_ready = fire_ready;
@@ -175,8 +308,9 @@ module cmb_dispatch
     .rst_n            (rst_n),
     .flush            (flush),
     .take             (take),
-    .token_issue      (token_issued),
-    .token_half       (job_info.half),
+    .token_issue      (token_queued),
+    .token_half       (token_half),
+    .token_pes        (token_pes),
     .busy             (busy),
     .retire           (retire),
     .token_arrive     (hazard.token),
@@ -189,7 +323,7 @@ module cmb_dispatch
   // DONE AND COUNTERS
   // Registered, so they follow the issue by one cycle.
   logic              done_q;
-  logic              stat_event_q;
+  logic [       2:0] stat_event_q;
   logic [MACS_W-1:0] stat_macs_q;
   logic              stat_stall_hazard_q;
   logic              stat_stall_weight_q;
@@ -198,15 +332,15 @@ module cmb_dispatch
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       done_q              <= 1'b0;
-      stat_event_q        <= 1'b0;
+      stat_event_q        <= '0;
       stat_macs_q         <= '0;
       stat_stall_hazard_q <= 1'b0;
       stat_stall_weight_q <= 1'b0;
       stat_stall_input_q  <= 1'b0;
     end else begin
-      done_q              <= token_issued;
-      stat_event_q        <= event_issued;
-      stat_macs_q         <= event_issued ? issue_macs : '0;
+      done_q              <= token_queued;
+      stat_event_q        <= mode_pw ? pw_events_issued : 3'(event_issued || fc_event_issued);
+      stat_macs_q         <= mode_pw ? pw_macs : (event_issued ? issue_macs : '0);
       stat_stall_hazard_q <= hazard_wait;
       stat_stall_weight_q <= weight_wait;
       stat_stall_input_q  <= stall_input;

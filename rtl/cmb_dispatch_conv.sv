@@ -7,7 +7,10 @@ module cmb_dispatch_conv
   input logic      clk,
   input logic      rst_n,
   input logic      flush,
+  // verilator lint_off UNUSEDSIGNAL
+  // Each target pipeline reads its own fields of the job.
   input disp_job_t job_info,
+  // verilator lint_on UNUSEDSIGNAL
 
   // EVENTS
   input  logic        ev_valid,
@@ -37,6 +40,7 @@ module cmb_dispatch_conv
     logic                     live;          // a real event, not a token or null filler
     logic signed [7:0]        value;
     logic [WGT_AW-1:0]        waddr;
+    logic                     nibble;
     logic                     row_near;
     logic signed [NEAR_W-1:0] row_dist;
     logic                     col_near;
@@ -51,6 +55,7 @@ module cmb_dispatch_conv
     logic                    token;
     logic signed [7:0]       value;
     logic [WGT_AW-1:0]       waddr;
+    logic                    nibble;
     logic [2:0]              row_ok;
     logic [2:0]              row_half;
     logic [2:0][LOCAL_W-1:0] row_local;
@@ -123,7 +128,8 @@ module cmb_dispatch_conv
       s2_q.token        <= s1_q.token;
       s2_q.live         <= !s1_q.token && (s1_q.evt.value != '0);
       s2_q.value        <= s1_q.evt.value;
-      s2_q.waddr        <= s1_q.waddr_base + s1_q.evt.chan[WGT_AW-1:0];
+      s2_q.waddr        <= s1_q.waddr_base + (job_info.int4 ? s1_q.evt.chan[WGT_AW:1] : s1_q.evt.chan[WGT_AW-1:0]);
+      s2_q.nibble       <= job_info.int4 && s1_q.evt.chan[0];
       s2_q.row_near     <= fits_near(row_sum[COORD_W-1:NEAR_W-1]);
       s2_q.row_dist     <= row_sum[NEAR_W-1:0];
       s2_q.col_near     <= fits_near(col_sum[COORD_W-1:NEAR_W-1]);
@@ -177,6 +183,7 @@ module cmb_dispatch_conv
       s3_q.token        <= s2_q.token;
       s3_q.value        <= s2_q.value;
       s3_q.waddr        <= s2_q.waddr;
+      s3_q.nibble       <= s2_q.nibble;
       s3_q.row_ok       <= row_ok;
       s3_q.row_half     <= row_spill ^ {3{job_info.half}};
       s3_q.row_local    <= row_local;
@@ -229,6 +236,7 @@ module cmb_dispatch_conv
     item.sub        = job_info.weight_sub;
     if (!s3_q.token) begin
       item.waddr      = s3_q.waddr;
+      item.nibble     = s3_q.nibble;
       item.op.lane_en = '1;
       item.op.value   = s3_q.value;
       item.op.tgt     = targets;

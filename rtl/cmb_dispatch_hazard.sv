@@ -9,10 +9,11 @@ module cmb_dispatch_hazard
   input logic flush,
 
   // DISPATCH
-  input  logic [1:0][NUM_PE-1:0] take,         // PEs queueing an operation that reaches half h
-  input  logic                   token_issue,
-  input  logic                   token_half,
-  output logic [1:0]             busy,
+  input  logic [       1:0][TAKE_W-1:0] take,         // PE operations that entered a queue for half h
+  input  logic                          token_issue,
+  input  logic                          token_half,
+  input  logic [NUM_PE-1:0]             token_pes,    // PEs that will return the token
+  output logic [       1:0]             busy,
 
   // ACCUMULATOR AND FIRE
   input  logic [       1:0][   NUM_PE-1:0] retire,
@@ -35,6 +36,7 @@ module cmb_dispatch_hazard
   endfunction
 
   logic [1:0]                busy_q;
+  logic [1:0][   NUM_PE-1:0] expected_q;
   logic [1:0][   NUM_PE-1:0] arrived_q;
   logic [1:0][PENDING_W-1:0] pending_q;
 
@@ -45,9 +47,11 @@ module cmb_dispatch_hazard
     // BUSY FROM TOKEN TO RELEASE
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
-        busy_q[h] <= 1'b0;
+        busy_q[h]     <= 1'b0;
+        expected_q[h] <= '0;
       end else if (token_issue && (token_half == HALF)) begin
-        busy_q[h] <= 1'b1;
+        busy_q[h]     <= 1'b1;
+        expected_q[h] <= token_pes;
       end else if (release_half[h]) begin
         busy_q[h] <= 1'b0;
       end
@@ -58,8 +62,7 @@ module cmb_dispatch_hazard
       if (!rst_n || flush) begin
         arrived_q[h] <= '0;
       end else begin
-        arrived_q[h] <= (release_half[h] ? '0 : arrived_q[h])
-            | (token_arrive & ~(token_arrive_half ^ {NUM_PE{HALF}}));
+        arrived_q[h] <= (release_half[h] ? '0 : arrived_q[h]) | (token_arrive & ~(token_arrive_half ^{NUM_PE{HALF}}));
       end
     end
 
@@ -68,11 +71,12 @@ module cmb_dispatch_hazard
       if (!rst_n || flush) begin
         pending_q[h] <= '0;
       end else begin
-        pending_q[h] <= pending_q[h] + PENDING_W'(count_pes(take[h])) - PENDING_W'(count_pes(retire[h]));
+        pending_q[h] <= pending_q[h] + PENDING_W'(take[h]) - PENDING_W'(count_pes(retire[h]));
       end
     end
 
-    assign fire_ready[h] = busy_q[h] && (&arrived_q[h]) && (pending_q[h] == '0);
+    // PEs outside the PW groups never see the token.
+    assign fire_ready[h] = busy_q[h] && ((arrived_q[h] & expected_q[h]) == expected_q[h]) && (pending_q[h] == '0);
 
   end
 

@@ -15,6 +15,12 @@ package cmb_dispatch_pkg;
   localparam int SWEEPS_W = 8;  // filter groups times passes
   localparam int PENDING_W = 12;  // operations in flight per half
   localparam int FETCH_DEPTH = 4;  // buffer words requested ahead
+  localparam int GROUPS = 4;  // PE groups in PW mode
+  localparam int GROUP_DEPTH = 8;  // buffer words per group queue
+  localparam int PITCH_W = 7;  // positions per tile row in PW mode
+  localparam int SLICE_MACS_W = 10;  // products of one PW group issue, 0 to 576
+  localparam int TAKE_W = 9;  // operations queued in one cycle for one half
+  localparam int FC_INDEX_W = 24;  // (y in_w + x) in_c + c below 4096 x 4096
 
   // STAGE RECORDS
   // An event with the sweep values that its target computation needs.
@@ -33,6 +39,8 @@ package cmb_dispatch_pkg;
   // Values of the running job that the target pipeline reads. Layer fields are copied here at the
   // job start, so that no path runs from the descriptor into the pipeline.
   typedef struct packed {
+    cmb_mode_e          mode;
+    logic               int4;
     logic               half;
     logic               stride2;
     logic               weight_sub;
@@ -42,6 +50,43 @@ package cmb_dispatch_pkg;
     logic [LIMIT_W-1:0] row_limit;   // local rows that exist, spill rows included
     logic [LIMIT_W-1:0] col_limit;
   } disp_job_t;
+
+  // PW values of the job. Only the origins and the product count differ between jobs of a layer.
+  typedef struct packed {
+    logic signed [NEAR_W-1:0] row_origin;  // output row of frame row 0 times the stride, saturated
+    logic signed [NEAR_W-1:0] col_origin;
+    logic                     pool2;       // deal whole 2x2 windows
+    logic [PITCH_W-1:0]       pitch;       // positions or windows per tile row
+    logic [2:0]               groups;      // E
+    logic [3:0]               mults;       // multipliers with a filter, ceil(F / 4)
+    logic [4:0]               group_pes;   // G
+    logic [SLICE_MACS_W-1:0]  macs;        // existing filters of the slice
+  } disp_pw_t;
+
+  // FC values of the layer.
+  typedef struct packed {
+    logic [7:0]        in_w;
+    logic [12:0]       in_c;
+    logic [31:0]       inputs;    // fc_inputs
+    logic [WGT_AW-1:0] ptr_base;
+  } disp_fc_t;
+
+  // A buffer word in a PW group queue. Slot data is the same for every group and the mask picks
+  // the group's own events.
+  typedef struct packed {
+    logic [WGT_AW-1:0] waddr;
+    logic              nibble;
+    logic signed [7:0] value;
+    logic [ACC_AW-1:0] word;
+  } pw_slot_t;
+
+  typedef struct packed {
+    logic                        token;
+    logic                        half;
+    logic [SLICE_MACS_W-1:0]     macs;
+    logic [EVT_PER_WORD-1:0]     mask;
+    pw_slot_t [EVT_PER_WORD-1:0] slots;
+  } pw_entry_t;
 
   // CONSTANT TABLES
   typedef logic [LOCAL_LIMIT-1:0][1:0] mod3_table_t;

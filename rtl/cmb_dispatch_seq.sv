@@ -14,11 +14,15 @@ module cmb_dispatch_seq
   // verilator lint_on UNUSEDSIGNAL
 
   // JOBS
-  input  logic                   job_valid,
-  output logic                   job_ready,
-  input  cmb_pkg::cmb_tile_job_t job,
-  input  logic                   job_finished,  // the job's tokens were issued
-  output disp_job_t              job_info,
+  input  logic                                            job_valid,
+  output logic                                            job_ready,
+  input  cmb_pkg::cmb_tile_job_t                          job,
+  input  logic                                            job_finished,  // the job's tokens were queued
+  input  logic                                            drained,       // no PW group holds an item
+  output disp_job_t                                       job_info,
+  output disp_pw_t                                        pw_info,
+  output disp_fc_t                                        fc_info,
+  output logic                   [GROUPS-1:0][NUM_PE-1:0] pw_members,    // PEs of each PW group
 
   // FETCH
   output logic                           fetch_start,
@@ -32,10 +36,11 @@ module cmb_dispatch_seq
   output logic                           word_pop,
 
   // EVENTS
-  output logic        ev_valid,
-  input  logic        ev_ready,
-  output disp_event_t ev,
-  output logic        stall_input
+  output logic                                  ev_valid,
+  input  logic                                  ev_ready,
+  output disp_event_t                           ev,
+  output logic        [cmb_pkg::EVT_WORD_W-1:0] ev_word,     // the whole word, for PW
+  output logic                                  stall_input
 );
 
   import cmb_pkg::*;
@@ -44,8 +49,9 @@ module cmb_dispatch_seq
   localparam int SLICE_CH = NUM_PE * CH_PER_PE;
   localparam logic signed [COORD_W-1:0] KERNEL_STEP = COORD_W'(3);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PH_IDLE,
+    PH_DRAIN,  // a new layer waits for the PW groups of the last one
     PH_SETUP,  // job values
     PH_START,  // first sweep and fetch
     PH_RUN
@@ -64,7 +70,8 @@ module cmb_dispatch_seq
       phase_q <= PH_IDLE;
     end else begin
       unique case (phase_q)
-        PH_IDLE:  if (accept) phase_q <= PH_SETUP;
+        PH_IDLE:  if (accept) phase_q <= job.first_of_layer ? PH_DRAIN : PH_SETUP;
+        PH_DRAIN: if (drained) phase_q <= PH_SETUP;
         PH_SETUP: phase_q <= PH_START;
         PH_START: phase_q <= PH_RUN;
         PH_RUN:   if (job_finished) phase_q <= PH_IDLE;
@@ -79,33 +86,37 @@ module cmb_dispatch_seq
     end
   end
 
-  // The layer start matters to other units only.
+  // The layer start is read from the offered job.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_first;
   assign unused_first = job_q.first_of_layer;
   // verilator lint_on UNUSEDSIGNAL
 
   // JOB VALUES
-  logic        [         2:0] ksize;
-  logic signed [ COORD_W-1:0] frame_row;
-  logic signed [ COORD_W-1:0] frame_col;
-  logic        [ COORD_W-1:0] first_row_scaled;
-  logic        [ COORD_W-1:0] first_col_scaled;
-  logic        [         8:0] rows_with_spill;
-  logic        [SWEEPS_W-1:0] slice_sweeps;
-  logic        [ COORD_W-1:0] slice_first_filter;
+  logic        [             2:0] ksize;
+  logic signed [     COORD_W-1:0] frame_row;
+  logic signed [     COORD_W-1:0] frame_col;
+  logic        [     COORD_W-1:0] first_row_scaled;
+  logic        [     COORD_W-1:0] first_col_scaled;
+  logic        [             8:0] rows_with_spill;
+  logic        [    SWEEPS_W-1:0] slice_sweeps;
+  logic        [     COORD_W-1:0] slice_first_filter;
+  logic                           conv_mode;
+  logic                           pw_mode;
+  logic                           int4;
 
-  logic signed [ COORD_W-1:0] row_origin_q;  // row base of the first pass
-  logic signed [ COORD_W-1:0] col_origin_q;
-  logic        [ WORDS_W-1:0] words_q;
-  logic        [         2:0] last_slot_q;
-  logic        [SWEEPS_W-1:0] sweeps_q;
-  logic        [SWEEPS_W-1:0] slice_sweeps_q;
-  logic signed [ COORD_W-1:0] slice_filters_q;  // filters from the slice's first on
+  logic signed [     COORD_W-1:0] row_origin_q;  // row base of the first pass
+  logic signed [     COORD_W-1:0] col_origin_q;
+  logic        [     WORDS_W-1:0] words_q;
+  logic        [             2:0] last_slot_q;
+  logic        [    SWEEPS_W-1:0] sweeps_q;
+  logic        [    SWEEPS_W-1:0] slice_sweeps_q;
+  logic signed [     COORD_W-1:0] slice_filters_q;  // filters from the slice's first on
+  logic        [      WGT_AW-1:0] step_q;  // weight words per channel sweep
+  logic        [SLICE_MACS_W-1:0] slice_ch_q;  // PW: G F
 
   // Tile rows or columns that exist: min(size, extent - first), within 0 to LOCAL_LIMIT.
-  function automatic logic [LIMIT_W-1:0] local_limit(logic [8:0] size, logic [15:0] extent,
-                                                     logic [15:0] first);
+  function automatic logic [LIMIT_W-1:0] local_limit(logic [8:0] size, logic [15:0] extent, logic [15:0] first);
     logic signed [17:0] avail;
     logic        [ 8:0] bound;
     avail = $signed({2'b00, extent}) - $signed({2'b00, first});
@@ -125,7 +136,10 @@ module cmb_dispatch_seq
   assign first_row_scaled   = desc.ctrl.stride2 ? COORD_W'({job_q.out_row, 1'b0}) : COORD_W'(job_q.out_row);
   assign first_col_scaled   = desc.ctrl.stride2 ? COORD_W'({job_q.out_col, 1'b0}) : COORD_W'(job_q.out_col);
   assign rows_with_spill    = {1'b0, job_q.rows} + (job_q.spill ? 9'(ksize - 3'd1) : 9'd0);
-  assign slice_sweeps       = SWEEPS_W'(job_q.slice * (geom.groups * geom.passes));
+  assign conv_mode          = (desc.ctrl.mode == MODE_CONV);
+  assign pw_mode            = (desc.ctrl.mode == MODE_PW);
+  assign int4               = desc.ctrl.int4 && (conv_mode || pw_mode);
+  assign slice_sweeps       = conv_mode ? SWEEPS_W'(job_q.slice * (geom.groups * geom.passes)) : SWEEPS_W'(job_q.slice);
   assign slice_first_filter = COORD_W'(job_q.slice * SLICE_CH);
 
   always_ff @(posedge clk) begin
@@ -134,14 +148,21 @@ module cmb_dispatch_seq
       col_origin_q    <= frame_col + COORD_W'(desc.ctrl.pad) - first_col_scaled;
       words_q         <= WORDS_W'(({1'b0, job_q.events} + 17'd7) >> 3);
       last_slot_q     <= job_q.events[2:0] - 3'd1;
-      sweeps_q        <= SWEEPS_W'(job_q.groups * geom.passes);
+      sweeps_q        <= conv_mode ? SWEEPS_W'(job_q.groups * geom.passes) : SWEEPS_W'(1);
       slice_sweeps_q  <= slice_sweeps;
       slice_filters_q <= COORD_W'(desc.out_c) - slice_first_filter;
+      step_q          <= int4 ? WGT_AW'((desc.in_c + 16'd1) >> 1) : desc.in_c[WGT_AW-1:0];
+      slice_ch_q      <= SLICE_MACS_W'(desc.groups_g * desc.pe_filters);
     end
   end
 
+  // The mode steers the issue ports, so it leaves reset as CONV.
   always_ff @(posedge clk) begin
-    if (phase_q == PH_SETUP) begin
+    if (!rst_n) begin
+      job_info.mode <= MODE_CONV;
+    end else if (phase_q == PH_SETUP) begin
+      job_info.mode       <= desc.ctrl.mode;
+      job_info.int4       <= int4;
       job_info.half       <= job_q.half;
       job_info.stride2    <= desc.ctrl.stride2;
       job_info.weight_sub <= desc.weight_sub;
@@ -150,6 +171,75 @@ module cmb_dispatch_seq
       job_info.tile_w3    <= geom.tile_w3[ACC_AW-1:0];
       job_info.row_limit  <= local_limit(rows_with_spill, desc.out_h, job_q.out_row);
       job_info.col_limit  <= local_limit({1'b0, job_q.cols}, desc.out_w, job_q.out_col);
+    end
+  end
+
+  // PW AND FC VALUES
+  logic                      pool2;
+  logic                      pool3;
+  logic        [        2:0] group_count;
+  logic signed [COORD_W-1:0] slice_left;  // filters of the slice and above
+  logic signed [COORD_W-1:0] slice_first_q;  // first filter of the slice
+  logic        [       15:0] out_c_q;
+
+  // Origins far outside the frame are cut to values that still miss every event.
+  function automatic logic signed [NEAR_W-1:0] saturate(logic signed [COORD_W-1:0] value);
+    if (value > COORD_W'((1 << (NEAR_W - 1)) - 1)) begin
+      return NEAR_W'((1 << (NEAR_W - 1)) - 1);
+    end else if (value < -COORD_W'(1 << (NEAR_W - 1))) begin
+      return NEAR_W'(-(1 << (NEAR_W - 1)));
+    end
+    return value[NEAR_W-1:0];
+  endfunction
+
+  assign pool2       = (desc.ctrl.pool == POOL_2X2);
+  assign pool3       = (desc.ctrl.pool == POOL_3X3);
+  assign group_count = (desc.groups_e == '0) ? 3'd1 : desc.groups_e;
+  assign slice_left  = COORD_W'(out_c_q) - slice_first_q;
+
+  always_ff @(posedge clk) begin
+    if (phase_q == PH_SETUP) begin
+      pw_info.pool2     <= pool2;
+      pw_info.pitch     <= pool2 ? PITCH_W'(desc.tile_w >> 1) : PITCH_W'(desc.tile_w + 8'(pool3));
+      pw_info.groups    <= group_count;
+      pw_info.mults     <= 4'((desc.pe_filters + 6'd3) >> 2);
+      pw_info.group_pes <= desc.groups_g;
+      out_c_q           <= desc.out_c;
+      fc_info.in_w      <= desc.in_w[7:0];
+      fc_info.in_c      <= desc.in_c[12:0];
+      fc_info.inputs    <= desc.fc_inputs;
+      fc_info.ptr_base  <= desc.fc_ptr_base;
+    end
+    // The product count follows the slice's first filter by a cycle, still well ahead of the
+    // first word.
+    if (phase_q == PH_START) begin
+      pw_info.row_origin <= saturate(row_origin_q);
+      pw_info.col_origin <= saturate(col_origin_q);
+      slice_first_q      <= COORD_W'(job_q.slice * slice_ch_q);
+    end
+    if (phase_q == PH_RUN) begin
+      if (slice_left <= 0) begin
+        pw_info.macs <= '0;
+      end else if (slice_left >= COORD_W'(slice_ch_q)) begin
+        pw_info.macs <= slice_ch_q;
+      end else begin
+        pw_info.macs <= slice_left[SLICE_MACS_W-1:0];
+      end
+    end
+  end
+
+  // Group k holds PEs k G to k G + G - 1.
+  for (genvar k = 0; k < GROUPS; k++) begin : g_members
+    logic [6:0] first_pe;
+    assign first_pe = 7'(k * desc.groups_g);
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pw_members[k] <= '0;
+      end else if (phase_q == PH_SETUP) begin
+        for (int p = 0; p < NUM_PE; p++) begin
+          pw_members[k][p] <= pw_mode && (3'(k) < group_count) && ((8'(p) - 8'(first_pe)) < 8'(desc.groups_g));
+        end
+      end
     end
   end
 
@@ -187,12 +277,12 @@ module cmb_dispatch_seq
   assign want_event  = running && !token_due_q && !token_sent_q;
   assign ev_valid    = (want_event && word_valid) || (running && token_due_q);
   assign take        = ev_valid && ev_ready;
-  assign word_end    = (slot_q == (word_last ? last_slot_q : 3'd7));
+  assign word_end    = (job_info.mode == MODE_PW) || (slot_q == (word_last ? last_slot_q : 3'd7));
   assign word_pop    = take && !token_due_q && word_end;
   assign sweep_end   = word_pop && word_last;
   assign last_pass   = (pass_q == (geom.passes - 4'd1));
   assign last_sweep  = last_pass && (group_q == (job_q.groups - 4'd1));
-  assign waddr_start = desc.weight_base + WGT_AW'(slice_sweeps_q * desc.in_c[WGT_AW-1:0]);
+  assign waddr_start = desc.weight_base + WGT_AW'(slice_sweeps_q * step_q);
   assign stall_input = want_event && !word_valid;
 
   always_ff @(posedge clk) begin
@@ -239,7 +329,7 @@ module cmb_dispatch_seq
       filters_left_q <= slice_filters_q;
       waddr_q        <= waddr_start;
     end else if (take && !token_due_q && sweep_end && !last_sweep) begin
-      waddr_q <= waddr_q + desc.in_c[WGT_AW-1:0];
+      waddr_q <= waddr_q + step_q;
       if (last_pass) begin
         row_base_q     <= row_origin_q;
         col_base_q     <= col_origin_q;
@@ -279,6 +369,7 @@ module cmb_dispatch_seq
   assign ev.group_offset = group_offset_q;
   assign ev.filters      = filters;
   assign ev.waddr_base   = waddr_q;
+  assign ev_word         = word_data;
 
   for (genvar i = 0; i < 3; i++) begin : g_kmask
     assign ev.row_kmask[i] = (ky_left_q > 4'(i));

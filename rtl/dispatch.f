@@ -9,5 +9,7 @@ rtl/cmb_dispatch_pkg.sv
 rtl/cmb_dispatch_fetch.sv
 rtl/cmb_dispatch_seq.sv
 rtl/cmb_dispatch_conv.sv
+rtl/cmb_dispatch_fc.sv
+rtl/cmb_dispatch_pw.sv
 rtl/cmb_dispatch_hazard.sv
 rtl/cmb_dispatch.sv

@@ -17,16 +17,31 @@ module cmb_dispatch_chk
   input logic                                                         fetch_overrun,
   input logic                                                         word_valid,
   input logic                                                         conv_empty,
+  input logic                                                         fc_empty,
   input logic                                                         conv_valid,
   input logic                [             NUM_PE-1:0]                issue_ready,
   input cmb_pkg::cmb_issue_t                                          issue_item,
   input logic                                                         event_issued,
   input logic                                                         token_issued,
-  input logic                                                         hazard_wait,
-  input logic                                                         weight_wait,
+  input logic                                                         conv_hazard_wait,
+  input logic                                                         conv_weight_wait,
+  input logic                                                         fc_valid,
+  // verilator lint_off UNUSEDSIGNAL
+  input cmb_pkg::cmb_issue_t                                          fc_item,
+  // verilator lint_on UNUSEDSIGNAL
+  input logic                                                         fc_event_issued,
+  input logic                                                         fc_token_issued,
+  input logic                                                         mode_pw,
+  input logic                                                         mode_fc,
+  input logic                [             NUM_PE-1:0]                pw_valid,
+  input cmb_pkg::cmb_issue_t [             NUM_PE-1:0]                pw_items,
+  input logic                [             GROUPS-1:0][   NUM_PE-1:0] pw_members,
+  input logic                                                         pw_token_queued,
+  input logic                                                         pw_idle,
+  input logic                                                         token_queued,
   input logic                [                    1:0]                busy,
   input logic                [                    1:0][PENDING_W-1:0] pending,
-  input logic                [                    1:0][   NUM_PE-1:0] take,
+  input logic                [                    1:0][   TAKE_W-1:0] take,
   input logic                [                    1:0][   NUM_PE-1:0] retire,
   input logic                [                    1:0]                fire_ready,
   input logic                [                    1:0]                release_half
@@ -35,6 +50,9 @@ module cmb_dispatch_chk
   import cmb_pkg::*;
 
   localparam int COUNT_W = PENDING_W + 1;
+
+  // Operations that one cycle can queue for a half: a whole word for every PE, or every PE.
+  localparam int MAX_TAKE = EVT_PER_WORD * NUM_PE;
 
   function automatic logic [COUNT_W-1:0] count_pes(logic [NUM_PE-1:0] bits);
     logic [COUNT_W-1:0] total;
@@ -82,6 +100,13 @@ module cmb_dispatch_chk
   a_issue_needs_ready :
   assert property (@(posedge clk) disable iff (!rst_n) conv_valid |-> (&issue_ready));
 
+  a_one_source :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({conv_valid, fc_valid, |pw_valid}));
+
+  a_source_of_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!(conv_valid && (mode_pw || mode_fc))) && !(fc_valid && !mode_fc) && !((|pw_valid) && !mode_pw));
+
   a_issue_kinds :
   assert property (@(posedge clk) disable iff (!rst_n) conv_valid == (event_issued || token_issued));
 
@@ -92,20 +117,84 @@ module cmb_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n) event_issued |-> banks_distinct(issue_item.op.tgt));
 
   a_event_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) event_issued |-> !reaches_busy(
-      issue_item.op.tgt, busy
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) event_issued |-> !reaches_busy(issue_item.op.tgt, busy));
 
   a_token_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n) token_issued |-> !busy[issue_item.token_half]);
+
+  // FC
+  a_fc_needs_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_valid |-> (&issue_ready));
+
+  a_fc_kinds :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_valid == (fc_event_issued || fc_token_issued));
+
+  logic fc_item_bare;  // no lanes, targets or nibble
+
+  assign fc_item_bare = (fc_item.op.lane_en == '0) && !any_target(fc_item.op.tgt)
+      && (fc_item.op.tgt[0].bank == '0) && (fc_item.op.tgt[0].addr == '0) && (fc_item.nibble == 1'b0);
+
+  a_fc_item_fields :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_event_issued |-> (fc_item_bare && (fc_item.op.value != '0)));
+
+  a_fc_not_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fc_valid |-> !busy[fc_event_issued ? fc_item.op.tgt[0].half : fc_item.token_half]);
+
+  // PW GROUPS
+  // A PE belongs to one group at most, and a group issues to all of its PEs or to none.
+  for (genvar p = 0; p < NUM_PE; p++) begin : g_pe
+    logic [GROUPS-1:0] owners;
+    for (genvar k = 0; k < GROUPS; k++) begin : g_owner
+      assign owners[k] = pw_members[k][p];
+    end
+
+    a_one_group :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(owners));
+
+    a_pw_member :
+    assert property (@(posedge clk) disable iff (!rst_n) pw_valid[p] |-> ((owners != '0) && issue_ready[p]));
+
+    logic item_sound;
+
+    assign item_sound = any_target(pw_items[p].op.tgt) && banks_distinct(pw_items[p].op.tgt)
+        && (pw_items[p].op.value != '0);
+
+    a_pw_targets :
+    assert property (@(posedge clk) disable iff (!rst_n) (pw_valid[p] && !pw_items[p].token) |-> item_sound);
+  end
+
+  for (genvar k = 0; k < GROUPS; k++) begin : g_group
+    logic [NUM_PE-1:0] members;
+    logic              same_item;
+
+    assign members = pw_members[k];
+
+    always_comb begin
+      same_item = 1'b1;
+      for (int p = 0; p < NUM_PE; p++) begin
+        for (int q = 0; q < NUM_PE; q++) begin
+          if (members[p] && members[q] && (pw_items[p] != pw_items[q])) same_item = 1'b0;
+        end
+      end
+    end
+
+    a_pw_whole_group :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ((pw_valid & members) != '0) |-> (((pw_valid & members) == members) && same_item));
+  end
 
   // Properties that span a cycle carry the reset and flush terms in their antecedent and
   // consequent instead of a disable clause, because the two simulators sample a disable clause
   // at different times.
 
+  logic conv_wait;
+
+  assign conv_wait = conv_hazard_wait || conv_weight_wait;
+
   a_item_held :
-  assert property (@(posedge clk) (rst_n && !flush && (hazard_wait || weight_wait)) |=> (!rst_n || flush
-      || ($stable(issue_item) && (hazard_wait || weight_wait || conv_valid))));
+  assert property (@(posedge clk) (rst_n && !flush && conv_wait) |=> (!rst_n || flush
+      || ($stable(issue_item) && (conv_wait || conv_valid))));
 
   // TOKENS
   logic after_token_q;  // the job's token has gone
@@ -113,20 +202,37 @@ module cmb_dispatch_chk
   always_ff @(posedge clk) begin
     if (!rst_n || flush || job_accept) begin
       after_token_q <= 1'b0;
-    end else if (token_issued) begin
+    end else if (token_queued) begin
       after_token_q <= 1'b1;
     end
   end
 
   a_token_is_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-    token_issued |-> (conv_empty && fetch_idle && !word_valid));
+    token_queued |-> (conv_empty && fc_empty && fetch_idle && !word_valid));
+
+  a_one_token :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({token_issued, fc_token_issued, pw_token_queued}));
 
   a_nothing_after_token :
-  assert property (@(posedge clk) disable iff (!rst_n) after_token_q |-> !conv_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) after_token_q |-> (!conv_valid && !fc_valid && (take == '0)));
 
   a_done_after_token :
-  assert property (@(posedge clk) (rst_n && !flush && token_issued) |=> (!rst_n || flush || done_q));
+  assert property (@(posedge clk) (rst_n && !flush && token_queued) |=> (!rst_n || flush || done_q));
+
+  // The group map changes only while no group holds an entry or item.
+  logic                          tracking_q;
+  logic                          idle_q;
+  logic [GROUPS-1:0][NUM_PE-1:0] members_q;
+
+  always_ff @(posedge clk) begin
+    tracking_q <= rst_n && !flush;
+    idle_q     <= pw_idle;
+    members_q  <= pw_members;
+  end
+
+  a_members_change_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (tracking_q && (pw_members != members_q)) |-> idle_q);
 
   a_done_only_after_token :
   assert property (@(posedge clk) disable iff (!rst_n) done_q |-> after_token_q);
@@ -134,7 +240,11 @@ module cmb_dispatch_chk
   // BUFFER READS
   a_read_held :
   assert property (@(posedge clk) (rst_n && !flush && rd_valid && !rd_ready) |=> (!rst_n || flush
-      || (rd_valid && $stable(rd_bank) && $stable(rd_addr))));
+      || (rd_valid && $stable(
+    rd_bank
+  ) && $stable(
+    rd_addr
+  ))));
 
   a_no_overrun :
   assert property (@(posedge clk) disable iff (!rst_n) !fetch_overrun);
@@ -146,9 +256,11 @@ module cmb_dispatch_chk
     assert property (@(posedge clk) disable iff (!rst_n) count_pes(retire[h]) <= COUNT_W'(pending[h]));
 
     a_pending_no_overflow :
-    assert property (@(posedge clk) disable iff (!rst_n) (COUNT_W'(pending[h]) + count_pes(
-        take[h]
-    )) < COUNT_W'(1 << PENDING_W));
+    assert property (@(posedge clk) disable iff (!rst_n) (COUNT_W'(pending[h]) + COUNT_W'(take[h]))
+      < COUNT_W'(1 << PENDING_W));
+
+    a_take_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) take[h] <= TAKE_W'(MAX_TAKE));
 
     a_fire_ready_when_drained :
     assert property (@(posedge clk) disable iff (!rst_n) fire_ready[h] |-> (busy[h] && (pending[h] == '0)));

@@ -1,4 +1,4 @@
-// Unit testbench of the event dispatcher in CONV mode.
+// Unit testbench of the event dispatcher in CONV, PW and FC mode.
 module cmb_dispatch_tb #(
   parameter int NUM_PE        = 16,
   parameter int RANDOM_LAYERS = 12
@@ -10,7 +10,7 @@ module cmb_dispatch_tb #(
   localparam int SLICE_CH = NUM_PE * CH_PER_PE;
   localparam int MAX_H = 64;
   localparam int MAX_W = 128;
-  localparam int MAX_C = 16;
+  localparam int MAX_C = 64;
   localparam int FRAME_ROWS = MAX_TILE_ROWS;
   localparam int FRAME_COLS = MAX_TILE_COLS;
   localparam int STALL_LIMIT = 5000;
@@ -106,31 +106,42 @@ module cmb_dispatch_tb #(
 
   // LAYER
   typedef struct {
-    string name;
-    int    k;
-    int    stride;
-    int    pad;
-    int    in_h;
-    int    in_w;
-    int    in_c;
-    int    out_c;
-    int    tile_h;
-    int    tile_w;
-    bit    carry;
-    int    band_extra;   // extra right halo columns in the buffer
-    int    density;      // percent of nonzero activations
-    int    weight_base;
-    int    banks_log2;
-    int    empty_tile;   // carry tile whose rows are zeroed, or -1
+    string     name;
+    cmb_mode_e mode;
+    int        k;
+    int        stride;
+    int        pad;
+    int        in_h;
+    int        in_w;
+    int        in_c;
+    int        out_c;
+    int        tile_h;
+    int        tile_w;
+    bit        carry;
+    int        band_extra;     // extra right halo columns in the buffer
+    int        density;        // percent of nonzero activations
+    int        weight_base;
+    int        banks_log2;
+    int        empty_tile;     // carry tile whose rows are zeroed, or -1
+    bit        int4;
+    int        groups_e;       // PW
+    int        groups_g;
+    int        pe_filters;
+    bit        pool2;          // PW: 2x2 pooling deals whole windows
+    bit        pool3;          // PW with E = 1: 3x3 pooling, one more position per tile row
+    int        fc_inputs;      // FC
+    int        fc_ptr_base;
     // derived
-    int    out_h;
-    int    out_w;
-    int    passes_x;
-    int    passes;
-    int    slices;
-    int    groups_full;
-    int    tile_w3;
-    int    group_words;
+    int        out_h;
+    int        out_w;
+    int        passes_x;
+    int        passes;
+    int        slices;
+    int        groups_full;
+    int        tile_w3;
+    int        group_words;
+    int        channel_words;  // weight words per input channel sweep
+    int        slice_ch;
   } layer_t;
 
   // Models and limits of the run
@@ -145,21 +156,32 @@ module cmb_dispatch_tb #(
     int abort_after;       // cycles before a flush or reset, or -1
     bit abort_with_reset;
     bit take_at_once;      // the first job must be taken in its first cycle
+    int queue_depth;       // per PE
+    int slow_pe;           // a PE that takes one operation every slow_interval cycles, or -1
+    int slow_interval;
   } run_t;
 
   logic signed [7:0] act[MAX_H][MAX_W][MAX_C];
 
   function automatic void derive(ref layer_t layer);
     int first_slice_ch;
-    layer.out_h       = floor_div(layer.in_h + 2 * layer.pad - layer.k, layer.stride) + 1;
-    layer.out_w       = floor_div(layer.in_w + 2 * layer.pad - layer.k, layer.stride) + 1;
-    layer.passes_x    = ceil_div(layer.k, 3);
-    layer.passes      = layer.passes_x * layer.passes_x;
-    layer.slices      = ceil_div(layer.out_c, SLICE_CH);
-    first_slice_ch    = min_int(layer.out_c, SLICE_CH);
-    layer.groups_full = ceil_div(first_slice_ch, GROUP_FILTERS);
-    layer.tile_w3     = ceil_div(layer.tile_w, 3);
-    layer.group_words = ceil_div(layer.tile_h, 3) * layer.tile_w3;
+    layer.out_h = floor_div(layer.in_h + 2 * layer.pad - layer.k, layer.stride) + 1;
+    layer.out_w = floor_div(layer.in_w + 2 * layer.pad - layer.k, layer.stride) + 1;
+    if (layer.mode == MODE_FC) begin
+      layer.out_h  = 1;
+      layer.out_w  = 1;
+      layer.tile_h = 1;
+      layer.tile_w = 1;
+    end
+    layer.passes_x      = ceil_div(layer.k, 3);
+    layer.passes        = layer.passes_x * layer.passes_x;
+    layer.slice_ch      = (layer.mode == MODE_PW) ? layer.groups_g * layer.pe_filters : SLICE_CH;
+    layer.slices        = (layer.mode == MODE_FC) ? 1 : ceil_div(layer.out_c, layer.slice_ch);
+    layer.channel_words = layer.int4 ? ceil_div(layer.in_c, 2) : layer.in_c;
+    first_slice_ch      = min_int(layer.out_c, SLICE_CH);
+    layer.groups_full   = ceil_div(first_slice_ch, GROUP_FILTERS);
+    layer.tile_w3       = ceil_div(layer.tile_w, 3);
+    layer.group_words   = ceil_div(layer.tile_h, 3) * layer.tile_w3;
   endfunction
 
   function automatic int slice_groups(layer_t layer, int slice);
@@ -172,14 +194,36 @@ module cmb_dispatch_tb #(
 
   // A scenario that breaks a limit of the design is a fault of the testbench.
   function automatic bit layer_fits(layer_t layer);
+    int frame_h;
+    int frame_w;
     if (layer.out_h < 1 || layer.out_w < 1) return 1'b0;
     if (layer.in_h > MAX_H || layer.in_w > MAX_W || layer.in_c > MAX_C) return 1'b0;
+    if (layer.mode == MODE_FC) begin
+      return layer.in_h <= FRAME_ROWS && layer.in_w <= FRAME_COLS &&
+        layer.fc_ptr_base + ceil_div(layer.fc_inputs, 8) <= 256;
+    end
+    if (layer.mode == MODE_PW) begin
+      if (layer.groups_e < 1 || layer.groups_e > 4 || layer.groups_e * layer.groups_g > NUM_PE) return 1'b0;
+      if (layer.pe_filters < 1 || layer.pe_filters > CH_PER_PE || layer.carry) return 1'b0;
+      if (layer.pool2 && (layer.tile_h % 2 != 0 || layer.tile_w % 2 != 0)) return 1'b0;
+      if (layer.pool2 ? (layer.tile_h / 2) * (layer.tile_w / 2) > 7 * layer.groups_e
+                      : layer.tile_h * layer.tile_w > ACC_DEPTH * layer.groups_e)
+        return 1'b0;
+      if (layer.pool3 && (layer.groups_e != 1 || layer.pool2 || (layer.tile_h + 1) * (layer.tile_w + 1) > ACC_DEPTH))
+        return 1'b0;
+      if (layer.slices > 255 || layer.slices * layer.channel_words + layer.weight_base > 256) return 1'b0;
+      if ((min_int(layer.tile_w, layer.out_w) - 1) * layer.stride + 1 + layer.band_extra > FRAME_COLS) return 1'b0;
+      // every position of the input tile full must fit the buffer
+      frame_h = (min_int(layer.tile_h, layer.out_h) - 1) * layer.stride + 1;
+      frame_w = (min_int(layer.tile_w, layer.out_w) - 1) * layer.stride + 1 + layer.band_extra;
+      if (frame_h * frame_w * layer.in_c > (EVT_DEPTH * EVT_PER_WORD) << layer.banks_log2) return 1'b0;
+      return frame_h <= FRAME_ROWS;
+    end
     if (layer.groups_full * layer.group_words > ACC_DEPTH) return 1'b0;
     if (layer.tile_w3 > 63) return 1'b0;
-    if ((layer.slices * layer.groups_full * layer.passes + 1) * layer.in_c + layer.weight_base > 256)
+    if ((layer.slices * layer.groups_full * layer.passes + 1) * layer.channel_words + layer.weight_base > 256)
       return 1'b0;
-    if ((min_int(layer.tile_w, layer.out_w) - 1) * layer.stride + layer.k + layer.band_extra > FRAME_COLS)
-      return 1'b0;
+    if ((min_int(layer.tile_w, layer.out_w) - 1) * layer.stride + layer.k + layer.band_extra > FRAME_COLS) return 1'b0;
     if (layer.carry) begin
       if (layer.tile_h % 3 != 0 || layer.tile_h < layer.k - 1 || layer.slices != 1) return 1'b0;
       if (layer.tile_h * layer.stride + layer.k > FRAME_ROWS) return 1'b0;
@@ -189,14 +233,13 @@ module cmb_dispatch_tb #(
     return 1'b1;
   endfunction
 
+  // Only the layer's own extent is ever read.
   task automatic make_input(layer_t layer);
-    for (int y = 0; y < MAX_H; y++) begin
-      for (int x = 0; x < MAX_W; x++) begin
+    for (int y = 0; y < layer.in_h; y++) begin
+      for (int x = 0; x < layer.in_w; x++) begin
         for (int c = 0; c < MAX_C; c++) begin
           act[y][x][c] = '0;
-          if (y < layer.in_h && x < layer.in_w && c < layer.in_c && int'($urandom_range(
-                  99
-              )) < layer.density) begin
+          if (c < layer.in_c && int'($urandom_range(99)) < layer.density) begin
             act[y][x][c] = 8'(rand_range(1, 255));
           end
         end
@@ -213,11 +256,12 @@ module cmb_dispatch_tb #(
   endfunction
 
   // TILE BUFFER
-  int ev_row  [         $];
-  int ev_col  [         $];
-  int ev_chan [         $];
-  int ev_value[         $];
-  int ev_at   [FRAME_ROWS] [FRAME_COLS][MAX_C];  // event index, or -1
+  int ev_row      [         $];
+  int ev_col      [         $];
+  int ev_chan     [         $];
+  int ev_value    [         $];
+  int ev_at       [FRAME_ROWS] [FRAME_COLS][MAX_C];  // event index, or -1
+  bit ev_at_clear;
 
   // Loads the events of one tile as the loader would: rows ascending, the columns of a row in a
   // random order, each event relative to the frame.
@@ -227,19 +271,29 @@ module cmb_dispatch_tb #(
     int y_last;
     int x_first;
     int x_last;
+    if (!ev_at_clear) begin
+      for (int y = 0; y < FRAME_ROWS; y++) begin
+        for (int x = 0; x < FRAME_COLS; x++) begin
+          for (int c = 0; c < MAX_C; c++) begin
+            ev_at[y][x][c] = -1;
+          end
+        end
+      end
+      ev_at_clear = 1'b1;
+    end
+    foreach (ev_row[n]) begin
+      ev_at[ev_row[n]][ev_col[n]][ev_chan[n]] = -1;
+    end
     ev_row.delete();
     ev_col.delete();
     ev_chan.delete();
     ev_value.delete();
-    for (int y = 0; y < FRAME_ROWS; y++) begin
-      for (int x = 0; x < FRAME_COLS; x++) begin
-        for (int c = 0; c < MAX_C; c++) begin
-          ev_at[y][x][c] = -1;
-        end
-      end
-    end
 
-    if (layer.carry) begin
+    if (layer.mode == MODE_FC) begin
+      frame_row = 0;
+      y_first   = 0;
+      y_last    = layer.in_h - 1;
+    end else if (layer.carry) begin
       frame_row = out_row * layer.stride - layer.pad;
       y_first   = layer.in_h;
       y_last    = -1;
@@ -259,9 +313,11 @@ module cmb_dispatch_tb #(
     end
     frame_col = out_col * layer.stride - layer.pad;
     x_first = max_int(0, frame_col);
-    x_last = min_int(layer.in_w - 1,
-                     (out_col + cols - 1) * layer.stride - layer.pad + layer.k - 1 + layer.band_extra);
+    x_last = min_int(layer.in_w - 1, (out_col + cols - 1) * layer.stride - layer.pad + layer.k - 1 + layer.band_extra);
     x_last = min_int(x_last, frame_col + FRAME_COLS - 1);
+    if (layer.mode == MODE_FC) begin
+      x_last = layer.in_w - 1;
+    end
     if (y_last - frame_row >= FRAME_ROWS) begin
       fail($sformatf("%s: tile %0d needs %0d input rows", layer.name, tile_index, y_last - frame_row + 1));
     end
@@ -323,10 +379,96 @@ module cmb_dispatch_tb #(
   // every channel, finds the event that feeds it and records the update it must cause.
   longint expected_macs[int];
 
+  // PW: every output of the tile takes the events of its own input position, each in the group and
+  // word of its position (or of its 2x2 window) and in every multiplier that holds a filter.
+  task automatic expect_pw(layer_t layer, int job, cmb_tile_job_t tj);
+    int issues;
+    int filters;
+    int mults;
+    int slice;
+    longint macs;
+    issues  = 0;
+    macs    = 0;
+    slice   = int'(tj.slice);
+    filters = max_int(0, min_int(layer.slice_ch, layer.out_c - slice * layer.slice_ch));
+    mults   = ceil_div(layer.pe_filters, 4);
+    for (int r = 0; r < int'(tj.rows); r++) begin
+      int oy;
+      oy = int'(tj.out_row) + r;
+      if (oy >= layer.out_h) break;
+      for (int cl = 0; cl < int'(tj.cols); cl++) begin
+        int ox;
+        int y;
+        int x;
+        int group;
+        int word;
+        ox = int'(tj.out_col) + cl;
+        if (ox >= layer.out_w) break;
+        y = oy * layer.stride - int'(tj.frame_row);
+        x = ox * layer.stride - int'(tj.frame_col);
+        if (y < 0 || y >= FRAME_ROWS || x < 0 || x >= FRAME_COLS) continue;
+        if (layer.pool2) begin
+          int window;
+          window = (r / 2) * (layer.tile_w / 2) + cl / 2;
+          group  = window % layer.groups_e;
+          word   = 4 * (window / layer.groups_e) + 2 * (r % 2) + cl % 2;
+        end else begin
+          int q;
+          q     = r * (layer.pool3 ? layer.tile_w + 1 : layer.tile_w) + cl;
+          group = q % layer.groups_e;
+          word  = q / layer.groups_e;
+        end
+        for (int c = 0; c < layer.in_c; c++) begin
+          int n;
+          int waddr;
+          int nibble;
+          n = ev_at[y][x][c];
+          if (n < 0) continue;
+          waddr  = (layer.weight_base + slice * layer.channel_words + (layer.int4 ? c / 2 : c)) % 256;
+          nibble = layer.int4 ? c % 2 : 0;
+          for (int m = 0; m < mults; m++) begin
+            u_array.add_expected(job, u_array.make_key(int'(tj.half), m, word, m, waddr, ev_value[n], group, nibble));
+          end
+          issues++;
+          macs += longint'(filters);
+        end
+      end
+    end
+    u_array.set_job(job, int'(tj.half), issues);
+    expected_macs[job] = macs;
+  endtask
+
+  // FC: every event of the input list whose index is below fc_inputs, with its pointer word and slot.
+  task automatic expect_fc(layer_t layer, int job, cmb_tile_job_t tj);
+    int issues;
+    issues = 0;
+    foreach (ev_row[n]) begin
+      longint index;
+      int pointer;
+      int slot;
+      index = (longint'(ev_row[n]) * layer.in_w + longint'(ev_col[n])) * layer.in_c + longint'(ev_chan[n]);
+      if (index >= longint'(layer.fc_inputs)) continue;
+      pointer = (layer.fc_ptr_base + int'(index / 8)) % 256;
+      slot    = int'(index % 8);
+      u_array.add_expected(job, u_array.make_key(int'(tj.half), slot, 0, 0, pointer, ev_value[n], 0, 0, 1'b1));
+      issues++;
+    end
+    u_array.set_job(job, int'(tj.half), issues);
+    expected_macs[job] = 0;
+  endtask
+
   task automatic expect_job(layer_t layer, int job, cmb_tile_job_t tj);
     bit issued[int];
     int row_end;
     longint macs;
+    if (layer.mode == MODE_PW) begin
+      expect_pw(layer, job, tj);
+      return;
+    end
+    if (layer.mode == MODE_FC) begin
+      expect_fc(layer, job, tj);
+      return;
+    end
     macs = 0;
     row_end = int'(tj.rows) + (tj.spill ? layer.k - 1 : 0);
     for (int r = 0; r < row_end; r++) begin
@@ -366,13 +508,15 @@ module cmb_dispatch_tb #(
                 int waddr;
                 int bank;
                 int addr;
+                int nibble;
                 pass = (ky / 3) * layer.passes_x + (kx / 3);
                 mult = 3 * (ky % 3) + (kx % 3);
                 waddr = (layer.weight_base + ((int'(tj.slice) * layer.groups_full + g) * layer.passes
-                         + pass) * layer.in_c + c) % 256;
+                         + pass) * layer.channel_words + (layer.int4 ? c / 2 : c)) % 256;
                 bank = 3 * (local_row % 3) + (cl % 3);
                 addr = ((local_row / 3) * layer.tile_w3 + cl / 3 + g * layer.group_words) % 32;
-                u_array.add_expected(epoch, u_array.make_key(half, bank, addr, mult, waddr, ev_value[n]));
+                nibble = layer.int4 ? c % 2 : 0;
+                u_array.add_expected(epoch, u_array.make_key(half, bank, addr, mult, waddr, ev_value[n], 0, nibble));
                 issued[(n*16+g)*16+pass] = 1'b1;
                 macs += longint'(group_filters(layer, int'(tj.slice), g));
               end
@@ -386,25 +530,32 @@ module cmb_dispatch_tb #(
   endtask
 
   // MONITOR
-  int     jobs_done;
-  int     jobs_taken;
-  int     tokens_seen;
-  longint macs_seen                                                 [int];
-  int     stall_hazard_total;
-  int     stall_weight_total;
-  int     stall_input_total;
-  int     events_total;
-  int     progress;  // handshakes and releases seen
-  int     loaded_events;  // buffer events times sweeps of the layer
-  bit     monitor_skip;
-  bit     prev_event;
-  bit     prev_token;
-  int     prev_job;
-  bit     prev_any_busy;
-  bit     prev_not_ready;
-  bit     prev_active;
-  bit     busy_seen                                                 [2];
-  bit     job_active;
+  int        jobs_done;
+  int        jobs_taken;
+  int        tokens_seen;
+  longint    macs_seen                                                 [int];
+  int        stall_hazard_total;
+  int        stall_weight_total;
+  int        stall_input_total;
+  int        events_total;
+  int        progress;  // handshakes and releases seen
+  int        loaded_events;  // buffer events times sweeps of the layer
+  bit        monitor_skip;
+  int        prev_event;
+  bit        prev_token;
+  int        prev_job;
+  bit        prev_any_busy;
+  bit        prev_not_ready;
+  bit        prev_active;
+  bit        busy_seen                                                 [     2];
+  bit        job_active;
+  longint    macs_layer;
+  int        unit_issue_cycles;  // group issues of events
+  int        monitor_cycles;
+  int        first_issue_cycle;
+  int        last_issue_cycle;
+  cmb_mode_e layer_mode;
+  int        unit_tokens                                               [NUM_PE];
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -412,25 +563,51 @@ module cmb_dispatch_tb #(
       busy_seen[0] = 1'b0;
       busy_seen[1] = 1'b0;
       job_active   = 1'b0;
-      prev_event   = 1'b0;
+      prev_event   = 0;
       prev_token   = 1'b0;
     end else begin
-      bit event_now;
+      int event_now;
       bit token_now;
-      event_now = (issue.valid[0] && issue.ready[0] && !issue.item[0].token);
-      token_now = (issue.valid[0] && issue.ready[0] && issue.item[0].token);
+      int group_tokens;
+      // Event issues are counted per unit: every PE, or one PW group.
+      event_now    = 0;
+      token_now    = 1'b0;
+      group_tokens = 0;
+      for (int u = 0; u < u_array.unit_count(); u++) begin
+        int p;
+        p = u_array.unit_first(u);
+        if (issue.valid[p] && issue.ready[p]) begin
+          if (issue.item[p].token) begin
+            group_tokens++;
+            if (layer_mode == MODE_PW && !monitor_skip && jobs_done <= unit_tokens[u]) begin
+              fail($sformatf("group %0d passed the token of job %0d before its done", u, unit_tokens[u]));
+            end
+            unit_tokens[u]++;
+          end else begin
+            event_now++;
+          end
+        end
+      end
+      if (layer_mode != MODE_PW) begin
+        token_now = (group_tokens != 0);
+      end
       if (!monitor_skip) begin
-        if (tile.done !== prev_token) fail("done does not follow the token issue");
-        if (tile.stat_events !== 5'(prev_event)) fail("stat_events does not follow the event issue");
+        // In PW the token enters the group queues inside the dispatcher, so done comes before
+        // any group passes it on.
+        if (layer_mode != MODE_PW && tile.done !== prev_token) fail("done does not follow the token issue");
+        if (tile.stat_events !== 5'(prev_event)) fail("stat_events does not follow the event issues");
         if (tile.stat_events != '0) begin
           macs_seen[prev_job] += longint'(tile.stat_macs);
+          macs_layer += longint'(tile.stat_macs);
         end else if (tile.stat_macs != '0) begin
           fail("stat_macs without an event");
         end
-        if (tile.stat_stall_hazard && !prev_any_busy) fail("hazard stall with no busy half");
+        if (tile.stat_stall_hazard && !prev_any_busy && layer_mode != MODE_PW) fail("hazard stall with no busy half");
         if (tile.stat_stall_weight && !prev_not_ready) fail("weight stall with every PE ready");
         if (tile.stat_stall_input && !prev_active) fail("input stall with no job");
-        if (tile.stat_stall_hazard && tile.stat_stall_weight) fail("hazard and weight stall together");
+        if (tile.stat_stall_hazard && tile.stat_stall_weight && layer_mode != MODE_PW) begin
+          fail("hazard and weight stall together");
+        end
         stall_hazard_total += int'(tile.stat_stall_hazard);
         stall_weight_total += int'(tile.stat_stall_weight);
         stall_input_total += int'(tile.stat_stall_input);
@@ -443,8 +620,14 @@ module cmb_dispatch_tb #(
       prev_any_busy  = busy_seen[0] || busy_seen[1];
       prev_not_ready = (issue.ready != '1);
       prev_active    = job_active;
-      events_total += int'(event_now);
-      if (issue.valid[0] || hazard.release_half != '0 || (buf_rd.valid && buf_rd.ready)) progress++;
+      events_total += event_now;
+      monitor_cycles++;
+      if (event_now != 0) begin
+        unit_issue_cycles += event_now;
+        if (first_issue_cycle < 0) first_issue_cycle = monitor_cycles;
+        last_issue_cycle = monitor_cycles;
+      end
+      if (issue.valid != '0 || hazard.release_half != '0 || (buf_rd.valid && buf_rd.ready)) progress++;
       if (tile.job_valid && tile.job_ready) begin
         job_active = 1'b1;
         jobs_taken++;
@@ -475,6 +658,10 @@ module cmb_dispatch_tb #(
     u_array.fire_delay_min = settings.fire_delay_min;
     u_array.fire_delay_max = settings.fire_delay_max;
     u_ebank.gap_percent    = settings.gap_percent;
+    u_array.queue_depth    = settings.queue_depth;
+    for (int p = 0; p < NUM_PE; p++) begin
+      u_array.pe_interval[p] = (p == settings.slow_pe) ? settings.slow_interval : 1;
+    end
   endtask
 
   function automatic run_t default_run();
@@ -489,6 +676,9 @@ module cmb_dispatch_tb #(
     settings.abort_after      = -1;
     settings.abort_with_reset = 1'b0;
     settings.take_at_once     = 1'b0;
+    settings.queue_depth      = 8;
+    settings.slow_pe          = -1;
+    settings.slow_interval    = 1;
     return settings;
   endfunction
 
@@ -540,15 +730,27 @@ module cmb_dispatch_tb #(
     u_array.clear();
     expected_macs.delete();
     macs_seen.delete();
-    tokens_seen = 0;
-    jobs_done   = 0;
+    tokens_seen       = 0;
+    jobs_done         = 0;
+    macs_layer        = 0;
+    unit_issue_cycles = 0;
+    first_issue_cycle = -1;
+    last_issue_cycle  = -1;
+    for (int u = 0; u < NUM_PE; u++) unit_tokens[u] = 0;
   endtask
 
   task automatic set_layer(layer_t layer);
     cmb_desc_t d;
     cmb_geom_t g;
     d              = '0;
-    d.ctrl.mode    = MODE_CONV;
+    d.ctrl.mode    = layer.mode;
+    d.ctrl.int4    = layer.int4;
+    d.ctrl.pool    = layer.pool2 ? POOL_2X2 : (layer.pool3 ? POOL_3X3 : POOL_NONE);
+    d.groups_e     = 3'(layer.groups_e);
+    d.groups_g     = 5'(layer.groups_g);
+    d.pe_filters   = 6'(layer.pe_filters);
+    d.fc_inputs    = 32'(layer.fc_inputs);
+    d.fc_ptr_base  = 8'(layer.fc_ptr_base);
     d.ctrl.ksize   = 3'(layer.k);
     d.ctrl.stride2 = (layer.stride == 2);
     d.ctrl.pad     = 2'(layer.pad);
@@ -573,8 +775,17 @@ module cmb_dispatch_tb #(
     g.group_words  = ACC_AW'(layer.group_words);
     g.strips       = 16'(ceil_div(layer.out_w, layer.tile_w));
     g.tiles        = 16'(ceil_div(layer.out_h, layer.tile_h));
-    desc           = d;
-    geom           = g;
+    if (layer.mode != MODE_CONV) begin
+      g.groups      = 4'd1;
+      g.groups_last = 4'd1;
+    end
+    desc              = d;
+    geom              = g;
+    layer_mode        = layer.mode;
+    u_array.mode      = int'(layer.mode);
+    u_array.groups    = (layer.mode == MODE_PW) ? layer.groups_e : 1;
+    u_array.group_pes = (layer.mode == MODE_PW) ? layer.groups_g : NUM_PE;
+    u_array.mults     = (layer.mode == MODE_PW) ? ceil_div(layer.pe_filters, 4) : MULTS;
   endtask
 
   // Runs every work unit of a layer, strip by strip, tile by tile and slice by slice, and waits
@@ -601,7 +812,7 @@ module cmb_dispatch_tb #(
 
     buffer_bank[0] = rand_range(0, EVT_BANKS - (2 << layer.banks_log2));
     buffer_bank[1] = buffer_bank[0] + (1 << layer.banks_log2);
-    first_half     = int'($urandom_range(1));
+    first_half     = (layer.mode == MODE_FC) ? 0 : int'($urandom_range(1));
     job            = 0;
 
     for (int x0 = 0; x0 < layer.out_w && !aborted; x0 += layer.tile_w) begin
@@ -612,6 +823,8 @@ module cmb_dispatch_tb #(
           int frame_col;
           int rows;
           int cols;
+          int out_row;
+          int out_col;
           int taken_before;
 
           rows = min_int(layer.tile_h, layer.out_h - t * layer.tile_h);
@@ -627,7 +840,18 @@ module cmb_dispatch_tb #(
               end
             end
           end
-          load_tile(layer, t, t * layer.tile_h, rows, x0, cols, frame_row, frame_col);
+          // 3x3 pooling adds a conv row above and a column left of every tile but the first
+          out_row = t * layer.tile_h;
+          out_col = x0;
+          if (layer.pool3 && t > 0) begin
+            out_row--;
+            rows++;
+          end
+          if (layer.pool3 && x0 > 0) begin
+            out_col--;
+            cols++;
+          end
+          load_tile(layer, t, out_row, rows, out_col, cols, frame_row, frame_col);
 
           // the buffer of job n is free once job n - 2 is done
           while (jobs_done < job - 1 && !aborted) tick();
@@ -641,12 +865,12 @@ module cmb_dispatch_tb #(
           tj.events         = 16'(ev_row.size());
           tj.frame_row      = 16'(frame_row);
           tj.frame_col      = 16'(frame_col);
-          tj.out_row        = 16'(t * layer.tile_h);
-          tj.out_col        = 16'(x0);
+          tj.out_row        = 16'(out_row);
+          tj.out_col        = 16'(out_col);
           tj.rows           = 8'(rows);
           tj.cols           = 8'(cols);
           tj.slice          = 8'(s);
-          tj.groups         = 4'(slice_groups(layer, s));
+          tj.groups         = (layer.mode == MODE_CONV) ? 4'(slice_groups(layer, s)) : 4'd1;
           tj.spill          = layer.carry;
           expect_job(layer, job, tj);
           write_buffer(job % 2, buffer_bank[job%2], layer.banks_log2);
@@ -678,7 +902,16 @@ module cmb_dispatch_tb #(
     if (u_array.actual.size() != 0) begin
       fail($sformatf("%s: %0d updates left unfired", layer.name, u_array.actual.size()));
     end
-    for (int j = 0; j < job; j++) begin
+    // PW groups run in different jobs at a time, so their MACs are compared over the layer.
+    if (layer.mode == MODE_PW) begin
+      longint total;
+      total = 0;
+      for (int j = 0; j < job; j++) total += expected_macs[j];
+      if (macs_layer != total) begin
+        fail($sformatf("%s: layer counted %0d MACs, expected %0d", layer.name, macs_layer, total));
+      end
+    end
+    for (int j = 0; j < job && layer.mode != MODE_PW; j++) begin
       longint seen;
       seen = macs_seen.exists(j) ? macs_seen[j] : 0;
       if (seen != expected_macs[j]) begin
@@ -688,11 +921,7 @@ module cmb_dispatch_tb #(
     repeat (3) @(negedge clk);
     if (tile.job_ready !== 1'b1 || hazard.fire_ready !== 2'b00) begin
       fail($sformatf(
-           "%s: not idle at the end (job_ready %b, fire_ready %b)",
-           layer.name,
-           tile.job_ready,
-           hazard.fire_ready
-           ));
+           "%s: not idle at the end (job_ready %b, fire_ready %b)", layer.name, tile.job_ready, hazard.fire_ready));
     end
   endtask
 
@@ -715,6 +944,15 @@ module cmb_dispatch_tb #(
     layer.weight_base = 17;
     layer.banks_log2  = 1;
     layer.empty_tile  = -1;
+    layer.mode        = MODE_CONV;
+    layer.int4        = 1'b0;
+    layer.groups_e    = 1;
+    layer.groups_g    = NUM_PE;
+    layer.pe_filters  = CH_PER_PE;
+    layer.pool2       = 1'b0;
+    layer.pool3       = 1'b0;
+    layer.fc_inputs   = 0;
+    layer.fc_ptr_base = 0;
     return layer;
   endfunction
 
@@ -736,6 +974,11 @@ module cmb_dispatch_tb #(
 
   string only;  // +SCENARIO=name runs that scenario alone
 
+  // Further needs of the next scenario, cleared after it.
+  int need_backlog;  // operations queued in one PE when a token is sent
+  int need_units;  // group issues and retires in one cycle
+  int need_busy_percent;  // group issue cycles between the first and the last issue
+
   task automatic scenario(layer_t layer, run_t settings, bit need_hazard_stall, bit need_weight_stall,
                           bit need_input_stall, bit need_drop);
     int errors_at_start;
@@ -745,7 +988,12 @@ module cmb_dispatch_tb #(
     int stall_input_before;
     bit ok;
     string why;
-    if (only != "" && only != layer.name) return;
+    if (only != "" && only != layer.name) begin
+      need_backlog      = 0;
+      need_units        = 0;
+      need_busy_percent = 0;
+      return;
+    end
     errors_at_start         = total_errors();
     events_before           = events_total;
     stall_hazard_before     = stall_hazard_total;
@@ -771,8 +1019,69 @@ module cmb_dispatch_tb #(
       ok  = 1'b0;
       why = "no event was dropped";
     end
+    if (u_array.max_backlog_at_token < need_backlog) begin
+      ok  = 1'b0;
+      why = $sformatf("a PE held at most %0d operations when a token was sent", u_array.max_backlog_at_token);
+    end
+    if (u_array.max_units_per_cycle < need_units) begin
+      ok  = 1'b0;
+      why = $sformatf("at most %0d groups issued in one cycle", u_array.max_units_per_cycle);
+    end
+    if (u_array.max_retires_per_cycle < need_units) begin
+      ok  = 1'b0;
+      why = $sformatf("at most %0d retires in one cycle", u_array.max_retires_per_cycle);
+    end
+    if (need_busy_percent > 0) begin
+      int span;
+      int percent;
+      span    = last_issue_cycle - first_issue_cycle + 1;
+      percent = (span > 0) ? (100 * unit_issue_cycles) / (span * layer.groups_e) : 0;
+      $display("%s: %0d group issues in %0d cycles, groups busy %0d %%", layer.name, unit_issue_cycles, span, percent);
+      if (percent < need_busy_percent) begin
+        ok  = 1'b0;
+        why = $sformatf("groups busy %0d %% of the cycles, below %0d %%", percent, need_busy_percent);
+      end
+    end
+    need_backlog      = 0;
+    need_units        = 0;
+    need_busy_percent = 0;
     finish_scenario(layer.name, errors_at_start, ok, why);
   endtask
+
+  function automatic layer_t pw_layer(string name, int groups_e, int groups_g, int pe_filters);
+    layer_t layer;
+    layer            = base_layer(name);
+    layer.mode       = MODE_PW;
+    layer.k          = 1;
+    layer.pad        = 0;
+    layer.groups_e   = min_int(groups_e, NUM_PE);
+    layer.groups_g   = min_int(groups_g, NUM_PE / layer.groups_e);
+    layer.pe_filters = pe_filters;
+    layer.in_h       = 9;
+    layer.in_w       = 14;
+    layer.in_c       = 20;
+    layer.out_c      = layer.groups_g * pe_filters;
+    layer.tile_h     = 3;
+    layer.tile_w     = 7;
+    layer.density    = 40;
+    return layer;
+  endfunction
+
+  function automatic layer_t fc_layer(string name);
+    layer_t layer;
+    layer             = base_layer(name);
+    layer.mode        = MODE_FC;
+    layer.k           = 1;
+    layer.pad         = 0;
+    layer.in_h        = 3;
+    layer.in_w        = 5;
+    layer.in_c        = 24;
+    layer.out_c       = 100;
+    layer.density     = 40;
+    layer.fc_inputs   = layer.in_h * layer.in_w * layer.in_c;
+    layer.fc_ptr_base = 30;
+    return layer;
+  endfunction
 
   initial begin
     layer_t layer;
@@ -780,15 +1089,20 @@ module cmb_dispatch_tb #(
     int     seed_errors;
 
     if (!$value$plusargs("SCENARIO=%s", only)) only = "";
-    errors         = 0;
-    passed         = 0;
-    failed         = 0;
-    rst_n          = 1'b0;
-    flush          = 1'b0;
-    tile.job_valid = 1'b0;
-    tile.job       = '0;
-    desc           = '0;
-    geom           = '0;
+    ev_at_clear       = 1'b0;
+    monitor_cycles    = 0;
+    need_backlog      = 0;
+    need_units        = 0;
+    need_busy_percent = 0;
+    errors            = 0;
+    passed            = 0;
+    failed            = 0;
+    rst_n             = 1'b0;
+    flush             = 1'b0;
+    tile.job_valid    = 1'b0;
+    tile.job          = '0;
+    desc              = '0;
+    geom              = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -829,6 +1143,17 @@ module cmb_dispatch_tb #(
     layer.tile_w = 6;
     layer.in_c   = 2;
     scenario(layer, default_run(), 0, 0, 0, 1);
+
+    // INT4 weight words with an odd channel count over two groups and four passes
+    layer        = base_layer("conv_int4");
+    layer.int4   = 1'b1;
+    layer.k      = 5;
+    layer.pad    = 2;
+    layer.in_c   = 7;
+    layer.out_c  = GROUP_FILTERS + 9;
+    layer.tile_h = 4;
+    layer.tile_w = 6;
+    scenario(layer, default_run(), 0, 0, 0, 0);
 
     // two filter groups, the second one partly filled
     layer        = base_layer("two_groups");
@@ -931,6 +1256,173 @@ module cmb_dispatch_tb #(
     scenario(layer, settings, 0, 0, 0, 0);
     finish_scenario("reset_mid", seed_errors, 1, "");
 
+    // PW: one group of every PE, filters of the last PE partly missing
+    layer       = pw_layer("pw_e1", 1, NUM_PE, CH_PER_PE);
+    layer.out_c = layer.out_c - 5;
+    scenario(layer, default_run(), 0, 0, 0, 0);
+
+    // PW 3x3 pooling with one group: tiles but the first take a row above and a column left
+    layer        = pw_layer("pw_pool3", 1, NUM_PE, 24);
+    layer.pool3  = 1'b1;
+    layer.in_h   = 11;
+    layer.in_w   = 13;
+    layer.tile_h = 4;
+    layer.tile_w = 4;
+    scenario(layer, default_run(), 0, 0, 0, 0);
+
+    // PW stride 2 with extra right columns: odd rows and columns and the band reach nothing
+    layer            = pw_layer("pw_e2_stride2", 2, NUM_PE / 2, 20);
+    layer.stride     = 2;
+    layer.in_h       = 13;
+    layer.in_w       = 19;
+    layer.band_extra = 1;
+    scenario(layer, default_run(), 0, 0, 0, 1);
+
+    // PW three slices, the last one partly filled, and tiles with a short last strip
+    layer        = pw_layer("pw_e3_slices", 3, 5, 12);
+    layer.out_c  = 2 * layer.groups_g * layer.pe_filters + 17;
+    layer.in_w   = 16;
+    layer.tile_w = 6;
+    scenario(layer, default_run(), 0, 0, 0, 0);
+
+    // PW INT4 with an odd channel count and a lane-partial last multiplier
+    layer             = pw_layer("pw_e4_int4", 4, 4, 9);
+    layer.int4        = 1'b1;
+    layer.in_c        = 21;
+    layer.out_c       = 2 * layer.groups_g * layer.pe_filters - 3;
+    layer.weight_base = 200;
+    scenario(layer, default_run(), 0, 0, 0, 0);
+
+    // PW 2x2 pooling: whole windows dealt to the groups
+    layer        = pw_layer("pw_pool2", 3, 5, 32);
+    layer.pool2  = 1'b1;
+    layer.in_h   = 10;
+    layer.in_w   = 15;
+    layer.tile_h = 4;
+    layer.tile_w = 6;
+    scenario(layer, default_run(), 0, 0, 0, 0);
+
+    // PW 2x2 pooling with stride 2 and INT4
+    layer        = pw_layer("pw_pool2_stride2", 2, 3, 7);
+    layer.pool2  = 1'b1;
+    layer.int4   = 1'b1;
+    layer.stride = 2;
+    layer.in_h   = 17;
+    layer.in_w   = 21;
+    layer.tile_h = 2;
+    layer.tile_w = 8;
+    scenario(layer, default_run(), 0, 0, 0, 1);
+
+    // PW with slow fire, random stager ready and lagging writes: words wait for their half
+    // before the queues while several groups issue and retire in one cycle
+    layer                   = pw_layer("pw_hazard", 4, 4, 16);
+    layer.in_c              = 32;
+    layer.in_h              = 8;
+    layer.in_w              = 12;
+    layer.tile_h            = 2;
+    layer.tile_w            = 12;
+    settings                = default_run();
+    settings.ready_percent  = 90;
+    settings.retire_lag_max = 10;
+    settings.fire_delay_min = 150;
+    settings.fire_delay_max = 300;
+    need_units              = min_int(3, NUM_PE);
+    scenario(layer, settings, 1, 1, 0, 0);
+
+    // PW stager backpressure and bank grant gaps
+    layer                  = pw_layer("pw_backpressure", 3, 5, 32);
+    layer.banks_log2       = 2;
+    settings               = default_run();
+    settings.ready_percent = 92;
+    settings.gap_percent   = 50;
+    settings.latency_max   = 20;
+    scenario(layer, settings, 0, 1, 1, 0);
+
+    // PW 64 to 160 channels at half density: three groups must issue nearly every cycle
+    layer            = pw_layer("pw_throughput", 3, 5, 32);
+    layer.in_c       = 64;
+    layer.in_h       = 12;
+    layer.in_w       = 28;
+    layer.tile_h     = 3;
+    layer.tile_w     = 28 * layer.groups_e / 3;
+    layer.density    = 50;
+    layer.banks_log2 = 2;
+    if (NUM_PE >= 15) need_busy_percent = 90;
+    scenario(layer, default_run(), 0, 0, 0, 0);
+
+    // FC: every event broadcast with its pointer word and slot
+    layer = fc_layer("fc_basic");
+    scenario(layer, default_run(), 0, 0, 0, 0);
+
+    // FC indices at or above fc_inputs are dropped
+    layer           = fc_layer("fc_drop");
+    layer.fc_inputs = layer.fc_inputs - 37;
+    scenario(layer, default_run(), 0, 0, 0, 1);
+
+    // FC with one slow PE: it still holds 20 or more operations when the token is sent, and the
+    // half must not fire before it has caught up
+    layer                  = fc_layer("fc_slow_pe");
+    layer.in_c             = 40;
+    layer.density          = 60;
+    layer.fc_inputs        = layer.in_h * layer.in_w * layer.in_c;
+    settings               = default_run();
+    settings.queue_depth   = 32;
+    settings.slow_pe       = NUM_PE - 1;
+    settings.slow_interval = 6;
+    need_backlog           = 20;
+    scenario(layer, settings, 0, 1, 0, 0);
+
+    // random PW and FC layers
+    for (int n = 0; n < RANDOM_LAYERS; n++) begin
+      int tries;
+      tries = 0;
+      do begin
+        layer = pw_layer($sformatf("random_pw_%0d", n), rand_range(1, 4), rand_range(1, 16), rand_range(1, CH_PER_PE));
+        layer.stride = rand_range(1, 2);
+        layer.pool2 = ($urandom_range(3) == 0);
+        layer.int4 = ($urandom_range(1) == 1);
+        layer.in_h = rand_range(1, 24);
+        layer.in_w = rand_range(1, 40);
+        layer.in_c = rand_range(1, MAX_C);
+        layer.out_c = rand_range(1, 3 * layer.groups_g * layer.pe_filters);
+        layer.tile_h = layer.pool2 ? 2 * rand_range(1, 4) : rand_range(1, 8);
+        layer.tile_w = layer.pool2 ? 2 * rand_range(1, 8) : rand_range(1, 24);
+        layer.band_extra = rand_range(0, 1);
+        layer.density = rand_range(2, 70);
+        layer.weight_base = rand_range(0, 60);
+        layer.banks_log2 = rand_range(0, 2);
+        derive(layer);
+        tries++;
+      end while (!layer_fits(
+        layer
+      ) && tries < 1000);
+      settings                = default_run();
+      settings.ready_percent  = rand_range(85, 100);
+      settings.gap_percent    = rand_range(0, 60);
+      settings.latency_min    = rand_range(1, 4);
+      settings.latency_max    = settings.latency_min + rand_range(0, 20);
+      settings.retire_lag_max = rand_range(0, 12);
+      settings.fire_delay_min = rand_range(1, 20);
+      settings.fire_delay_max = settings.fire_delay_min + rand_range(0, 100);
+      $display("%s: E %0d G %0d F %0d S %0d pool %0d int4 %0d in %0dx%0dx%0d out_c %0d tile %0dx%0d", layer.name,
+               layer.groups_e, layer.groups_g, layer.pe_filters, layer.stride, layer.pool2, layer.int4, layer.in_h,
+               layer.in_w, layer.in_c, layer.out_c, layer.tile_h, layer.tile_w);
+      scenario(layer, settings, 0, 0, 0, 0);
+      if (n % 3 == 0) begin
+        layer                  = fc_layer($sformatf("random_fc_%0d", n));
+        layer.in_h             = rand_range(1, 6);
+        layer.in_w             = rand_range(1, 12);
+        layer.in_c             = rand_range(1, MAX_C);
+        layer.density          = rand_range(2, 60);
+        layer.fc_inputs        = rand_range(1, layer.in_h * layer.in_w * layer.in_c);
+        layer.fc_ptr_base      = rand_range(0, 255 - ceil_div(layer.fc_inputs, 8));
+        settings.slow_pe       = rand_range(0, NUM_PE - 1);
+        settings.slow_interval = rand_range(1, 5);
+        settings.queue_depth   = rand_range(2, 24);
+        scenario(layer, settings, 0, 0, 0, 0);
+      end
+    end
+
     // random layers
     for (int n = 0; n < RANDOM_LAYERS; n++) begin
       int tries;
@@ -951,10 +1443,11 @@ module cmb_dispatch_tb #(
         layer.density     = rand_range(2, 60);
         layer.weight_base = rand_range(0, 40);
         layer.banks_log2  = rand_range(0, 2);
+        layer.int4        = ($urandom_range(3) == 0);
         derive(layer);
         tries++;
       end while (!layer_fits(
-          layer
+        layer
       ) && tries < 1000);
       settings                = default_run();
       settings.ready_percent  = rand_range(90, 100);
@@ -964,9 +1457,9 @@ module cmb_dispatch_tb #(
       settings.retire_lag_max = rand_range(0, 12);
       settings.fire_delay_min = rand_range(1, 20);
       settings.fire_delay_max = settings.fire_delay_min + rand_range(0, 100);
-      $display("%s: K %0d S %0d pad %0d in %0dx%0dx%0d out_c %0d tile %0dx%0d carry %0d", layer.name,
-               layer.k, layer.stride, layer.pad, layer.in_h, layer.in_w, layer.in_c, layer.out_c,
-               layer.tile_h, layer.tile_w, layer.carry);
+      $display("%s: K %0d S %0d pad %0d in %0dx%0dx%0d out_c %0d tile %0dx%0d carry %0d", layer.name, layer.k,
+               layer.stride, layer.pad, layer.in_h, layer.in_w, layer.in_c, layer.out_c, layer.tile_h, layer.tile_w,
+               layer.carry);
       scenario(layer, settings, 0, 0, 0, 0);
     end
 
