@@ -6,6 +6,10 @@ rtl/chk/cmb_dma_store_chk.sv
 rtl/chk/cmb_fifo_chk.sv
 rtl/chk/cmb_fire_chk.sv
 rtl/chk/cmb_fire_lane_chk.sv
+rtl/chk/cmb_fire_gather_chk.sv
+rtl/chk/cmb_fire_chunk_chk.sv
+rtl/chk/cmb_ingest_chk.sv
+rtl/chk/cmb_merge_chk.sv
 rtl/chk/cmb_pe_chk.sv
 rtl/chk/cmb_spad_chk.sv
 rtl/chk/cmb_wstage_chk.sv

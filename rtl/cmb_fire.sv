@@ -21,18 +21,20 @@ module cmb_fire #(
 
   import cmb_pkg::*;
 
-  localparam int SLICE_CHANS = NUM_PE * CH_PER_PE;
   localparam int GROUP_CHANS = NUM_PE * LANES;
-  localparam int LIMIT_W = $clog2(SLICE_CHANS + 1);
-  localparam int GROUP_W = $clog2(MAX_GROUPS + 1);
+  localparam int NUM_BLOCKS = (NUM_PE > MULTS) ? NUM_PE : MULTS;
+  localparam int CHAN_W = EV_CHAN_W + 1;
+  localparam int SLOT_W = $clog2(MAX_GROUPS);
+  localparam int STEP_W = 7;
   localparam int QUEUE_DEPTH = 4;
-  localparam int RESULT_DEPTH = 8;
+  localparam int RESULT_DEPTH = 12;  // covers the requantizer and collector latency
   localparam int QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int ACC_LATENCY = 2;  // read request to sums
   localparam int INFO_DEPTH = 16;  // steps between read and merger
-  localparam int INFO_W = GROUP_W + EV_COL_W + 5;
+  localparam int INFO_W = EV_CHAN_W + EV_COL_W + 13;
+  localparam int FLIGHT_W = SLOT_W + 6;
   localparam int QUIET_CYCLES = 3;  // outstanding reads drain after a flush
-  localparam int BASE_W = 20;
+  localparam int RING_W = EVT_AW + 3;
 
   if ((GROUP_CHANS & (GROUP_CHANS - 1)) != 0) begin : g_num_pe_check
     $error("cmb_fire needs a power-of-two NUM_PE");
@@ -45,64 +47,127 @@ module cmb_fire #(
     ST_LOAD,
     ST_SWEEP,
     ST_DRAIN,
-    ST_ERROR
+    ST_ERROR,
+    ST_EMPTY
   } state_e;
 
-  state_e                        state_q;
-  cmb_fire_job_t                 job_q;
-  logic          [          1:0] quiet_q;
-  logic                          accept_job;
+  state_e state_q;
+  cmb_fire_job_t job_q;
+  logic [1:0] quiet_q;
+  logic accept_job;
 
   // JOB SETUP
-  logic          [   BASE_W-1:0] slice_base;
-  logic signed   [     BASE_W:0] slice_left;
-  logic          [  LIMIT_W-1:0] chan_limit_q;
-  logic          [EV_CHAN_W-1:0] chan_base_q;
-  logic          [   WGT_AW-1:0] param_word_q;
-  logic          [  GROUP_W-1:0] groups;
+  logic pw;
+  logic fc;
+  logic chan_major;
+  cmb_pool_e pool;
+  logic pool_max;
+  logic pool_avg;
+  logic [3:0] pw_banks;  // ceil(F / 4)
+  logic [CHAN_W-1:0] chan_limit_q;
+  logic [EV_CHAN_W-1:0] chan_base_q;
+  logic [WGT_AW-1:0] param_word_q;
+  logic [STEP_W-1:0] steps_q;  // filter groups, PW banks or FC steps
+  logic [15:0] rec_row_q;  // first output row and column after pooling
+  logic [11:0] rec_col_q;
+  logic row_odd_q;
+  logic col_odd_q;
+  logic [7:0] pw_pitch_q;
+  logic [7:0] pw_cols_q;
+  logic [7:0] pw_rows_q;
+  logic [15:0] pw_words_q;
+  logic empty_q;  // pooling leaves the job without outputs
+  logic [NUM_PE-1:0][CHAN_W-1:0] lane_chan_first;
+  logic [NUM_PE-1:0][CHAN_W-1:0] lane_chan_end;
+  logic [CHAN_W-1:0] lane_chan_step;
+  logic [7:0] body_first;
+  logic [7:0] right_first;
+  logic [2:0][4:0] seg_chunks;
+  logic [2:0][RING_W-1:0] seg_base_q;
+  logic [2:0][15:0] seg_words_q;
+  logic [RING_W-1:0] row_words_q;
 
-  assign groups     = GROUP_W'(job_q.groups);
-  assign slice_base = BASE_W'(job_q.slice) * BASE_W'(SLICE_CHANS);
-  assign slice_left = $signed({1'b0, BASE_W'(desc.out_c)}) - $signed({1'b0, slice_base});
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      chan_limit_q <= '0;
-      chan_base_q  <= '0;
-      param_word_q <= '0;
-    end else if (state_q == ST_SETUP) begin
-      if (slice_left <= 0) begin
-        chan_limit_q <= '0;
-      end else if (slice_left >= (BASE_W + 1)'(SLICE_CHANS)) begin
-        chan_limit_q <= LIMIT_W'(SLICE_CHANS);
-      end else begin
-        chan_limit_q <= LIMIT_W'(slice_left);
-      end
-      chan_base_q  <= slice_base[EV_CHAN_W-1:0];
-      param_word_q <= desc.param_base + WGT_AW'(job_q.slice * geom.groups);
-    end
-  end
+  cmb_fire_setup #(
+      .NUM_PE(NUM_PE)
+  ) u_setup (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .flush          (flush),
+      .desc           (desc),
+      .geom           (geom),
+      .job_q          (job_q),
+      .setup          (state_q == ST_SETUP),
+      .settle         (state_q == ST_WAIT),
+      .pw             (pw),
+      .fc             (fc),
+      .chan_major     (chan_major),
+      .pool           (pool),
+      .pool_max       (pool_max),
+      .pool_avg       (pool_avg),
+      .pw_banks       (pw_banks),
+      .chan_limit_q   (chan_limit_q),
+      .chan_base_q    (chan_base_q),
+      .param_word_q   (param_word_q),
+      .steps_q        (steps_q),
+      .rec_row_q      (rec_row_q),
+      .rec_col_q      (rec_col_q),
+      .row_odd_q      (row_odd_q),
+      .col_odd_q      (col_odd_q),
+      .pw_pitch_q     (pw_pitch_q),
+      .pw_cols_q      (pw_cols_q),
+      .pw_rows_q      (pw_rows_q),
+      .pw_words_q     (pw_words_q),
+      .empty_q        (empty_q),
+      .lane_chan_first(lane_chan_first),
+      .lane_chan_end  (lane_chan_end),
+      .lane_chan_step (lane_chan_step),
+      .body_first     (body_first),
+      .right_first    (right_first),
+      .seg_chunks     (seg_chunks),
+      .seg_base_q     (seg_base_q),
+      .seg_words_q    (seg_words_q),
+      .row_words_q    (row_words_q)
+  );
 
   // LANE INTERFACE
   logic [NUM_PE-1:0]                    load_done;
   logic [NUM_PE-1:0]                    load_error;
+  logic [NUM_PE-1:0]                    param_have;
   logic                                 load_start;
   logic [NUM_PE-1:0][QCOUNT_W-1:0]      queue_count;
+  logic [NUM_PE-1:0]                    lane_idle;
+  logic                                 gather_idle;
   logic [NUM_PE-1:0]                    result_valid;
+  logic [NUM_PE-1:0]                    result_ready;
   logic [NUM_PE-1:0][   LANES-1:0][7:0] result_values;
   logic                                 step_pop;
+  logic                                 chunk_pop;
 
   // CONTROL
+  // FC parameters stream in while the sweep runs, so its sweep starts without waiting for them.
+  // A PW job can hand its last storage tile to the store while the lanes still requantize
+  // positions past the tile's last column, so the job ends only when the lanes are empty too.
   logic                                 sweep_start;
   logic                                 last_issued;
   logic                                 ring_done;
+  logic                                 ring_done_q;
+  logic                                 drained;
   logic                                 ring_stall;
   logic                                 error_q;
   logic                                 done_q;
 
-  assign accept_job  = job.job_valid && job.job_ready;
-  assign load_start  = (state_q == ST_WAIT) && hazard.fire_ready[job_q.half];
-  assign sweep_start = (state_q == ST_LOAD) && (&load_done) && !(|load_error);
+  assign accept_job = job.job_valid && job.job_ready;
+  assign drained    = (ring_done || ring_done_q) && (&lane_idle) && gather_idle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || sweep_start) begin
+      ring_done_q <= 1'b0;
+    end else if (ring_done) begin
+      ring_done_q <= 1'b1;
+    end
+  end
+  assign load_start  = (state_q == ST_WAIT) && hazard.fire_ready[job_q.half] && !empty_q;
+  assign sweep_start = (state_q == ST_LOAD) && (fc || (&load_done)) && !(|load_error);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -115,42 +180,50 @@ module cmb_fire #(
       if (quiet_q != '0) begin
         quiet_q <= quiet_q - 1'b1;
       end
-      case (state_q)
-        ST_IDLE: begin
-          if (accept_job) begin
-            state_q <= ST_SETUP;
+      if ((|load_error) && (state_q != ST_ERROR)) begin
+        state_q <= ST_ERROR;
+        error_q <= 1'b1;
+      end else begin
+        case (state_q)
+          ST_IDLE: begin
+            if (accept_job) begin
+              state_q <= ST_SETUP;
+            end
           end
-        end
-        ST_SETUP: begin
-          state_q <= ST_WAIT;
-        end
-        ST_WAIT: begin
-          if (load_start) begin
-            state_q <= ST_LOAD;
+          ST_SETUP: begin
+            state_q <= ST_WAIT;
           end
-        end
-        ST_LOAD: begin
-          if (|load_error) begin
-            state_q <= ST_ERROR;
-            error_q <= 1'b1;
-          end else if (sweep_start) begin
-            state_q <= ST_SWEEP;
+          ST_WAIT: begin
+            if (load_start) begin
+              state_q <= ST_LOAD;
+            end else if (empty_q && hazard.fire_ready[job_q.half]) begin
+              state_q <= ST_EMPTY;
+            end
           end
-        end
-        ST_SWEEP: begin
-          if (last_issued) begin
-            state_q <= ST_DRAIN;
-          end
-        end
-        ST_DRAIN: begin
-          if (ring_done) begin
+          ST_EMPTY: begin
             state_q <= ST_IDLE;
             done_q  <= 1'b1;
           end
-        end
-        default: begin
-        end
-      endcase
+          ST_LOAD: begin
+            if (sweep_start) begin
+              state_q <= ST_SWEEP;
+            end
+          end
+          ST_SWEEP: begin
+            if (last_issued) begin
+              state_q <= ST_DRAIN;
+            end
+          end
+          ST_DRAIN: begin
+            if (drained) begin
+              state_q <= ST_IDLE;
+              done_q  <= 1'b1;
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
     end
   end
 
@@ -168,49 +241,82 @@ module cmb_fire #(
   assign job.stat_stall_output = ring_stall;
 
   // SWEEP
-  logic                step_valid;
-  logic [         3:0] step_bank;
-  logic [  ACC_AW-1:0] step_addr;
-  logic [ GROUP_W-1:0] step_group;
-  logic [EV_COL_W-1:0] step_col;
-  logic [         1:0] step_seg;
-  logic                step_seg_end;
-  logic                step_row_end;
-  logic                step_last;
-  logic                issue;
-  logic                credit_ok;
-  logic                info_in_ready;
+  logic                 step_valid;
+  logic [          3:0] step_bank;
+  logic [   ACC_AW-1:0] step_addr;
+  logic [   SLOT_W-1:0] step_slot;
+  logic [   STEP_W-1:0] step_need;
+  logic                 step_first;
+  logic                 step_end;
+  logic [          3:0] step_count;
+  logic                 step_last;
+  logic                 info_push;
+  logic [EV_CHAN_W-1:0] info_in_chan;
+  logic [ EV_COL_W-1:0] info_in_col;
+  logic [          1:0] info_in_seg;
+  logic                 info_in_seg_end;
+  logic                 info_in_row_end;
+  logic [          2:0] info_in_slot;
+  logic [          3:0] info_in_chunk;
+  logic                 info_in_chunk_end;
+  logic                 issue;
+  logic                 credit_ok;
+  logic                 info_in_ready;
 
-  cmb_fire_sweep u_sweep (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (flush),
-      .start       (sweep_start),
-      .rows        (job_q.rows),
-      .cols        (job_q.cols),
-      .groups      (groups),
-      .band        (desc.out_band),
-      .tile_w3     (geom.tile_w3[ACC_AW-1:0]),
-      .group_words (geom.group_words),
-      .advance     (issue),
-      .step_valid  (step_valid),
-      .step_bank   (step_bank),
-      .step_addr   (step_addr),
-      .step_group  (step_group),
-      .step_col    (step_col),
-      .step_seg    (step_seg),
-      .step_seg_end(step_seg_end),
-      .step_row_end(step_row_end),
-      .step_last   (step_last)
+  cmb_fire_sweep #(
+      .NUM_PE(NUM_PE)
+  ) u_sweep (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .start         (sweep_start),
+      .pw            (pw),
+      .fc            (fc),
+      .chan_major    (chan_major),
+      .pool          (pool),
+      .rows          (fc ? 8'd1 : job_q.rows),
+      .cols          (fc ? 8'd1 : job_q.cols),
+      .row_odd       (row_odd_q),
+      .col_odd       (col_odd_q),
+      .groups        (steps_q),
+      .words         (pw_words_q),
+      .pitch         ((pool == POOL_3X3) ? desc.tile_w + 8'd1 : desc.tile_w),
+      .band          (desc.out_band),
+      .tile_w3       (geom.tile_w3[ACC_AW-1:0]),
+      .group_words   (geom.group_words),
+      .chan_base     (chan_base_q),
+      .advance       (issue),
+      .step_valid    (step_valid),
+      .step_bank     (step_bank),
+      .step_addr     (step_addr),
+      .step_slot     (step_slot),
+      .step_need     (step_need),
+      .step_first    (step_first),
+      .step_end      (step_end),
+      .step_count    (step_count),
+      .step_last     (step_last),
+      .info_push     (info_push),
+      .info_chan     (info_in_chan),
+      .info_col      (info_in_col),
+      .info_seg      (info_in_seg),
+      .info_seg_end  (info_in_seg_end),
+      .info_row_end  (info_in_row_end),
+      .info_slot     (info_in_slot),
+      .info_chunk    (info_in_chunk),
+      .info_chunk_end(info_in_chunk_end)
   );
 
   // READ CREDITS
   // A read is issued only when every lane queue can take it together with the reads in flight,
   // because the accumulator port has no backpressure.
-  logic [ACC_LATENCY-1:0]              flight_valid_q;
-  logic [ACC_LATENCY-1:0][GROUP_W-1:0] flight_group_q;
-  logic [ACC_LATENCY-1:0]              flight_last_q;
-  logic [     QCOUNT_W:0]              in_flight;
+  logic [ACC_LATENCY-1:0]               flight_valid_q;
+  logic [ACC_LATENCY-1:0][FLIGHT_W-1:0] flight_tag_q;
+  logic [ACC_LATENCY-1:0]               flight_last_q;
+  logic [     QCOUNT_W:0]               in_flight;
+  logic [     SLOT_W-1:0]               sum_slot;
+  logic                                 sum_first;
+  logic                                 sum_end;
+  logic [            3:0]               sum_count;
 
   assign in_flight = (QCOUNT_W + 1)'(flight_valid_q[0]) + (QCOUNT_W + 1)'(flight_valid_q[1]);
 
@@ -223,7 +329,7 @@ module cmb_fire #(
     end
   end
 
-  assign issue       = (state_q == ST_SWEEP) && step_valid && credit_ok && info_in_ready;
+  assign issue = (state_q == ST_SWEEP) && step_valid && credit_ok && info_in_ready && (&param_have);
   assign last_issued = issue && step_last;
 
   always_ff @(posedge clk) begin
@@ -237,8 +343,10 @@ module cmb_fire #(
   end
 
   always_ff @(posedge clk) begin
-    flight_group_q <= {flight_group_q[ACC_LATENCY-2:0], step_group};
+    flight_tag_q <= {flight_tag_q[ACC_LATENCY-2:0], {step_slot, step_first, step_end, step_count}};
   end
+
+  assign {sum_slot, sum_first, sum_end, sum_count} = flight_tag_q[ACC_LATENCY-1];
 
   for (genvar p = 0; p < NUM_PE; p++) begin : g_acc_rd
     assign acc_rd.valid[p] = issue;
@@ -249,7 +357,7 @@ module cmb_fire #(
 
   // RELEASE
   // The half is released once its last read has returned, because the accumulator clears the
-  // half's valid bits in the release cycle.
+  // half's valid bits in the release cycle. A job without outputs releases it unread.
   logic [1:0] release_q;
 
   always_ff @(posedge clk) begin
@@ -257,7 +365,8 @@ module cmb_fire #(
       release_q <= '0;
     end else begin
       release_q <= '0;
-      if (flight_valid_q[ACC_LATENCY-1] && flight_last_q[ACC_LATENCY-1]) begin
+      if ((flight_valid_q[ACC_LATENCY-1] && flight_last_q[ACC_LATENCY-1])
+          || ((state_q == ST_WAIT) && empty_q && hazard.fire_ready[job_q.half])) begin
         release_q[job_q.half] <= 1'b1;
       end
     end
@@ -267,12 +376,16 @@ module cmb_fire #(
 
   // STEP INFO
   logic                            info_valid;
-  logic [             GROUP_W-1:0] info_group;
+  logic                            info_pop;
+  logic [           EV_CHAN_W-1:0] info_chan;
   logic [            EV_COL_W-1:0] info_col;
   logic [                     1:0] info_seg;
   logic                            info_seg_end;
   logic                            info_row_end;
   logic                            info_last;
+  logic [                     2:0] info_slot;
+  logic [                     3:0] info_chunk;
+  logic                            info_chunk_end;
   // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(INFO_DEPTH+1)-1:0] info_count;  // for the bound checker
   // verilator lint_on UNUSEDSIGNAL
@@ -281,22 +394,40 @@ module cmb_fire #(
       .WIDTH(INFO_W),
       .DEPTH(INFO_DEPTH)
   ) u_info (
-      .clk      (clk),
-      .rst_n    (rst_n && !flush),
-      .in_valid (issue),
-      .in_ready (info_in_ready),
-      .in_data  ({step_group, step_col, step_seg, step_seg_end, step_row_end, step_last}),
+      .clk(clk),
+      .rst_n(rst_n && !flush),
+      .in_valid(issue && info_push),
+      .in_ready(info_in_ready),
+      .in_data({
+        info_in_chan,
+        info_in_col,
+        info_in_seg,
+        info_in_seg_end,
+        info_in_row_end,
+        step_last,
+        info_in_slot,
+        info_in_chunk,
+        info_in_chunk_end
+      }),
       .out_valid(info_valid),
-      .out_ready(step_pop),
-      .out_data ({info_group, info_col, info_seg, info_seg_end, info_row_end, info_last}),
-      .count    (info_count)
+      .out_ready(info_pop),
+      .out_data({
+        info_chan,
+        info_col,
+        info_seg,
+        info_seg_end,
+        info_row_end,
+        info_last,
+        info_slot,
+        info_chunk,
+        info_chunk_end
+      }),
+      .count(info_count)
   );
 
   // FIRE LANES
   for (genvar p = 0; p < NUM_PE; p++) begin : g_lane
     cmb_fire_lane #(
-        .NUM_PE      (NUM_PE),
-        .PE_INDEX    (p),
         .QUEUE_DEPTH (QUEUE_DEPTH),
         .RESULT_DEPTH(RESULT_DEPTH)
     ) u_lane (
@@ -305,13 +436,20 @@ module cmb_fire #(
         .flush        (flush),
         .act          (desc.ctrl.act),
         .relu6_code   (desc.ctrl.relu6_code),
+        .pool_max     (pool_max),
+        .pool_avg     (pool_avg),
         .load_start   (load_start),
-        .load_groups  (groups),
+        .load_words   (steps_q),
+        .load_stream  (fc),
         .load_word    (param_word_q),
         .load_sub     (desc.weight_sub),
-        .chan_limit   (chan_limit_q),
+        .chan_first   (lane_chan_first[p]),
+        .chan_step    (lane_chan_step),
+        .chan_end     (lane_chan_end[p]),
         .load_done    (load_done[p]),
         .load_error   (load_error[p]),
+        .param_need   (step_need),
+        .param_have   (param_have[p]),
         .prm_valid    (prm.valid[p]),
         .prm_ready    (prm.ready[p]),
         .prm_sub      (prm.sub[p]),
@@ -319,13 +457,111 @@ module cmb_fire #(
         .prm_rvalid   (prm.rvalid[p]),
         .prm_rdata    (prm.rdata[p]),
         .sum_valid    (flight_valid_q[ACC_LATENCY-1] && acc_rd.rvalid[p]),
-        .sum_group    (flight_group_q[ACC_LATENCY-1]),
+        .sum_slot     (sum_slot),
+        .sum_first    (sum_first),
+        .sum_end      (sum_end),
+        .sum_count    (sum_count),
         .sum_data     (acc_rd.rdata[p]),
         .queue_count  (queue_count[p]),
+        .idle         (lane_idle[p]),
         .result_valid (result_valid[p]),
-        .result_ready (step_pop),
+        .result_ready (result_ready[p]),
         .result_values(result_values[p])
     );
+  end
+
+  // PW GATHER
+  logic                                  gather_valid;
+  logic [NUM_BLOCKS-1:0][LANES-1:0][7:0] gather_values;
+  logic [ EV_CHAN_W-1:0]                 gather_chan;
+  logic [  EV_COL_W-1:0]                 gather_col;
+  logic [           1:0]                 gather_seg;
+  logic                                  gather_seg_end;
+  logic                                  gather_row_end;
+  logic                                  gather_last;
+  logic [    NUM_PE-1:0]                 gather_ready;
+
+  cmb_fire_gather #(
+      .NUM_PE    (NUM_PE),
+      .NUM_BLOCKS(NUM_BLOCKS)
+  ) u_gather (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .enable      (pw && !chan_major),
+      .start       (sweep_start),
+      .groups_e    (desc.groups_e),
+      .groups_g    (desc.groups_g),
+      .filters     (desc.pe_filters),
+      .banks       (pw_banks),
+      .pitch       (pw_pitch_q),
+      .cols        (pw_cols_q),
+      .rows        (pw_rows_q),
+      .band        (desc.out_band),
+      .chan_base   (chan_base_q),
+      .lane_valid  (result_valid),
+      .lane_values (result_values),
+      .lane_ready  (gather_ready),
+      .idle        (gather_idle),
+      .step_valid  (gather_valid),
+      .step_values (gather_values),
+      .step_chan   (gather_chan),
+      .step_col    (gather_col),
+      .step_seg    (gather_seg),
+      .step_seg_end(gather_seg_end),
+      .step_row_end(gather_row_end),
+      .step_last   (gather_last),
+      .step_pop    (step_pop && pw)
+  );
+
+  // MERGER INPUT
+  // Conv and FC steps take one result of every lane, PW steps one gathered PE.
+  logic [NUM_BLOCKS-1:0]                 merge_valid;
+  logic [NUM_BLOCKS-1:0][LANES-1:0][7:0] merge_values;
+  logic                                  merge_info_valid;
+  logic [ EV_CHAN_W-1:0]                 merge_chan;
+  logic [  EV_COL_W-1:0]                 merge_col;
+  logic [           1:0]                 merge_seg;
+  logic                                  merge_seg_end;
+  logic                                  merge_row_end;
+  logic                                  merge_last;
+
+  always_comb begin
+    merge_valid  = '1;
+    merge_values = '0;
+    if (pw) begin
+      merge_values     = gather_values;
+      merge_info_valid = gather_valid && !chan_major;
+      merge_chan       = gather_chan;
+      merge_col        = gather_col;
+      merge_seg        = gather_seg;
+      merge_seg_end    = gather_seg_end;
+      merge_row_end    = gather_row_end;
+      merge_last       = gather_last;
+    end else begin
+      merge_valid[NUM_PE-1:0]  = result_valid;
+      merge_values[NUM_PE-1:0] = result_values;
+      merge_info_valid         = info_valid && !chan_major;
+      merge_chan               = info_chan;
+      merge_col                = info_col;
+      merge_seg                = info_seg;
+      merge_seg_end            = info_seg_end;
+      merge_row_end            = info_row_end;
+      merge_last               = info_last;
+    end
+  end
+
+  assign info_pop = chan_major ? chunk_pop : (step_pop && !pw);
+
+
+  always_comb begin
+    if (chan_major) begin
+      result_ready = {NUM_PE{chunk_pop}};
+    end else if (pw) begin
+      result_ready = gather_ready;
+    end else begin
+      result_ready = {NUM_PE{step_pop}};
+    end
   end
 
   // MERGER
@@ -339,21 +575,20 @@ module cmb_fire #(
   logic                       pair_last;
 
   cmb_fire_merge #(
-      .NUM_PE(NUM_PE)
+      .NUM_PE(NUM_BLOCKS)
   ) u_merge (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
-      .chan_base   (chan_base_q),
-      .lane_valid  (result_valid),
-      .lane_values (result_values),
-      .info_valid  (info_valid),
-      .info_group  (info_group),
-      .info_col    (info_col),
-      .info_seg    (info_seg),
-      .info_seg_end(info_seg_end),
-      .info_row_end(info_row_end),
-      .info_last   (info_last),
+      .lane_valid  (merge_valid),
+      .lane_values (merge_values),
+      .info_valid  (merge_info_valid),
+      .info_chan   (merge_chan),
+      .info_col    (merge_col),
+      .info_seg    (merge_seg),
+      .info_seg_end(merge_seg_end),
+      .info_row_end(merge_row_end),
+      .info_last   (merge_last),
       .step_pop    (step_pop),
       .out_valid   (pair_valid),
       .out_ready   (pair_ready),
@@ -365,6 +600,49 @@ module cmb_fire #(
       .out_last    (pair_last)
   );
 
+  // CHANNEL-MAJOR ROWS
+  logic                       dir_valid;
+  logic                       dir_ready;
+  logic [1:0]                 dir_words;
+  logic [1:0][    RING_W-1:0] dir_offset;
+  logic [1:0][EVT_WORD_W-1:0] dir_data;
+  logic                       dir_row_end;
+  logic                       dir_last;
+
+  cmb_fire_chunk #(
+      .NUM_PE(NUM_PE)
+  ) u_chunk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .pw            (pw),
+      .groups_g      (desc.groups_g),
+      .filters       (desc.pe_filters),
+      .chans         (chan_limit_q),
+      .chan_base     (chan_base_q),
+      .seg_chunks    (seg_chunks),
+      .seg_base      (seg_base_q),
+      .lane_valid    (result_valid),
+      .lane_values   (result_values),
+      .info_valid    (info_valid && chan_major),
+      .info_chan     (info_chan),
+      .info_col      (info_col),
+      .info_seg      (info_seg),
+      .info_slot     (info_slot),
+      .info_chunk    (info_chunk),
+      .info_chunk_end(info_chunk_end),
+      .info_row_end  (info_row_end),
+      .info_last     (info_last),
+      .step_pop      (chunk_pop),
+      .out_valid     (dir_valid),
+      .out_ready     (dir_ready),
+      .out_words     (dir_words),
+      .out_offset    (dir_offset),
+      .out_data      (dir_data),
+      .out_row_end   (dir_row_end),
+      .out_last      (dir_last)
+  );
+
   // OUTPUT RING
   cmb_fire_ring u_ring (
       .clk            (clk),
@@ -373,10 +651,13 @@ module cmb_fire #(
       .start          (sweep_start),
       .ring_bank      (desc.ring_bank),
       .ring_banks_log2(desc.ring_banks_log2),
-      .out_row        (job_q.out_row),
-      .out_col        (job_q.out_col[11:0]),
-      .strip          (job_q.strip),
-      .slice          (job_q.slice),
+      .out_row        (rec_row_q),
+      .out_col        (rec_col_q),
+      .strip          (fc ? 16'd0 : job_q.strip),
+      .slice          (fc ? 8'd0 : job_q.slice),
+      .chan_major     (desc.ctrl.chan_major),
+      .body_first     (body_first),
+      .right_first    (right_first),
       .in_valid       (pair_valid),
       .in_ready       (pair_ready),
       .in_words       (pair_words),
@@ -385,6 +666,16 @@ module cmb_fire #(
       .in_seg_end     (pair_seg_end),
       .in_row_end     (pair_row_end),
       .in_last        (pair_last),
+      .dir_mode       (chan_major),
+      .dir_valid      (dir_valid),
+      .dir_ready      (dir_ready),
+      .dir_words      (dir_words),
+      .dir_offset     (dir_offset),
+      .dir_data       (dir_data),
+      .dir_row_end    (dir_row_end),
+      .dir_last       (dir_last),
+      .dir_row_words  (row_words_q),
+      .dir_seg_words  (seg_words_q),
       .ring_wr0       (ring_wr0),
       .ring_wr1       (ring_wr1),
       .seg            (seg),

@@ -1,24 +1,22 @@
 // Ordered merger: compacts the nonzero outputs of every PE in channel order into ring word pairs.
 module cmb_fire_merge #(
-    parameter  int NUM_PE  = cmb_pkg::NUM_PE,
-    localparam int GROUP_W = $clog2(cmb_pkg::MAX_GROUPS + 1)
+    parameter int NUM_PE = cmb_pkg::NUM_PE  // blocks of four outputs in a step
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          flush,
-    input logic [cmb_pkg::EV_CHAN_W-1:0] chan_base, // first channel of the slice
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
 
     // LANE RESULTS AND STEP INFO
-    input  logic [           NUM_PE-1:0]                          lane_valid,
-    input  logic [           NUM_PE-1:0][cmb_pkg::LANES-1:0][7:0] lane_values,
-    input  logic                                                  info_valid,
-    input  logic [          GROUP_W-1:0]                          info_group,
-    input  logic [cmb_pkg::EV_COL_W-1:0]                          info_col,
-    input  logic [                  1:0]                          info_seg,
-    input  logic                                                  info_seg_end,
-    input  logic                                                  info_row_end,
-    input  logic                                                  info_last,
-    output logic                                                  step_pop,
+    input logic [NUM_PE-1:0] lane_valid,
+    input logic [NUM_PE-1:0][cmb_pkg::LANES-1:0][7:0] lane_values,
+    input logic info_valid,
+    input logic [cmb_pkg::EV_CHAN_W-1:0] info_chan,  // of the first output
+    input logic [cmb_pkg::EV_COL_W-1:0] info_col,
+    input logic [1:0] info_seg,
+    input logic info_seg_end,
+    input logic info_row_end,
+    input logic info_last,
+    output logic step_pop,
 
     // WORD PAIRS
     output logic                                out_valid,
@@ -44,7 +42,7 @@ module cmb_fire_merge #(
   localparam int LOCAL_W = $clog2(LANES);
 
   typedef struct packed {
-    logic [EV_CHAN_W-1:0] chan;     // first channel of the group
+    logic [EV_CHAN_W-1:0] chan;     // channel of the first output
     logic [EV_COL_W-1:0]  col;
     logic [1:0]           seg;
     logic                 seg_end;
@@ -86,7 +84,7 @@ module cmb_fire_merge #(
     end
   end
 
-  assign in_info.chan    = chan_base + (EV_CHAN_W'(info_group) << CIDX_W);
+  assign in_info.chan    = info_chan;
   assign in_info.col     = info_col;
   assign in_info.seg     = info_seg;
   assign in_info.seg_end = info_seg_end;
@@ -222,11 +220,11 @@ module cmb_fire_merge #(
       end
       if (cur_hit) begin
         events[i] = {
-          cur_value, s4_q.info.chan | EV_CHAN_W'(cur_index), EV_ROW_W'(0), s4_q.info.col
+          cur_value, s4_q.info.chan + EV_CHAN_W'(cur_index), EV_ROW_W'(0), s4_q.info.col
         };
       end else if (next_hit) begin
         events[i] = {
-          next_value, s3_q.info.chan | EV_CHAN_W'(next_index), EV_ROW_W'(0), s3_q.info.col
+          next_value, s3_q.info.chan + EV_CHAN_W'(next_index), EV_ROW_W'(0), s3_q.info.col
         };
       end else begin
         events[i] = '0;

@@ -1,4 +1,4 @@
-// Requantizer of one fire lane: one sum per cycle through a five-stage pipeline.
+// Requantizer of one fire lane: one sum per cycle through a six-stage pipeline.
 module cmb_fire_requant
   import cmb_pkg::*;
 #(
@@ -19,13 +19,26 @@ module cmb_fire_requant
     output logic signed [      7:0] out_value
 );
 
-  localparam int STAGES = 5;
+  localparam int STAGES = 6;
   localparam int HALF_W = SUM_W / 2;
   localparam int PROD_W = 2 * SUM_W;
 
-  logic [STAGES-1:0]            valid_q;
-  logic [STAGES-1:0][TAG_W-1:0] tag_q;
-  logic [       2:0][      5:0] shift_q;  // to the shift stage
+  logic        [STAGES-1:0]            valid_q;
+  logic        [STAGES-1:0][TAG_W-1:0] tag_q;
+  logic        [       2:0][      5:0] shift_q;  // to the shift stage
+
+  // OPERANDS
+  // The operands are registered first, because the lane's queue head and lane select come
+  // straight from its FIFO.
+  logic signed [ SUM_W-1:0]            x_q;
+  logic        [ SUM_W-2:0]            mult_q;
+  logic        [       5:0]            shift_in_q;
+
+  always_ff @(posedge clk) begin
+    x_q        <= in_x;
+    mult_q     <= in_mult;
+    shift_in_q <= in_shift;
+  end
 
   // CONTROL PIPE
   always_ff @(posedge clk) begin
@@ -38,7 +51,7 @@ module cmb_fire_requant
 
   always_ff @(posedge clk) begin
     tag_q   <= {tag_q[STAGES-2:0], in_tag};
-    shift_q <= {shift_q[1:0], in_shift};
+    shift_q <= {shift_q[1:0], shift_in_q};
   end
 
   // PARTIAL PRODUCTS
@@ -53,10 +66,10 @@ module cmb_fire_requant
   logic signed [   SUM_W:0] high_low_q;
   logic signed [ SUM_W-1:0] high_high_q;
 
-  assign x_high    = in_x[SUM_W-1:HALF_W];
-  assign x_low     = in_x[HALF_W-1:0];
-  assign mult_high = in_mult[SUM_W-2:HALF_W];
-  assign mult_low  = in_mult[HALF_W-1:0];
+  assign x_high    = x_q[SUM_W-1:HALF_W];
+  assign x_low     = x_q[HALF_W-1:0];
+  assign mult_high = mult_q[SUM_W-2:HALF_W];
+  assign mult_low  = mult_q[HALF_W-1:0];
 
   always_ff @(posedge clk) begin
     low_low_q   <= x_low * mult_low;

@@ -10,6 +10,9 @@ module cmb_fire_ring (
     input logic [                   11:0] out_col,
     input logic [                   15:0] strip,
     input logic [                    7:0] slice,
+    input logic                           chan_major,
+    input logic [                    7:0] body_first,
+    input logic [                    7:0] right_first,
 
     // WORD PAIRS
     input  logic                                in_valid,
@@ -20,6 +23,19 @@ module cmb_fire_ring (
     input  logic                                in_seg_end,
     input  logic                                in_row_end,
     input  logic                                in_last,
+
+    // CHANNEL-MAJOR WORDS
+    // Each row's words go to fixed places, so the row's whole space is taken before its first word.
+    input  logic                                                dir_mode,
+    input  logic                                                dir_valid,
+    output logic                                                dir_ready,
+    input  logic [                1:0]                          dir_words,
+    input  logic [                1:0][    cmb_pkg::EVT_AW+2:0] dir_offset,
+    input  logic [                1:0][cmb_pkg::EVT_WORD_W-1:0] dir_data,
+    input  logic                                                dir_row_end,
+    input  logic                                                dir_last,
+    input  logic [cmb_pkg::EVT_AW+2:0]                          dir_row_words,
+    input  logic [                2:0][                   15:0] dir_seg_words,
 
            cmb_ebank_if.req ring_wr0,
            cmb_ebank_if.req ring_wr1,
@@ -60,23 +76,39 @@ module cmb_fire_ring (
   logic              accept;
   logic [RING_W-1:0] cursor_next;
 
-  assign space_ok    = (used_q + USED_W'(in_words)) <= ring_size;
-  assign in_ready    = space_ok && port_space && rec_space;
-  assign accept      = in_valid && in_ready;
-  assign stall       = in_valid && !in_ready;
+  logic              reserved_q;  // the open channel-major row has its space
+  logic              reserve;
+  logic              dir_accept;
+
+  assign space_ok = (used_q + USED_W'(in_words)) <= ring_size;
+  assign in_ready = !dir_mode && space_ok && port_space && rec_space;
+  assign accept = in_valid && in_ready;
+  assign reserve     = dir_mode && dir_valid && !reserved_q
+                       && ((used_q + USED_W'(dir_row_words)) <= ring_size);
+  assign dir_ready = dir_mode && reserved_q && port_space && rec_space;
+  assign dir_accept = dir_valid && dir_ready;
+  assign stall = (in_valid && !in_ready) || (dir_valid && !dir_ready);
   // The ring can be placed anew for each layer, so the index is reduced to the current size.
-  assign cursor      = cursor_q & ring_mask;
+  assign cursor = cursor_q & ring_mask;
   assign cursor_next = (cursor + RING_W'(in_words)) & ring_mask;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      cursor_q <= '0;
-      used_q   <= '0;
+      cursor_q   <= '0;
+      used_q     <= '0;
+      reserved_q <= 1'b0;
     end else begin
       if (accept) begin
         cursor_q <= cursor_next;
+      end else if (dir_accept && dir_row_end) begin
+        cursor_q <= (cursor + dir_row_words) & ring_mask;
       end
-      used_q <= used_q + (accept ? USED_W'(in_words) : '0)
+      if (reserve) begin
+        reserved_q <= 1'b1;
+      end else if (dir_accept && dir_row_end) begin
+        reserved_q <= 1'b0;
+      end
+      used_q <= used_q + (accept ? USED_W'(in_words) : '0) + (reserve ? USED_W'(dir_row_words) : '0)
                 - (seg.free_valid ? USED_W'(seg.free_words) : '0);
     end
   end
@@ -100,6 +132,14 @@ module cmb_fire_ring (
   always_comb begin
     port_push = '0;
     port_in   = '0;
+    if (dir_accept) begin
+      for (int q = 0; q < 2; q++) begin
+        if (q < int'(dir_words)) begin
+          port_push[q] = 1'b1;
+          port_in[q]   = {(cursor + dir_offset[q]) & ring_mask, dir_data[q]};
+        end
+      end
+    end
     if (accept && (in_words != 2'd0)) begin
       port_push[cursor[0]] = 1'b1;
       port_in[cursor[0]]   = {cursor, in_data[0]};
@@ -192,12 +232,22 @@ module cmb_fire_ring (
     record.strip         = strip;
     record.slice         = slice;
     record.col_base      = out_col;
+    record.chan_major    = chan_major;
+    record.body_first    = body_first;
+    record.right_first   = right_first;
     record.start_word    = row_start_q & ring_mask;
     record.first_of_unit = (row_index_q == '0);
     record.last_of_unit  = in_last;
     record.left_words    = (in_seg_end && (in_seg == SEG_LEFT)) ? seg_total : left_words_q;
     record.body_words    = (in_seg_end && (in_seg == SEG_BODY)) ? seg_total : body_words_q;
     record.right_words   = (in_seg_end && (in_seg == SEG_RIGHT)) ? seg_total : '0;
+    if (dir_mode) begin
+      record.start_word   = cursor;
+      record.last_of_unit = dir_last;
+      record.left_words   = dir_seg_words[0];
+      record.body_words   = dir_seg_words[1];
+      record.right_words  = dir_seg_words[2];
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -210,6 +260,10 @@ module cmb_fire_ring (
     end else begin
       if (start) begin
         row_index_q <= '0;
+      end
+      if (dir_accept && dir_row_end) begin
+        row_start_q <= (cursor + dir_row_words) & ring_mask;
+        row_index_q <= row_index_q + 1'b1;
       end
       if (accept) begin
         seg_words_q <= in_seg_end ? '0 : seg_total;
@@ -240,7 +294,7 @@ module cmb_fire_ring (
   logic     [$clog2(REC_DEPTH+1)-1:0]            rec_count;  // for the bound checker
   // verilator lint_on UNUSEDSIGNAL
 
-  assign rec_push = accept && in_row_end;
+  assign rec_push = (accept && in_row_end) || (dir_accept && dir_row_end);
   assign {rec_head, rec_need} = rec_out;
 
   always_comb begin

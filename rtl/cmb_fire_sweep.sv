@@ -1,27 +1,51 @@
-// Row-major sweep of a fire job over positions and filter groups, with bank and word counters.
+// Accumulator read sweep of a fire job, with pooling windows and the step records of the merger.
 module cmb_fire_sweep #(
-    localparam int GROUP_W = $clog2(cmb_pkg::MAX_GROUPS + 1)
+    parameter  int NUM_PE = cmb_pkg::NUM_PE,
+    localparam int SLOT_W = $clog2(cmb_pkg::MAX_GROUPS),
+    localparam int STEP_W = 7
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         flush,
-    input  logic                         start,
-    input  logic [                  7:0] rows,
-    input  logic [                  7:0] cols,
-    input  logic [          GROUP_W-1:0] groups,
-    input  logic [                  1:0] band,
-    input  logic [  cmb_pkg::ACC_AW-1:0] tile_w3,
-    input  logic [  cmb_pkg::ACC_AW-1:0] group_words,
-    input  logic                         advance,       // the current step is issued
-    output logic                         step_valid,
-    output logic [                  3:0] step_bank,
-    output logic [  cmb_pkg::ACC_AW-1:0] step_addr,
-    output logic [          GROUP_W-1:0] step_group,
-    output logic [cmb_pkg::EV_COL_W-1:0] step_col,
-    output logic [                  1:0] step_seg,
-    output logic                         step_seg_end,
-    output logic                         step_row_end,
-    output logic                         step_last
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic start,
+    input logic pw,
+    input logic fc,
+    input logic chan_major,  // columns inside filter groups
+    input cmb_pkg::cmb_pool_e pool,
+    input logic [7:0] rows,
+    input logic [7:0] cols,
+    input logic row_odd,  // 3x3 pooling: the tile starts one row up
+    input logic col_odd,
+    input logic [STEP_W-1:0] groups,  // filter groups, PW banks or FC steps
+    input logic [15:0] words,  // PW: accumulator words or window blocks
+    input logic [7:0] pitch,  // PW with E = 1: words per conv row
+    input logic [1:0] band,
+    input logic [cmb_pkg::ACC_AW-1:0] tile_w3,
+    input logic [cmb_pkg::ACC_AW-1:0] group_words,
+    input logic [cmb_pkg::EV_CHAN_W-1:0] chan_base,
+    input logic advance,  // the current step is issued
+
+    // READ STEP
+    output logic                       step_valid,
+    output logic [                3:0] step_bank,
+    output logic [cmb_pkg::ACC_AW-1:0] step_addr,
+    output logic [         SLOT_W-1:0] step_slot,   // parameter word of the lanes
+    output logic [         STEP_W-1:0] step_need,   // parameter words the lanes must hold, less one
+    output logic                       step_first,  // first read of a pooling window
+    output logic                       step_end,    // last read of a pooling window
+    output logic [                3:0] step_count,  // conv outputs of the window
+    output logic                       step_last,
+
+    // MERGER STEP
+    output logic                          info_push,
+    output logic [cmb_pkg::EV_CHAN_W-1:0] info_chan,
+    output logic [ cmb_pkg::EV_COL_W-1:0] info_col,
+    output logic [                   1:0] info_seg,
+    output logic                          info_seg_end,
+    output logic                          info_row_end,
+    output logic [                   2:0] info_slot,      // column of the chunk of eight
+    output logic [                   3:0] info_chunk,     // chunk within the segment
+    output logic                          info_chunk_end
 );
 
   import cmb_pkg::*;
@@ -30,103 +54,265 @@ module cmb_fire_sweep #(
   localparam logic [1:0] SEG_BODY = 2'd1;
   localparam logic [1:0] SEG_RIGHT = 2'd2;
 
-  logic               running_q;
-  logic [        7:0] row_q;
-  logic [        7:0] col_q;
-  logic [GROUP_W-1:0] group_q;
-  logic [        1:0] row_mod3_q;
-  logic [        1:0] col_mod3_q;
-  logic [        3:0] row_bank_q;  // 3 (r mod 3)
-  logic [ ACC_AW-1:0] row_word_q;  // (r div 3) tile_w3
-  logic [ ACC_AW-1:0] col_word_q;  // c div 3
-  logic [ ACC_AW-1:0] group_word_q;  // g group_words
-  logic [        7:0] right_start_q;
+  function automatic logic [5:0] div3(logic [7:0] value);
+    logic [16:0] scaled;
+    scaled = 17'(value) * 17'd171;
+    return 6'(scaled >> 9);
+  endfunction
 
-  logic               last_group;
-  logic               last_col;
-  logic               last_row;
-  logic [        7:0] next_col;
+  function automatic logic [1:0] mod3(logic [7:0] value);
+    return 2'(value - 8'(div3(value)) * 8'd3);
+  endfunction
 
-  // BAND LIMITS
-  logic [        7:0] band_cols;
-  logic [        7:0] right_start;
+  logic                 running_q;
+  logic [         15:0] outer_q;  // row, pooled row or PW word
+  logic [          7:0] col_q;
+  logic [   STEP_W-1:0] group_q;
+  logic [          1:0] dr_q;
+  logic [          1:0] dc_q;
+  logic [   SLOT_W-1:0] slot_q;  // group index mod 9
+  logic [   ACC_AW-1:0] fc_word_q;  // FC step div 9
+  logic [   ACC_AW-1:0] group_word_q;  // g group_words
+  logic [EV_CHAN_W-1:0] chan_q;
 
-  assign band_cols = 8'(band);
-  assign right_start = (cols >= {band_cols[6:0], 1'b0}) ? (cols - band_cols) : band_cols;
+  // LOOP LIMITS
+  logic                 pool2;
+  logic                 pool3;
+  logic [         15:0] outer_count;
+  logic [          7:0] col_count;
+  logic [          7:0] rows_pooled3;
+  logic [          7:0] cols_pooled3;
+
+  assign pool2 = (pool == POOL_2X2);
+  assign pool3 = (pool == POOL_3X3);
+  assign rows_pooled3 = (rows - 8'(row_odd) + 8'd1) >> 1;
+  assign cols_pooled3 = (cols - 8'(col_odd) + 8'd1) >> 1;
+
+  // PW layers under 3x3 pooling or in channel-major order (one group, E = 1) sweep rows, columns and
+  // windows as conv layers do. Other PW layers sweep words, which serve E positions at once.
+  logic pw_words;
+
+  assign pw_words = pw && !pool3 && !chan_major;
+
+  always_comb begin
+    if (fc) begin
+      outer_count = 16'd1;
+      col_count   = 8'd1;
+    end else if (pw_words) begin
+      outer_count = words;
+      col_count   = 8'd1;
+    end else if (pool2) begin
+      outer_count = 16'(rows >> 1);
+      col_count   = cols >> 1;
+    end else if (pool3) begin
+      outer_count = 16'(rows_pooled3);
+      col_count   = cols_pooled3;
+    end else begin
+      outer_count = 16'(rows);
+      col_count   = cols;
+    end
+  end
+
+  // WINDOW
+  logic [7:0] row_lo;
+  logic [7:0] row_hi;
+  logic [7:0] col_lo;
+  logic [7:0] col_hi;
+  logic [1:0] dr_last;
+  logic [1:0] dc_last;
+  logic [7:0] row;
+  logic [7:0] col;
+
+  always_comb begin
+    logic [8:0] top;
+    logic [8:0] bottom;
+    logic [8:0] left;
+    logic [8:0] right;
+    top    = {outer_q[7:0], 1'b0} + 9'(row_odd);
+    bottom = top + 9'd1;
+    left   = {col_q, 1'b0} + 9'(col_odd);
+    right  = left + 9'd1;
+    row_lo = outer_q[7:0];
+    row_hi = outer_q[7:0];
+    col_lo = col_q;
+    col_hi = col_q;
+    if (!pw && pool2) begin
+      row_lo = top[7:0];
+      row_hi = bottom[7:0];
+      col_lo = left[7:0];
+      col_hi = right[7:0];
+    end
+    if (pool3) begin
+      row_lo = (top == '0) ? 8'd0 : 8'(top - 9'd1);
+      row_hi = (bottom >= 9'(rows)) ? rows - 8'd1 : bottom[7:0];
+      col_lo = (left == '0) ? 8'd0 : 8'(left - 9'd1);
+      col_hi = (right >= 9'(cols)) ? cols - 8'd1 : right[7:0];
+    end
+    if (pw && pool2) begin
+      dr_last = 2'd1;
+      dc_last = 2'd1;
+    end else begin
+      dr_last = 2'(row_hi - row_lo);
+      dc_last = 2'(col_hi - col_lo);
+    end
+    row = row_lo + 8'(dr_q);
+    col = col_lo + 8'(dc_q);
+  end
 
   // STEP
-  assign next_col = col_q + 8'd1;
+  logic last_dc;
+  logic last_dr;
+  logic last_group;
+  logic last_col;
+  logic last_outer;
+  logic [7:0] next_col;
+
+  assign last_dc    = (dc_q == dc_last);
+  assign last_dr    = (dr_q == dr_last);
   assign last_group = (group_q + 1'b1) == groups;
-  assign last_col = next_col == cols;
-  assign last_row = (row_q + 8'd1) == rows;
+  assign next_col   = col_q + 8'd1;
+  assign last_col   = (next_col == col_count);
+  assign last_outer = (outer_q + 16'd1) == outer_count;
+
+  always_comb begin
+    logic [3:0] dr_count;
+    logic [3:0] dc_count;
+    dr_count   = 4'(dr_last) + 4'd1;
+    dc_count   = 4'(dc_last) + 4'd1;
+    step_count = 4'(dr_count * dc_count);
+  end
+
+  always_comb begin
+    if (fc) begin
+      step_bank = 4'(slot_q);
+      step_addr = fc_word_q;
+    end else if (pw) begin
+      step_bank = 4'(group_q);
+      if (pw_words) begin
+        step_addr = pool2 ? ACC_AW'({outer_q, dr_q[0], dc_q[0]}) : ACC_AW'(outer_q);
+      end else if (pool2) begin
+        step_addr = ACC_AW'({8'(outer_q[7:0] * (pitch >> 1)) + col_q, dr_q[0], dc_q[0]});
+      end else begin
+        step_addr = ACC_AW'(row * pitch) + ACC_AW'(col);
+      end
+    end else begin
+      step_bank = 4'(3 * mod3(row)) + 4'(mod3(col));
+      step_addr = ACC_AW'(div3(row) * 6'(tile_w3)) + ACC_AW'(div3(col)) + group_word_q;
+    end
+  end
 
   assign step_valid = running_q;
-  assign step_bank = row_bank_q + 4'(col_mod3_q);
-  assign step_addr = row_word_q + col_word_q + group_word_q;
-  assign step_group = group_q;
-  assign step_col = col_q[EV_COL_W-1:0];
-  assign step_seg     = (col_q < band_cols) ? SEG_LEFT : ((col_q >= right_start_q) ? SEG_RIGHT : SEG_BODY);
-  assign step_seg_end = last_group && (last_col || (next_col == band_cols) || (next_col == right_start_q));
-  assign step_row_end = last_group && last_col;
-  assign step_last = step_row_end && last_row;
+  assign step_slot  = fc ? slot_q : SLOT_W'(group_q);
+  assign step_need  = group_q;
+  assign step_first = (dr_q == '0) && (dc_q == '0);
+  assign step_end   = last_dr && last_dc;
+  assign step_last  = step_end && last_group && last_col && last_outer;
+
+  // MERGER STEP
+  logic [7:0] band_cols;
+  logic [7:0] right_start;
+
+  assign band_cols = 8'(band);
+  assign right_start = (col_count >= {band_cols[6:0], 1'b0}) ? (col_count - band_cols) : band_cols;
+
+  assign info_push = step_end && (!pw || chan_major);
+  assign info_chan = chan_q;
+  assign info_col = col_q[EV_COL_W-1:0];
+  assign info_seg     = (col_q < band_cols) ? SEG_LEFT : ((col_q >= right_start) ? SEG_RIGHT : SEG_BODY);
+  assign info_seg_end = last_group && (last_col || (next_col == band_cols) || (next_col == right_start));
+  assign info_row_end = last_group && last_col;
+
+  // Channel-major chunks of eight columns, counted from the segment's first column
+  logic [7:0] seg_first;
+  logic [6:0] seg_offset;
+
+  assign seg_first = (col_q < band_cols) ? '0 : ((col_q >= right_start) ? right_start : band_cols);
+  assign seg_offset = 7'(col_q - seg_first);
+  assign info_slot = seg_offset[2:0];
+  assign info_chunk = seg_offset[6:3];
+  assign info_chunk_end = (seg_offset[2:0] == 3'd7) || last_col || (next_col == band_cols)
+                          || (next_col == right_start);
 
   // COUNTERS
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      running_q     <= 1'b0;
-      row_q         <= '0;
-      col_q         <= '0;
-      group_q       <= '0;
-      row_mod3_q    <= '0;
-      col_mod3_q    <= '0;
-      row_bank_q    <= '0;
-      row_word_q    <= '0;
-      col_word_q    <= '0;
-      group_word_q  <= '0;
-      right_start_q <= '0;
+      running_q    <= 1'b0;
+      outer_q      <= '0;
+      col_q        <= '0;
+      group_q      <= '0;
+      dr_q         <= '0;
+      dc_q         <= '0;
+      slot_q       <= '0;
+      fc_word_q    <= '0;
+      group_word_q <= '0;
+      chan_q       <= '0;
     end else if (start) begin
-      running_q     <= 1'b1;
-      row_q         <= '0;
-      col_q         <= '0;
-      group_q       <= '0;
-      row_mod3_q    <= '0;
-      col_mod3_q    <= '0;
-      row_bank_q    <= '0;
-      row_word_q    <= '0;
-      col_word_q    <= '0;
-      group_word_q  <= '0;
-      right_start_q <= right_start;
+      running_q    <= 1'b1;
+      outer_q      <= '0;
+      col_q        <= '0;
+      group_q      <= '0;
+      dr_q         <= '0;
+      dc_q         <= '0;
+      slot_q       <= '0;
+      fc_word_q    <= '0;
+      group_word_q <= '0;
+      chan_q       <= chan_base;
     end else if (running_q && advance) begin
-      if (!last_group) begin
-        group_q      <= group_q + 1'b1;
-        group_word_q <= group_word_q + group_words;
-      end else begin
-        group_q      <= '0;
-        group_word_q <= '0;
+      if (!last_dc) begin
+        dc_q <= dc_q + 2'd1;
+      end else if (!last_dr) begin
+        dc_q <= '0;
+        dr_q <= dr_q + 2'd1;
+      end else if (chan_major) begin
+        dc_q <= '0;
+        dr_q <= '0;
         if (!last_col) begin
           col_q <= next_col;
-          if (col_mod3_q == 2'd2) begin
-            col_mod3_q <= '0;
-            col_word_q <= col_word_q + 1'b1;
+        end else begin
+          col_q <= '0;
+          if (!last_group) begin
+            group_q      <= group_q + 1'b1;
+            group_word_q <= group_word_q + group_words;
+            chan_q       <= chan_q + (pw ? EV_CHAN_W'(LANES) : EV_CHAN_W'(NUM_PE * LANES));
           end else begin
-            col_mod3_q <= col_mod3_q + 1'b1;
+            group_q      <= '0;
+            group_word_q <= '0;
+            chan_q       <= chan_base;
+            if (!last_outer) begin
+              outer_q <= outer_q + 16'd1;
+            end else begin
+              running_q <= 1'b0;
+            end
+          end
+        end
+      end else begin
+        dc_q <= '0;
+        dr_q <= '0;
+        if (!last_group) begin
+          group_q      <= group_q + 1'b1;
+          group_word_q <= group_word_q + group_words;
+          chan_q       <= chan_q + EV_CHAN_W'(NUM_PE * LANES);
+          if (slot_q == SLOT_W'(MAX_GROUPS - 1)) begin
+            slot_q    <= '0;
+            fc_word_q <= fc_word_q + 1'b1;
+          end else begin
+            slot_q <= slot_q + 1'b1;
           end
         end else begin
-          col_q      <= '0;
-          col_mod3_q <= '0;
-          col_word_q <= '0;
-          if (!last_row) begin
-            row_q <= row_q + 8'd1;
-            if (row_mod3_q == 2'd2) begin
-              row_mod3_q <= '0;
-              row_bank_q <= '0;
-              row_word_q <= row_word_q + tile_w3;
-            end else begin
-              row_mod3_q <= row_mod3_q + 1'b1;
-              row_bank_q <= row_bank_q + 4'd3;
-            end
+          group_q      <= '0;
+          group_word_q <= '0;
+          chan_q       <= chan_base;
+          slot_q       <= '0;
+          fc_word_q    <= '0;
+          if (!last_col) begin
+            col_q <= next_col;
           end else begin
-            running_q <= 1'b0;
+            col_q <= '0;
+            if (!last_outer) begin
+              outer_q <= outer_q + 16'd1;
+            end else begin
+              running_q <= 1'b0;
+            end
           end
         end
       end

@@ -8,8 +8,11 @@ rtl/if/cmb_seg_if.sv
 rtl/cmb_ram_1r1w.sv
 rtl/cmb_fifo.sv
 rtl/cmb_fire_requant.sv
+rtl/cmb_fire_setup.sv
 rtl/cmb_fire_lane.sv
 rtl/cmb_fire_sweep.sv
+rtl/cmb_fire_gather.sv
+rtl/cmb_fire_chunk.sv
 rtl/cmb_fire_merge.sv
 rtl/cmb_fire_ring.sv
 rtl/cmb_fire.sv

@@ -8,13 +8,15 @@ module cmb_fire_lane_chk #(
     input logic                flush,
     input logic                sum_valid,
     input logic                queue_in_ready,
-    input logic                rq_valid,
-    input logic                out_step_end,
+    input logic                final_valid_q,
     input logic                result_in_ready,
     input logic [RCOUNT_W-1:0] result_count,
     input logic [RCOUNT_W-1:0] reserved_q,
     input logic                prm_rvalid,
-    input logic                loading_q
+    input logic                loading_q,
+    input logic                load_stream,
+    input logic [         6:0] request_count_q,
+    input logic [         6:0] pop_count_q
 );
 
   // Reset and flush terms sit inside the properties, because the simulators sample a disable clause
@@ -23,8 +25,7 @@ module cmb_fire_lane_chk #(
   assert property (@(posedge clk) (rst_n && !flush && sum_valid) |-> queue_in_ready);
 
   a_result_no_overflow :
-  assert property (@(posedge clk) (rst_n && !flush && rq_valid && out_step_end)
-    |-> result_in_ready);
+  assert property (@(posedge clk) (rst_n && !flush && final_valid_q) |-> result_in_ready);
 
   a_reserved_in_range :
   assert property (@(posedge clk) (rst_n && !flush) |->
@@ -37,6 +38,11 @@ module cmb_fire_lane_chk #(
   ) || $past(
       flush, 2
   )));
+
+  // A streamed parameter word may only replace the slot of a step that has left the queue.
+  a_stream_window :
+  assert property (@(posedge clk) (rst_n && !flush && loading_q && load_stream)
+    |-> ((request_count_q - pop_count_q) <= 7'(cmb_pkg::MAX_GROUPS)));
 
 endmodule
 

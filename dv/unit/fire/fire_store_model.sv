@@ -50,6 +50,19 @@ module fire_store_model (
       return;
     end
     exp = expected.pop_front();
+    if (rec.chan_major != exp.rec.chan_major || rec.body_first != exp.rec.body_first
+        || rec.right_first != exp.rec.right_first) begin
+      fail($sformatf(
+           "row %0d: channel-major %0d body %0d right %0d, expected %0d %0d %0d",
+           rec.row,
+           rec.chan_major,
+           rec.body_first,
+           rec.right_first,
+           exp.rec.chan_major,
+           exp.rec.body_first,
+           exp.rec.right_first
+           ));
+    end
     if (rec.row != exp.rec.row || rec.strip != exp.rec.strip || rec.slice != exp.rec.slice
         || rec.col_base != exp.rec.col_base || rec.first_of_unit != exp.rec.first_of_unit
         || rec.last_of_unit != exp.rec.last_of_unit) begin
@@ -80,7 +93,11 @@ module fire_store_model (
     counts[2] = int'(rec.right_words);
     word = int'(rec.start_word);
     total = 0;
-    for (int s = 0; s < 3; s++) begin
+    if (exp.chans > 0) begin
+      check_chan_major(rec, exp, counts);
+      total = counts[0] + counts[1] + counts[2];
+    end
+    for (int s = 0; s < 3 && exp.chans == 0; s++) begin
       int n;
       n = exp.events[s].size();
       if (counts[s] != (n + EVT_PER_WORD - 1) / EVT_PER_WORD) begin
@@ -133,6 +150,69 @@ module fire_store_model (
       busy++;
     end
     records_checked++;
+  endfunction
+
+  // Each event of a channel-major row has its place: word (channel - first) ceil(w / 8) + (column -
+  // segment start) / 8 of its segment, slot (column - segment start) mod 8. Other slots are null.
+  function automatic void check_chan_major(cmb_seg_t rec, exp_row exp, int counts[3]);
+    int word;
+    word = int'(rec.start_word);
+    for (int s = 0; s < 3; s++) begin
+      cmb_event_t want  [];
+      int         words;
+      words = exp.chans * exp.seg_chunks[s];
+      if (counts[s] != words) begin
+        fail($sformatf(
+             "row %0d segment %0d has %0d words, expected %0d", rec.row, s, counts[s], words));
+        return;
+      end
+      want = new[words * EVT_PER_WORD];
+      foreach (want[i]) want[i] = NULL_EVENT;
+      for (int i = 0; i < exp.events[s].size(); i++) begin
+        cmb_event_t ev;
+        int         offset;
+        int         chan;
+        int         slot;
+        ev         = exp.events[s][i];
+        offset     = int'(ev.col) - exp.seg_first[s];
+        chan       = int'(ev.chan) - exp.chan_first;
+        slot       = EVT_PER_WORD * (chan * exp.seg_chunks[s] + offset / 8) + offset % 8;
+        want[slot] = ev;
+      end
+      for (int i = 0; i < words; i++) begin
+        int bank;
+        int addr;
+        ring_location(word, bank, addr);
+        if (!ring_written[bank][addr]) begin
+          fail($sformatf("row %0d segment %0d word %0d was never written", rec.row, s, i));
+        end
+        for (int j = 0; j < EVT_PER_WORD; j++) begin
+          cmb_event_t got;
+          got = ring_mem[bank][addr][32*j+:32];
+          if (got != want[EVT_PER_WORD*i+j]) begin
+            fail($sformatf(
+                 "row %0d segment %0d word %0d slot %0d: value %0d chan %0d col %0d, expected value %0d chan %0d col %0d",
+                 rec.row,
+                 s,
+                 i,
+                 j,
+                 $signed(
+                     got.value
+                 ),
+                 got.chan,
+                 got.col,
+                 $signed(
+                     want[EVT_PER_WORD*i+j].value
+                 ),
+                 want[EVT_PER_WORD*i+j].chan,
+                 want[EVT_PER_WORD*i+j].col
+                 ));
+          end
+        end
+        word = (word + 1) % ring_size();
+      end
+      events_checked += exp.events[s].size();
+    end
   endfunction
 
   initial clear();

@@ -64,6 +64,11 @@ package fire_tb_pkg;
   class exp_row;
     cmb_seg_t rec;  // word counts and start word are checked by the store model
     cmb_event_t events[3][$];  // left, body, right
+    // Channel-major rows give every channel ceil(w / 8) words in a segment of w columns.
+    int chans;
+    int chan_first;
+    int seg_first[3];
+    int seg_chunks[3];
   endclass
 
   exp_row expected[$];

@@ -13,7 +13,8 @@ module tb_fire #(
   typedef enum int {
     PARAM_RANDOM,
     PARAM_CORNER,
-    PARAM_UNIT
+    PARAM_UNIT,
+    PARAM_SCALES
   } param_style_e;
 
   typedef enum int {
@@ -184,6 +185,13 @@ module tb_fire #(
     int           zero_pct;
     int           arg;         // bad multiplier, abort by reset, bias style
     int           knobs[5];
+    cmb_mode_e    mode;
+    int           groups_e;
+    int           groups_g;
+    int           filters;
+    cmb_pool_e    pool;
+    bit           pool_avg;
+    bit           chan_major;
   } step_t;
 
   step_t plan[$];
@@ -212,7 +220,116 @@ module tb_fire #(
     st.zero_pct   = zero_pct;
     st.arg        = 0;
     st.knobs      = '{70, 80, 70, 20, 8};
+    st.mode       = MODE_CONV;
+    st.groups_e   = 1;
+    st.groups_g   = 1;
+    st.filters    = 1;
+    st.pool       = POOL_NONE;
+    st.pool_avg   = 1'b0;
+    st.chan_major = 1'b0;
     return st;
+  endfunction
+
+  // PW, FC and pooled layers start from a conv layer step and change these fields.
+  function automatic void add_pw(string name, cmb_act_e act, int out_c, int groups_e, int groups_g,
+                                 int filters, int band, int tile_rows, int tile_cols, int layer_h,
+                                 int layer_w, cmb_pool_e pool, bit pool_avg, sum_style_e sums);
+    step_t st;
+    st = layer_step(
+        name,
+        act,
+        urange(
+            1, 127
+        ),
+        out_c,
+        band,
+        tile_rows,
+        tile_cols,
+        8,
+        2,
+        urange(
+            0, 1
+        ),
+        urange(
+            0, 20
+        ),
+        PARAM_RANDOM,
+        layer_h,
+        layer_w,
+        sums,
+        15
+    );
+    st.mode = MODE_PW;
+    st.groups_e = groups_e;
+    st.groups_g = groups_g;
+    st.filters = filters;
+    st.pool = pool;
+    st.pool_avg = pool_avg;
+    plan.push_back(st);
+  endfunction
+
+  function automatic void add_pool(string name, cmb_act_e act, int out_c, int band, int tile_rows,
+                                   int tile_cols, int layer_h, int layer_w, cmb_pool_e pool,
+                                   bit pool_avg, param_style_e style, sum_style_e sums);
+    step_t st;
+    st = layer_step(
+        name,
+        act,
+        urange(
+            1, 127
+        ),
+        out_c,
+        band,
+        tile_rows,
+        tile_cols,
+        4,
+        2,
+        urange(
+            0, 1
+        ),
+        urange(
+            0, 20
+        ),
+        style,
+        layer_h,
+        layer_w,
+        sums,
+        15
+    );
+    st.pool = pool;
+    st.pool_avg = pool_avg;
+    plan.push_back(st);
+  endfunction
+
+  function automatic void add_fc(string name, cmb_act_e act, int out_c, int band,
+                                 param_style_e style, sum_style_e sums);
+    step_t st;
+    st = layer_step(
+        name,
+        act,
+        urange(
+            1, 127
+        ),
+        out_c,
+        band,
+        1,
+        1,
+        8,
+        3,
+        urange(
+            0, 1
+        ),
+        urange(
+            0, 100
+        ),
+        style,
+        1,
+        1,
+        sums,
+        15
+    );
+    st.mode = MODE_FC;
+    plan.push_back(st);
   endfunction
 
   function automatic void add_layer(string name, cmb_act_e act, int relu6_code, int out_c, int band,
@@ -259,43 +376,104 @@ module tb_fire #(
   // LAYER SET-UP
   int layer_groups;  // groups of a full slice
   int layer_slices;
+  int slice_chans;
+  int pw_banks;
+  int fc_steps;
+  int overlap;  // 3x3 pooling adds a conv row above and a column left of later tiles
 
   function automatic void setup_layer(step_t st);
     int tile_w3;
     int rows3;
-    desc         = '0;
-    geom         = '0;
-    layer_groups = (st.out_c + GROUP_CHANS - 1) / GROUP_CHANS;
-    if (layer_groups > MAX_GROUPS) layer_groups = MAX_GROUPS;
-    layer_slices = (st.out_c + SLICE_CHANS - 1) / SLICE_CHANS;
-    tile_w3 = (st.tile_w + 2) / 3;
-    rows3 = (st.tile_h + 2) / 3;
-    desc.ctrl.mode = MODE_CONV;
-    desc.ctrl.ksize = 3'd3;
-    desc.ctrl.act = st.act;
+    desc                 = '0;
+    geom                 = '0;
+    overlap              = (st.pool == POOL_3X3) ? 1 : 0;
+    desc.ctrl.mode       = st.mode;
+    desc.ctrl.ksize      = (st.mode == MODE_CONV) ? 3'd3 : 3'd1;
+    desc.ctrl.act        = st.act;
     desc.ctrl.relu6_code = 8'(st.relu6_code);
-    desc.out_c = 16'(st.out_c);
-    desc.tile_h = 8'(st.tile_h);
-    desc.tile_w = 8'(st.tile_w);
-    desc.out_band = 2'(st.band);
-    desc.ring_bank = 5'(st.ring_bank);
+    desc.ctrl.pool       = st.pool;
+    desc.ctrl.pool_avg   = st.pool_avg;
+    desc.ctrl.chan_major = st.chan_major;
+    desc.out_c           = 16'(st.out_c);
+    desc.out_h           = 16'(st.layer_h);
+    desc.out_w           = 16'(st.layer_w);
+    desc.tile_h          = 8'(st.tile_h);
+    desc.tile_w          = 8'(st.tile_w);
+    desc.groups_e        = 3'(st.groups_e);
+    desc.groups_g        = 5'(st.groups_g);
+    desc.pe_filters      = 6'(st.filters);
+    desc.out_band        = 2'(st.band);
+    desc.ring_bank       = 5'(st.ring_bank);
     desc.ring_banks_log2 = 3'(st.ring_log2);
-    desc.weight_sub = 1'(st.weight_sub);
-    desc.param_base = 8'(st.param_base);
+    desc.weight_sub      = 1'(st.weight_sub);
+    desc.param_base      = 8'(st.param_base);
+    tile_w3              = (st.tile_w + overlap + 2) / 3;
+    rows3                = (st.tile_h + overlap + 2) / 3;
+    case (st.mode)
+      MODE_PW: begin
+        slice_chans  = st.groups_g * st.filters;
+        layer_groups = 1;
+        pw_banks     = (st.filters + 3) / 4;
+      end
+      MODE_FC: begin
+        slice_chans  = st.out_c;
+        layer_groups = 1;
+        fc_steps     = (st.out_c + GROUP_CHANS - 1) / GROUP_CHANS;
+      end
+      default: begin
+        slice_chans  = SLICE_CHANS;
+        layer_groups = (st.out_c + GROUP_CHANS - 1) / GROUP_CHANS;
+        if (layer_groups > MAX_GROUPS) layer_groups = MAX_GROUPS;
+      end
+    endcase
+    layer_slices = (st.out_c + slice_chans - 1) / slice_chans;
     geom.groups = 4'(layer_groups);
     geom.slices = 8'(layer_slices);
-    geom.groups_last     = 4'((st.out_c - (layer_slices - 1) * SLICE_CHANS + GROUP_CHANS - 1)
-                              / GROUP_CHANS);
+    geom.groups_last = (st.mode == MODE_CONV)
+        ? 4'((st.out_c - (layer_slices - 1) * SLICE_CHANS + GROUP_CHANS - 1) / GROUP_CHANS) : 4'd1;
     geom.tile_w3 = 6'(tile_w3);
     geom.group_words = 5'(rows3 * tile_w3);
-    if (layer_groups * rows3 * tile_w3 > ACC_DEPTH) begin
+    if (st.mode == MODE_CONV && layer_groups * rows3 * tile_w3 > ACC_DEPTH) begin
       $fatal(1, "%s: tile over the accumulator capacity", st.name);
     end
-    if (st.param_base + layer_slices * layer_groups > WGT_DEPTH) begin
-      $fatal(1, "%s: parameters over the sub-bank", st.name);
+    if (st.mode == MODE_PW && ((st.pool == POOL_3X3) ? (st.tile_h + 1) * (st.tile_w + 1) : pw_words(
+            st.tile_h, st
+        ) * ((st.pool == POOL_2X2) ? 4 : 1)) > ACC_DEPTH) begin
+      $fatal(1, "%s: PW tile over the accumulator capacity", st.name);
     end
     if (max_tile_words(st.out_c, st.tile_w) > (256 << st.ring_log2)) begin
       $fatal(1, "%s: storage tile larger than the ring", st.name);
+    end
+    if (st.chan_major && chan_major_words(st) > (256 << st.ring_log2)) begin
+      $fatal(1, "%s: channel-major row larger than the ring", st.name);
+    end
+    case (st.mode)
+      MODE_PW: setup_pw_params(st);
+      MODE_FC: setup_fc_params(st);
+      default: setup_conv_params(st);
+    endcase
+  endfunction
+
+  // Accumulator words (or window blocks of four) that a PW tile of the given rows uses
+  function automatic int pw_words(int rows, step_t st);
+    int places;
+    if (st.pool == POOL_2X2) places = (rows / 2) * (st.tile_w / 2);
+    else places = rows * st.tile_w;
+    return (places + st.groups_e - 1) / st.groups_e;
+  endfunction
+
+  function automatic int job_pw_words(cmb_fire_job_t j);
+    step_t st;
+    st = layer_step("", ACT_NONE, 0, 1, 0, 1, int'(desc.tile_w), 0, 0, 0, 0, PARAM_RANDOM, 1, 1,
+                    SUMS_WIDE, 0);
+    st.pool = desc.ctrl.pool;
+    st.groups_e = int'(desc.groups_e);
+    return pw_words(int'(j.rows), st);
+  endfunction
+
+  function automatic void setup_conv_params(step_t st);
+    if (st.param_base + layer_slices * layer_groups > WGT_DEPTH) begin
+      $fatal(1, "%s: parameters over the sub-bank", st.name);
     end
     for (int s = 0; s < layer_slices; s++) begin
       for (int g = 0; g < layer_groups; g++) begin
@@ -317,6 +495,66 @@ module tb_fire #(
         end
       end
     end
+  endfunction
+
+  // The copies of a PW image PE in the E groups are identical. Slots that hold no filter and the
+  // PEs past E G get multipliers that are not positive, so any use of them shows.
+  function automatic void setup_pw_params(step_t st);
+    if (st.param_base + 9 * layer_slices > WGT_DEPTH) begin
+      $fatal(1, "%s: parameters over the sub-bank", st.name);
+    end
+    for (int s = 0; s < layer_slices; s++) begin
+      for (int p = 0; p < NUM_PE; p++) begin
+        for (int m = 0; m < MULTS; m++) begin
+          for (int k = 0; k < LANES; k++) begin
+            int ch;
+            int bias;
+            int mult;
+            int shift;
+            ch = slice_chans * s + st.filters * (p % st.groups_g) + 4 * m + k;
+            make_param(st.style, ch, bias, mult, shift);
+            if (p >= st.groups_e * st.groups_g) begin
+              mult = -1;
+            end else if (4 * m + k >= st.filters || ch >= st.out_c) begin
+              mult = 0;
+            end
+            set_param(p, st.weight_sub, st.param_base + 9 * s + m, k, bias, mult, shift);
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic void setup_fc_params(step_t st);
+    for (int j = 0; j < fc_steps; j++) begin
+      for (int p = 0; p < NUM_PE; p++) begin
+        for (int k = 0; k < LANES; k++) begin
+          int n;
+          int bias;
+          int mult;
+          int shift;
+          n = GROUP_CHANS * j + LANES * p + k;
+          make_param(st.style, n, bias, mult, shift);
+          if (n >= st.out_c) mult = 0;
+          set_param(p, st.weight_sub, (st.param_base + j) % WGT_DEPTH, k, bias, mult, shift);
+        end
+      end
+    end
+  endfunction
+
+  // A channel-major row gives each channel of the slice ceil(w / 8) words per segment.
+  function automatic int chan_major_words(step_t st);
+    int cols;
+    int chans;
+    int chunks;
+    cols  = (st.pool == POOL_NONE) ? st.tile_w : (st.tile_w + 1) / 2;
+    chans = (st.out_c < slice_chans) ? st.out_c : slice_chans;
+    if (cols >= 2 * st.band) begin
+      chunks = 2 * ((st.band + 7) / 8) + (cols - 2 * st.band + 7) / 8;
+    end else begin
+      chunks = 2;
+    end
+    return chans * chunks;
   endfunction
 
   // Records are sent per storage tile, so the ring must hold the largest one whole.
@@ -371,6 +609,14 @@ module tb_fire #(
             shift = urange(0, 63);
           end
         endcase
+      end
+      PARAM_SCALES: begin
+        // neighbouring channels ten times apart in scale
+        bias  = urange(-3000, 3000);
+        mult  = urange(1000, 200_000_000);
+        top   = $clog2(mult + 1);
+        shift = top + 12 - 7;
+        if (ch % 2 == 1) mult = mult * 10;
       end
       default: begin
         bias  = urange(-3000, 3000);
@@ -494,7 +740,388 @@ module tb_fire #(
       end
       if (total == 0) cover_empty_rows++;
       expected_events += total;
+      finish_row(row, int'(j.cols), int'(j.slice));
       expected.push_back(row);
+    end
+  endfunction
+
+  // POOLED, PW AND FC OUTPUTS
+  // Written from sections Pooling, Arithmetic, Accumulator capacity and Fully connected layers of
+  // the interface specification, with windows taken in layer coordinates.
+  int cover_pool_round;
+  int cover_pool_negative;
+  int cover_pool_partial;
+  int cover_bias_only;
+  int avg_reciprocal[10] = '{0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192, 7282};
+
+  function automatic int window_out(int half, int p, int k, int banks[$], int words[$], int bias,
+                                    int mult, int shift);
+    int n;
+    n = banks.size();
+    if (desc.ctrl.pool == POOL_NONE) begin
+      return requant(
+          acc_sum[half][p][banks[0]][words[0]][k],
+          bias,
+          mult,
+          shift,
+          desc.ctrl.act,
+          int'(desc.ctrl.relu6_code)
+      );
+    end
+    if (n < 4 || n == 6) cover_pool_partial++;
+    if (!desc.ctrl.pool_avg) begin
+      int largest;
+      int y;
+      for (int i = 0; i < n; i++) begin
+        int x;
+        x = int'(acc_sum[half][p][banks[i]][words[i]][k] + bias);
+        if (i == 0 || x > largest) largest = x;
+      end
+      y = requant(largest, 0, mult, shift, desc.ctrl.act, int'(desc.ctrl.relu6_code));
+      if (y < 0 && desc.ctrl.act == ACT_NONE) cover_pool_negative++;
+      return y;
+    end else begin
+      longint total;
+      longint scaled;
+      total = 0;
+      for (int i = 0; i < n; i++) begin
+        total += requant(
+            acc_sum[half][p][banks[i]][words[i]][k],
+            bias,
+            mult,
+            shift,
+            desc.ctrl.act,
+            int'(desc.ctrl.relu6_code)
+        );
+      end
+      scaled = total * avg_reciprocal[n] + 32768;
+      if (n > 1 && (scaled % 65536) != 0 && total != 0) cover_pool_round++;
+      return int'(scaled >>> 16);
+    end
+  endfunction
+
+  function automatic void expect_general(cmb_fire_job_t j);
+    int out_rows;
+    int out_cols;
+    int row0;
+    int col0;
+    case (desc.ctrl.pool)
+      POOL_2X2: begin
+        out_rows = int'(j.rows) / 2;
+        out_cols = int'(j.cols) / 2;
+        row0     = int'(j.out_row) / 2;
+        col0     = int'(j.out_col) / 2;
+      end
+      POOL_3X3: begin
+        out_rows = (int'(j.rows) - int'(j.out_row) % 2 + 1) / 2;
+        out_cols = (int'(j.cols) - int'(j.out_col) % 2 + 1) / 2;
+        row0     = (int'(j.out_row) + 1) / 2;
+        col0     = (int'(j.out_col) + 1) / 2;
+      end
+      default: begin
+        out_rows = int'(j.rows);
+        out_cols = int'(j.cols);
+        row0     = int'(j.out_row);
+        col0     = int'(j.out_col);
+      end
+    endcase
+    if (desc.ctrl.mode == MODE_FC) begin
+      out_rows = 1;
+      out_cols = 1;
+      row0     = 0;
+      col0     = 0;
+    end
+    // A conv strip of one column has no storage strip under 2x2 pooling.
+    if (out_cols == 0) out_rows = 0;
+    for (int i = 0; i < out_rows; i++) begin
+      exp_row row;
+      int     total;
+      row                   = new();
+      row.rec               = '0;
+      row.rec.row           = 16'(row0 + i);
+      row.rec.strip         = (desc.ctrl.mode == MODE_FC) ? '0 : j.strip;
+      row.rec.slice         = (desc.ctrl.mode == MODE_FC) ? '0 : j.slice;
+      row.rec.col_base      = 12'(col0);
+      row.rec.first_of_unit = (i == 0);
+      row.rec.last_of_unit  = (i == out_rows - 1);
+      total                 = 0;
+      for (int jj = 0; jj < out_cols; jj++) begin
+        int ys[$];
+        int xs[$];
+        int segment;
+        segment = seg_of(jj, out_cols, int'(desc.out_band));
+        window_positions(j, row0 + i, col0 + jj, ys, xs);
+        if (desc.ctrl.mode == MODE_FC) begin
+          for (int n = 0; n < int'(desc.out_c); n++) begin
+            int banks[$];
+            int words[$];
+            banks.push_back((n / 64) % 9);
+            words.push_back(n / 576);
+            total += emit_out(
+                j,
+                row,
+                segment,
+                jj,
+                n,
+                (n / 4) % 16,
+                n % 4,
+                banks,
+                words,
+                int'(desc.param_base) + n / 64
+            );
+          end
+        end else if (desc.ctrl.mode == MODE_PW) begin
+          for (int member = 0; member < int'(desc.groups_g); member++) begin
+            for (int f = 0; f < int'(desc.pe_filters); f++) begin
+              int banks [$];
+              int words [$];
+              int ch;
+              int group;
+              ch = slice_chans * int'(j.slice) + int'(desc.pe_filters) * member + f;
+              if (ch >= int'(desc.out_c)) continue;
+              foreach (ys[w]) begin
+                int word;
+                pw_place(ys[w], xs[w], group, word);
+                banks.push_back(f / 4);
+                words.push_back(word);
+              end
+              total += emit_out(
+                  j,
+                  row,
+                  segment,
+                  jj,
+                  ch,
+                  group * int'(desc.groups_g) + member,
+                  f % 4,
+                  banks,
+                  words,
+                  int'(desc.param_base) + 9 * int'(j.slice) + f / 4
+              );
+            end
+          end
+        end else begin
+          for (int g = 0; g < int'(j.groups); g++) begin
+            for (int p = 0; p < NUM_PE; p++) begin
+              for (int k = 0; k < LANES; k++) begin
+                int banks[$];
+                int words[$];
+                int ch;
+                ch = SLICE_CHANS * int'(j.slice) + GROUP_CHANS * g + LANES * p + k;
+                if (ch >= int'(desc.out_c)) continue;
+                foreach (ys[w]) begin
+                  banks.push_back(3 * (ys[w] % 3) + (xs[w] % 3));
+                  words.push_back(
+                      (ys[w] / 3) * int'(geom.tile_w3) + xs[w] / 3 + g * int'(geom.group_words));
+                end
+                total += emit_out(
+                    j,
+                    row,
+                    segment,
+                    jj,
+                    ch,
+                    p,
+                    k,
+                    banks,
+                    words,
+                    int'(desc.param_base) + int'(j.slice) * int'(geom.groups) + g
+                );
+              end
+            end
+          end
+        end
+      end
+      if (total == 0) cover_empty_rows++;
+      expected_events += total;
+      finish_row(row, out_cols, int'(j.slice));
+      expected.push_back(row);
+    end
+  endfunction
+
+  // Segment columns of the storage strip and, for channel-major rows, the slot layout of each
+  // segment with the events in channel order
+  function automatic void finish_row(exp_row row, int out_cols, int slice);
+    int band;
+    int widths[3];
+    int first;
+    band = int'(desc.out_band);
+    if (out_cols >= 2 * band) begin
+      widths = '{band, out_cols - 2 * band, band};
+    end else begin
+      widths[0] = (band < out_cols) ? band : out_cols;
+      widths[1] = 0;
+      widths[2] = out_cols - widths[0];
+    end
+    row.rec.chan_major  = desc.ctrl.chan_major;
+    row.rec.body_first  = 8'(widths[0]);
+    row.rec.right_first = 8'(widths[0] + widths[1]);
+    row.chans           = 0;
+    if (!desc.ctrl.chan_major || desc.ctrl.mode == MODE_FC) return;
+    row.chan_first = slice_chans * slice;
+    row.chans      = int'(desc.out_c) - row.chan_first;
+    if (row.chans > slice_chans) row.chans = slice_chans;
+    first = 0;
+    for (int s = 0; s < 3; s++) begin
+      row.seg_first[s]  = first;
+      row.seg_chunks[s] = (widths[s] + 7) / 8;
+      first += widths[s];
+      row.events[s].sort(ev) with ({ev.chan, ev.col});
+    end
+  endfunction
+
+  // Group and accumulator word of PW conv output (y, x) of the tile
+  function automatic void pw_place(int y, int x, output int group, output int word);
+    int place;
+    if (desc.ctrl.pool == POOL_2X2) begin
+      place = (y / 2) * (int'(desc.tile_w) / 2) + x / 2;
+      word  = 4 * (place / int'(desc.groups_e)) + 2 * (y % 2) + x % 2;
+    end else if (desc.ctrl.pool == POOL_3X3) begin
+      place = y * (int'(desc.tile_w) + 1) + x;
+      word  = place;
+    end else begin
+      place = y * int'(desc.tile_w) + x;
+      word  = place / int'(desc.groups_e);
+    end
+    group = place % int'(desc.groups_e);
+  endfunction
+
+  // Conv outputs of the window of output (py, px), in tile coordinates
+  function automatic void window_positions(cmb_fire_job_t j, int py, int px, ref int ys[$],
+                                           ref int xs[$]);
+    int y_lo;
+    int y_hi;
+    int x_lo;
+    int x_hi;
+    case (desc.ctrl.pool)
+      POOL_2X2: begin
+        y_lo = 2 * py;
+        y_hi = 2 * py + 1;
+        x_lo = 2 * px;
+        x_hi = 2 * px + 1;
+      end
+      POOL_3X3: begin
+        y_lo = (2 * py - 1 < 0) ? 0 : 2 * py - 1;
+        y_hi = (2 * py + 1 > int'(desc.out_h) - 1) ? int'(desc.out_h) - 1 : 2 * py + 1;
+        x_lo = (2 * px - 1 < 0) ? 0 : 2 * px - 1;
+        x_hi = (2 * px + 1 > int'(desc.out_w) - 1) ? int'(desc.out_w) - 1 : 2 * px + 1;
+      end
+      default: begin
+        y_lo = py;
+        y_hi = py;
+        x_lo = px;
+        x_hi = px;
+      end
+    endcase
+    ys.delete();
+    xs.delete();
+    if (desc.ctrl.mode == MODE_FC) begin
+      ys.push_back(0);
+      xs.push_back(0);
+      return;
+    end
+    for (int y = y_lo; y <= y_hi; y++) begin
+      for (int x = x_lo; x <= x_hi; x++) begin
+        int r;
+        int c;
+        r = y - int'(j.out_row);
+        c = x - int'(j.out_col);
+        if (r < 0 || r >= int'(j.rows) || c < 0 || c >= int'(j.cols)) begin
+          fail($sformatf("window of output %0d,%0d leaves the tile", py, px));
+        end else begin
+          ys.push_back(r);
+          xs.push_back(c);
+        end
+      end
+    end
+  endfunction
+
+  function automatic int emit_out(cmb_fire_job_t j, exp_row row, int segment, int col, int ch,
+                                  int p, int k, int banks[$], int words[$], int param_addr);
+    int bias;
+    int mult;
+    int shift;
+    int y;
+    bit zero_sums;
+    get_param(p, desc.weight_sub, param_addr, k, bias, mult, shift);
+    y = window_out(j.half, p, k, banks, words, bias, mult, shift);
+    zero_sums = 1'b1;
+    foreach (banks[i]) begin
+      if (acc_sum[j.half][p][banks[i]][words[i]][k] != 0) zero_sums = 1'b0;
+    end
+    if (y != 0) begin
+      cmb_event_t ev;
+      if (zero_sums) cover_bias_only++;
+      ev.value = 8'(y);
+      ev.chan  = 12'(ch);
+      ev.row   = '0;
+      ev.col   = 7'(col);
+      row.events[segment].push_back(ev);
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Reads of PE 0 by bank and word that a job must make
+  function automatic void want_reads(cmb_fire_job_t j, ref int want[ACC_BANKS*32]);
+    int words;
+    for (int i = 0; i < ACC_BANKS * 32; i++) want[i] = 0;
+    if (desc.ctrl.mode == MODE_FC) begin
+      for (int n = 0; n < fc_steps; n++) want[32*(n%9)+n/9]++;
+    end else if (desc.ctrl.mode == MODE_PW && desc.ctrl.pool != POOL_3X3 && !desc.ctrl.chan_major)
+        begin
+      words = job_pw_words(j);
+      for (int w = 0; w < words; w++) begin
+        for (int m = 0; m < pw_banks; m++) begin
+          if (desc.ctrl.pool == POOL_2X2) begin
+            for (int d = 0; d < 4; d++) want[32*m+4*w+d]++;
+          end else begin
+            want[32*m+w]++;
+          end
+        end
+      end
+    end else begin
+      int out_rows;
+      int out_cols;
+      int row0;
+      int col0;
+      out_rows = int'(j.rows);
+      out_cols = int'(j.cols);
+      row0     = int'(j.out_row);
+      col0     = int'(j.out_col);
+      if (desc.ctrl.pool == POOL_2X2) begin
+        out_rows = out_rows / 2;
+        out_cols = out_cols / 2;
+        row0     = row0 / 2;
+        col0     = col0 / 2;
+      end else if (desc.ctrl.pool == POOL_3X3) begin
+        out_rows = (out_rows - int'(j.out_row) % 2 + 1) / 2;
+        out_cols = (out_cols - int'(j.out_col) % 2 + 1) / 2;
+        row0     = (row0 + 1) / 2;
+        col0     = (col0 + 1) / 2;
+      end
+      for (int i = 0; i < out_rows; i++) begin
+        for (int jj = 0; jj < out_cols; jj++) begin
+          int ys[$];
+          int xs[$];
+          window_positions(j, row0 + i, col0 + jj, ys, xs);
+          if (desc.ctrl.mode == MODE_PW) begin
+            for (int m = 0; m < pw_banks; m++) begin
+              foreach (ys[w]) begin
+                int group;
+                int word;
+                pw_place(ys[w], xs[w], group, word);
+                want[32*m+word]++;
+              end
+            end
+          end else begin
+            for (int g = 0; g < int'(j.groups); g++) begin
+              foreach (ys[w]) begin
+                want[32*(3*(ys[w]%3)+(xs[w]%3))+(ys[w]/3)*int'(geom.tile_w3)+xs[w]/3
+                     +g*int'(geom.group_words)]++;
+              end
+            end
+          end
+        end
+      end
     end
   endfunction
 
@@ -514,14 +1141,7 @@ module tb_fire #(
 
   function automatic void check_reads(cmb_fire_job_t j);
     int want[ACC_BANKS*32];
-    for (int i = 0; i < ACC_BANKS * 32; i++) want[i] = 0;
-    for (int r = 0; r < int'(j.rows); r++) begin
-      for (int c = 0; c < int'(j.cols); c++) begin
-        for (int g = 0; g < int'(j.groups); g++) begin
-          want[32*(3*(r%3)+(c%3))+(r/3)*int'(geom.tile_w3)+c/3+g*int'(geom.group_words)]++;
-        end
-      end
-    end
+    want_reads(j, want);
     for (int i = 0; i < ACC_BANKS * 32; i++) begin
       if (u_acc.read_count[i/32][i%32] != want[i]) begin
         fail($sformatf(
@@ -543,10 +1163,17 @@ module tb_fire #(
   endfunction
 
   function automatic void start_job(cmb_fire_job_t j, bit expect_error);
+    int want[ACC_BANKS*32];
     u_acc.clear_reads();
-    expected_reads = int'(j.rows) * int'(j.cols) * int'(j.groups);
+    want_reads(j, want);
+    expected_reads = 0;
+    foreach (want[i]) expected_reads += want[i];
     if (!expect_error) begin
-      expect_job(j);
+      if (desc.ctrl.mode == MODE_CONV && desc.ctrl.pool == POOL_NONE) begin
+        expect_job(j);
+      end else begin
+        expect_general(j);
+      end
     end
   endfunction
 
@@ -600,23 +1227,37 @@ module tb_fire #(
     j.cols    = 8'(cols);
     j.slice   = 8'(slice);
     j.groups  = 4'((slice == layer_slices - 1) ? int'(geom.groups_last) : layer_groups);
-    j.strip   = 16'(strip);
+    if (desc.ctrl.mode != MODE_CONV) j.groups = 4'd1;
+    j.strip = 16'(strip);
     return j;
   endfunction
 
-  // Runs the tiles of a layer strip by strip and tile by tile, each slice in its own half.
+  // Runs the tiles of a layer strip by strip and tile by tile, each slice in its own half. Under
+  // 3x3 pooling every tile but the first of a strip starts one conv row higher, and every strip
+  // but the first one column further left.
   task automatic run_layer(step_t st);
     int unit_count;
     unit_count = 0;
+    if (st.mode == MODE_FC) begin
+      fill_sums(0, st.sums, st.zero_pct);
+      run_job(make_job(0, 0, 0, 1, 1, 0, 0), 1'b0);
+      drain();
+      return;
+    end
     for (int x0 = 0, strip = 0; x0 < st.layer_w; x0 += st.tile_w, strip++) begin
       for (int y0 = 0; y0 < st.layer_h; y0 += st.tile_h) begin
         for (int s = 0; s < layer_slices; s++) begin
           int rows;
           int cols;
+          int up;
+          int left;
+          up   = (y0 > 0) ? overlap : 0;
+          left = (x0 > 0) ? overlap : 0;
           rows = (st.layer_h - y0 < st.tile_h) ? st.layer_h - y0 : st.tile_h;
           cols = (st.layer_w - x0 < st.tile_w) ? st.layer_w - x0 : st.tile_w;
           fill_sums(unit_count % 2, st.sums, st.zero_pct);
-          run_job(make_job(unit_count % 2, y0, x0, rows, cols, s, strip), 1'b0);
+          run_job(make_job(unit_count % 2, y0 - up, x0 - left, rows + up, cols + left, s, strip),
+                  1'b0);
           unit_count++;
         end
       end
@@ -681,6 +1322,8 @@ module tb_fire #(
     for (int p = 0; p < NUM_PE; p++) begin
       if (requant_slots[p] > bound) bound = requant_slots[p];
     end
+    // Pooled jobs are bounded by one read of four sums per PE and cycle.
+    if (desc.ctrl.pool != POOL_NONE) bound = expected_reads;
     ring_bound = (expected_events - measure_events + 2 * EVT_PER_WORD - 1) / (2 * EVT_PER_WORD);
     if (ring_bound > bound) bound = ring_bound;
     steps = int'(j.rows) * int'(j.cols) * int'(j.groups);
@@ -959,7 +1602,180 @@ module tb_fire #(
     st.act  = ACT_RELU;
     st.sums = SUMS_SMALL;
     add_step(STEP_MEASURE, st, 1);
+    st.name     = "max 3x3 all skipped";
+    st.act      = ACT_RELU;
+    st.sums     = SUMS_NEGATIVE;
+    st.tile_h   = 4;
+    st.tile_w   = 6;
+    st.out_c    = 3 * GROUP_CHANS;
+    st.layer_h  = 4;
+    st.layer_w  = 6;
+    st.pool     = POOL_3X3;
+    st.pool_avg = 1'b0;
+    add_step(STEP_MEASURE, st, -1);
+    st.name     = "avg 2x2 all skipped";
+    st.pool     = POOL_2X2;
+    st.pool_avg = 1'b1;
+    add_step(STEP_MEASURE, st, -1);
+    st.name     = "max 2x2 no activation";
+    st.act      = ACT_NONE;
+    st.sums     = SUMS_WIDE;
+    st.pool_avg = 1'b0;
+    add_step(STEP_MEASURE, st, 0);
     add_knobs(70, 80, 70, 20, 8);
+  endfunction
+
+  // Positions go to E groups of G PEs of F filters. The narrow last strips leave positions of the
+  // accumulator rows unused, and F not a multiple of four leaves lanes without a filter.
+  function automatic void plan_pw();
+    add_pw("pw E1 G16 F36", ACT_NONE, 576, 1, 16, 36, 1, 4, 7, 5, 9, POOL_NONE, 1'b0, SUMS_WIDE);
+    add_pw("pw E3 G5 F32", ACT_RELU, 160, 3, 5, 32, 2, 6, 14, 7, 20, POOL_NONE, 1'b0, SUMS_WIDE);
+    add_pw("pw E2 G8 F6", ACT_NONE, 100, 2, 8, 6, 1, 5, 11, 5, 13, POOL_NONE, 1'b0, SUMS_SMALL);
+    add_pw("pw E4 G4 F9", ACT_RELU6, 70, 4, 4, 9, 0, 8, 14, 9, 16, POOL_NONE, 1'b0, SUMS_WIDE);
+    add_pw("pw E1 G1 F1", ACT_NONE, 3, 1, 1, 1, 1, 4, 7, 4, 7, POOL_NONE, 1'b0, SUMS_WIDE);
+    add_pw("pw E4 G3 F36", ACT_RELU, 108, 4, 3, 36, 3, 7, 16, 7, 16, POOL_NONE, 1'b0, SUMS_WIDE);
+    add_pw("pw E2 G2 F3 eventless", ACT_NONE, 6, 2, 2, 3, 1, 4, 8, 4, 8, POOL_NONE, 1'b0,
+           SUMS_ZERO);
+  endfunction
+
+  function automatic void plan_pw_pool();
+    add_pw("pw max 2x2 E3", ACT_NONE, 40, 3, 5, 8, 1, 6, 8, 7, 13, POOL_2X2, 1'b0, SUMS_WIDE);
+    add_pw("pw avg 2x2 E2", ACT_RELU, 72, 2, 6, 12, 1, 4, 10, 9, 14, POOL_2X2, 1'b1, SUMS_SMALL);
+    add_pw("pw avg 2x2 E1", ACT_NONE, 36, 1, 16, 36, 0, 2, 12, 4, 12, POOL_2X2, 1'b1, SUMS_WIDE);
+    add_pw("pw max 2x2 E4 negative", ACT_NONE, 30, 4, 4, 5, 2, 8, 8, 8, 16, POOL_2X2, 1'b0,
+           SUMS_NEGATIVE);
+    add_pw("pw max 3x3", ACT_NONE, 50, 1, 16, 4, 1, 2, 8, 5, 19, POOL_3X3, 1'b0, SUMS_WIDE);
+    add_pw("pw avg 3x3", ACT_RELU, 90, 1, 10, 9, 1, 4, 4, 9, 11, POOL_3X3, 1'b1, SUMS_SMALL);
+    add_pw("pw avg 3x3 eventless", ACT_NONE, 20, 1, 5, 4, 0, 2, 6, 3, 7, POOL_3X3, 1'b1, SUMS_ZERO);
+  endfunction
+
+  function automatic void plan_fc();
+    add_fc("fc scales", ACT_NONE, 1000, 0, PARAM_SCALES, SUMS_WIDE);
+    add_fc("fc relu 4096", ACT_RELU, 4096, 2, PARAM_RANDOM, SUMS_WIDE);
+    add_fc("fc five", ACT_NONE, 5, 1, PARAM_SCALES, SUMS_SMALL);
+    add_fc("fc eventless", ACT_RELU6, 130, 3, PARAM_UNIT, SUMS_ZERO);
+  endfunction
+
+  // Odd layer sizes give the clipped windows at the bottom and right edges under 3x3 pooling, and
+  // drop the last conv row and column under 2x2.
+  function automatic void plan_pool();
+    cmb_pool_e pools[2] = '{POOL_2X2, POOL_3X3};
+    foreach (pools[i]) begin
+      string name;
+      name = (pools[i] == POOL_2X2) ? "2x2" : "3x3";
+      add_pool({"max ", name}, ACT_NONE, 2 * GROUP_CHANS + 5, 1, 4, 6, 9, 13, pools[i], 1'b0,
+               PARAM_RANDOM, SUMS_WIDE);
+      add_pool({"avg ", name}, ACT_NONE, 2 * GROUP_CHANS + 5, 1, 4, 6, 9, 13, pools[i], 1'b1,
+               PARAM_RANDOM, SUMS_WIDE);
+      add_pool({"max relu ", name}, ACT_RELU, 3 * GROUP_CHANS, 2, 6, 8, 10, 16, pools[i], 1'b0,
+               PARAM_CORNER, SUMS_SMALL);
+      add_pool({"avg relu6 ", name}, ACT_RELU6, GROUP_CHANS + 7, 0, 2, 4, 7, 9, pools[i], 1'b1,
+               PARAM_RANDOM, SUMS_SMALL);
+      add_pool({"max negative ", name}, ACT_NONE, GROUP_CHANS, 1, 4, 6, 8, 11, pools[i], 1'b0,
+               PARAM_RANDOM, SUMS_NEGATIVE);
+      add_pool({"avg eventless ", name}, ACT_NONE, GROUP_CHANS, 1, 4, 6, 6, 7, pools[i], 1'b1,
+               PARAM_UNIT, SUMS_ZERO);
+      add_pool({"max eventless ", name}, ACT_RELU, GROUP_CHANS, 1, 4, 6, 6, 7, pools[i], 1'b0,
+               PARAM_UNIT, SUMS_ZERO);
+      add_pool({"avg two slices ", name}, ACT_RELU, SLICE_CHANS + 9, 1, 2, 6, 4, 8, pools[i], 1'b1,
+               PARAM_RANDOM, SUMS_WIDE);
+    end
+  endfunction
+
+  // Channel-major rows of conv layers, with and without pooling, and FC lists marked channel-major
+  function automatic void plan_chan_major();
+    step_t st;
+    int    widths[4] = '{9, 7, 3, 12};
+    foreach (widths[i]) begin
+      st = layer_step(
+          $sformatf(
+              "channel-major width %0d", widths[i]
+          ),
+          cmb_act_e'(i % 3),
+          urange(
+              1, 127
+          ),
+          (i == 1) ? SLICE_CHANS + 70 : 2 * GROUP_CHANS + 9,
+          i % 4,
+          3,
+          widths[i],
+          8,
+          3,
+          i % 2,
+          0,
+          PARAM_RANDOM,
+          4,
+          widths[i] + 2,
+          SUMS_WIDE,
+          30
+      );
+      st.chan_major = 1'b1;
+      plan.push_back(st);
+    end
+    st = layer_step(
+        "channel-major max 3x3",
+        ACT_NONE,
+        0,
+        GROUP_CHANS + 3,
+        1,
+        4,
+        6,
+        8,
+        3,
+        0,
+        0,
+        PARAM_RANDOM,
+        9,
+        13,
+        SUMS_WIDE,
+        20
+    );
+    st.pool = POOL_3X3;
+    st.chan_major = 1'b1;
+    plan.push_back(st);
+    st.name     = "channel-major avg 2x2";
+    st.pool     = POOL_2X2;
+    st.pool_avg = 1'b1;
+    plan.push_back(st);
+    if (NUM_PE == 16) begin
+      add_pw("channel-major pw G16 F36", ACT_NONE, 600, 1, 16, 36, 1, 3, 9, 4, 13, POOL_NONE, 1'b0,
+             SUMS_WIDE);
+      plan[$].chan_major = 1'b1;
+      plan[$].ring_log2  = 3;
+      add_pw("channel-major pw G5 F6", ACT_RELU, 40, 1, 5, 6, 2, 4, 7, 6, 12, POOL_NONE, 1'b0,
+             SUMS_WIDE);
+      plan[$].chan_major = 1'b1;
+      plan[$].ring_log2  = 3;
+      add_pw("channel-major pw max 2x2", ACT_NONE, 70, 1, 8, 9, 1, 4, 6, 7, 13, POOL_2X2, 1'b0,
+             SUMS_WIDE);
+      plan[$].chan_major = 1'b1;
+      plan[$].ring_log2  = 3;
+      add_pw("channel-major pw avg 3x3", ACT_RELU6, 30, 1, 3, 10, 1, 2, 8, 5, 17, POOL_3X3, 1'b1,
+             SUMS_SMALL);
+      plan[$].chan_major = 1'b1;
+      plan[$].ring_log2 = 3;
+      st = layer_step(
+          "channel-major fc",
+          ACT_NONE,
+          0,
+          300,
+          2,
+          1,
+          1,
+          8,
+          3,
+          1,
+          5,
+          PARAM_RANDOM,
+          1,
+          1,
+          SUMS_WIDE,
+          15
+      );
+      st.mode = MODE_FC;
+      st.chan_major = 1'b1;
+      plan.push_back(st);
+    end
   endfunction
 
   // MAIN
@@ -989,6 +1805,13 @@ module tb_fire #(
     if (only == "" || only == "flush_reset") plan_flush_reset();
     if (only == "" || only == "random") plan_random(random_layers);
     if (only == "" || only == "throughput") plan_throughput();
+    if (only == "" || only == "pool") plan_pool();
+    if (only == "" || only == "chan_major") plan_chan_major();
+    if (NUM_PE == 16) begin
+      if (only == "" || only == "pw") plan_pw();
+      if (only == "" || only == "pw_pool") plan_pw_pool();
+      if (only == "" || only == "fc") plan_fc();
+    end
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -997,6 +1820,12 @@ module tb_fire #(
       execute(plan[i]);
     end
 
+    if (only == "" || only == "pool") begin
+      if (cover_pool_round == 0) fail("no average that rounds");
+      if (cover_pool_negative == 0) fail("no negative max-pooled output");
+      if (cover_pool_partial == 0) fail("no clipped pooling window");
+      if (cover_bias_only == 0) fail("no output from bias alone");
+    end
     if (only == "") begin
       if (cover_ties_up == 0 || cover_ties_down == 0) fail("no rounding ties of both signs");
       if (cover_sat_high == 0 || cover_sat_low == 0) fail("no saturation of both signs");
@@ -1011,6 +1840,9 @@ module tb_fire #(
         "cover: ties up %0d, ties down %0d, saturation high %0d low %0d, skipped %0d, empty rows %0d",
         cover_ties_up, cover_ties_down, cover_sat_high, cover_sat_low, cover_skipped,
         cover_empty_rows);
+    $display(
+        "cover: pooled averages rounded %0d, negative maxima %0d, clipped windows %0d, bias only %0d",
+        cover_pool_round, cover_pool_negative, cover_pool_partial, cover_bias_only);
     if (errors == 0) begin
       $display("PASS tb_fire NUM_PE=%0d", NUM_PE);
     end else begin

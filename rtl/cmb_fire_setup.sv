@@ -1,0 +1,272 @@
+// Fire job set-up: layer mode, slice channels, parameter words and the row geometry of a job.
+module cmb_fire_setup #(
+    parameter  int NUM_PE = cmb_pkg::NUM_PE,
+    localparam int CHAN_W = cmb_pkg::EV_CHAN_W + 1,
+    localparam int STEP_W = 7,
+    localparam int RING_W = cmb_pkg::EVT_AW + 3
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   flush,
+    // Set-up reads only some fields of the descriptor, the geometry and the job.
+    // verilator lint_off UNUSEDSIGNAL
+    input cmb_pkg::cmb_desc_t     desc,
+    input cmb_pkg::cmb_geom_t     geom,
+    input cmb_pkg::cmb_fire_job_t job_q,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                   setup,  // the job was taken in the last cycle
+    input logic                   settle, // the job's registers hold
+
+    // LAYER MODE
+    output logic                     pw,
+    output logic                     fc,
+    output logic                     chan_major,
+    output cmb_pkg::cmb_pool_e       pool,
+    output logic                     pool_max,
+    output logic                     pool_avg,
+    output logic               [3:0] pw_banks,
+
+    // JOB
+    output logic [            CHAN_W-1:0] chan_limit_q,  // channels of the slice below out_c
+    output logic [cmb_pkg::EV_CHAN_W-1:0] chan_base_q,
+    output logic [   cmb_pkg::WGT_AW-1:0] param_word_q,
+    output logic [            STEP_W-1:0] steps_q,
+    output logic [                  15:0] rec_row_q,
+    output logic [                  11:0] rec_col_q,
+    output logic                          row_odd_q,
+    output logic                          col_odd_q,
+    output logic [                   7:0] pw_pitch_q,
+    output logic [                   7:0] pw_cols_q,
+    output logic [                   7:0] pw_rows_q,
+    output logic [                  15:0] pw_words_q,
+    output logic                          empty_q,
+
+    // LANES
+    output logic [NUM_PE-1:0][CHAN_W-1:0] lane_chan_first,
+    output logic [NUM_PE-1:0][CHAN_W-1:0] lane_chan_end,
+    output logic [CHAN_W-1:0]             lane_chan_step,
+
+    // STORAGE STRIP
+    output logic [       7:0]             body_first,
+    output logic [       7:0]             right_first,
+    output logic [       2:0][       4:0] seg_chunks,
+    output logic [       2:0][RING_W-1:0] seg_base_q,
+    output logic [       2:0][      15:0] seg_words_q,
+    output logic [RING_W-1:0]             row_words_q
+);
+
+  import cmb_pkg::*;
+
+  localparam int SLICE_CHANS = NUM_PE * CH_PER_PE;
+  localparam int GROUP_CHANS = NUM_PE * LANES;
+  localparam int BASE_W = 20;
+
+  // LAYER MODE
+  logic [10:0] pw_slice_chans;  // G F
+  logic [ 6:0] fc_steps;  // ceil(out_c / 64)
+
+  assign pw             = (desc.ctrl.mode == MODE_PW);
+  assign fc             = (desc.ctrl.mode == MODE_FC);
+  // An FC row has one column, where both orders agree, so FC takes the row-major path.
+  assign chan_major     = desc.ctrl.chan_major && !fc;
+  assign pool           = fc ? POOL_NONE : desc.ctrl.pool;
+  assign pool_max       = (pool != POOL_NONE) && !desc.ctrl.pool_avg;
+  assign pool_avg       = (pool != POOL_NONE) && desc.ctrl.pool_avg;
+  assign pw_banks       = 4'((7'(desc.pe_filters) + 7'd3) >> 2);
+  assign pw_slice_chans = 11'(desc.groups_g) * 11'(desc.pe_filters);
+  assign fc_steps       = 7'((17'(desc.out_c) + 17'd63) >> 6);
+
+  // JOB SETUP
+  logic        [BASE_W-1:0] slice_chans;
+  logic        [BASE_W-1:0] slice_base;
+  logic signed [  BASE_W:0] slice_left;
+  logic        [       7:0] pw_places;
+  logic        [      15:0] pw_words_next;
+
+  assign slice_chans = pw ? BASE_W'(pw_slice_chans) : BASE_W'(SLICE_CHANS);
+  assign slice_base  = fc ? '0 : BASE_W'(job_q.slice) * slice_chans;
+  assign slice_left  = $signed({1'b0, BASE_W'(desc.out_c)}) - $signed({1'b0, slice_base});
+
+  // Positions of a PW tile, or 2x2 windows, dealt to E groups by the remainder
+  always_comb begin
+    logic [8:0] rounded;
+    if (pool == POOL_2X2) begin
+      pw_places = 8'((job_q.rows >> 1) * (desc.tile_w >> 1));
+    end else begin
+      pw_places = 8'(job_q.rows * desc.tile_w);
+    end
+    unique case (desc.groups_e)
+      3'd2: rounded = (9'(pw_places) + 9'd1) >> 1;
+      3'd3: rounded = 9'(((18'(pw_places) + 18'd2) * 18'd171) >> 9);
+      3'd4: rounded = (9'(pw_places) + 9'd3) >> 2;
+      default: rounded = 9'(pw_places);
+    endcase
+    pw_words_next = 16'(rounded);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      chan_limit_q <= '0;
+      chan_base_q  <= '0;
+      param_word_q <= '0;
+      steps_q      <= '0;
+      rec_row_q    <= '0;
+      rec_col_q    <= '0;
+      row_odd_q    <= 1'b0;
+      col_odd_q    <= 1'b0;
+      pw_pitch_q   <= '0;
+      pw_cols_q    <= '0;
+      pw_rows_q    <= '0;
+      pw_words_q   <= '0;
+      empty_q      <= 1'b0;
+    end else if (setup) begin
+      if (fc) begin
+        chan_limit_q <= CHAN_W'(desc.out_c);
+      end else if (slice_left <= 0) begin
+        chan_limit_q <= '0;
+      end else if (slice_left >= $signed({1'b0, slice_chans})) begin
+        chan_limit_q <= CHAN_W'(slice_chans);
+      end else begin
+        chan_limit_q <= CHAN_W'(slice_left);
+      end
+      chan_base_q <= slice_base[EV_CHAN_W-1:0];
+      if (fc) begin
+        param_word_q <= desc.param_base;
+        steps_q      <= fc_steps;
+      end else if (pw) begin
+        param_word_q <= desc.param_base + WGT_AW'(job_q.slice * 8'd9);
+        steps_q      <= STEP_W'(pw_banks);
+      end else begin
+        param_word_q <= desc.param_base + WGT_AW'(job_q.slice * geom.groups);
+        steps_q      <= STEP_W'(job_q.groups);
+      end
+      unique case (pool)
+        POOL_2X2: begin
+          rec_row_q <= job_q.out_row >> 1;
+          rec_col_q <= 12'(job_q.out_col >> 1);
+        end
+        POOL_3X3: begin
+          rec_row_q <= 16'((17'(job_q.out_row) + 17'd1) >> 1);
+          rec_col_q <= 12'((17'(job_q.out_col) + 17'd1) >> 1);
+        end
+        default: begin
+          rec_row_q <= fc ? '0 : job_q.out_row;
+          rec_col_q <= fc ? '0 : job_q.out_col[11:0];
+        end
+      endcase
+      row_odd_q <= (pool == POOL_3X3) && job_q.out_row[0];
+      col_odd_q <= (pool == POOL_3X3) && job_q.out_col[0];
+      unique case (pool)
+        POOL_2X2: begin
+          pw_pitch_q <= desc.tile_w >> 1;
+          pw_cols_q  <= job_q.cols >> 1;
+          pw_rows_q  <= job_q.rows >> 1;
+        end
+        POOL_3X3: begin
+          pw_pitch_q <= (job_q.cols - 8'(job_q.out_col[0]) + 8'd1) >> 1;
+          pw_cols_q  <= (job_q.cols - 8'(job_q.out_col[0]) + 8'd1) >> 1;
+          pw_rows_q  <= (job_q.rows - 8'(job_q.out_row[0]) + 8'd1) >> 1;
+        end
+        default: begin
+          pw_pitch_q <= desc.tile_w;
+          pw_cols_q  <= job_q.cols;
+          pw_rows_q  <= job_q.rows;
+        end
+      endcase
+      pw_words_q <= pw_words_next;
+      empty_q    <= !fc && (pool == POOL_2X2) && ((job_q.rows < 8'd2) || (job_q.cols < 8'd2));
+    end
+  end
+
+  // LANE CHANNELS
+  // A PW PE serves filters F i to F i + F - 1 of its group's slice, where i is its place in the
+  // group. PEs past E G hold no filters.
+
+  assign lane_chan_step = pw ? CHAN_W'(LANES) : CHAN_W'(GROUP_CHANS);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PE; p++) begin
+      logic [6:0] member;
+      logic [6:0] used;
+      logic [CHAN_W-1:0] first;
+      logic [CHAN_W-1:0] last;
+      used   = 7'(desc.groups_e) * 7'(desc.groups_g);
+      member = 7'(p);
+      for (int e = 1; e < 4; e++) begin
+        if ((3'(e) < desc.groups_e) && (7'(p) >= 7'(e) * 7'(desc.groups_g))) begin
+          member = 7'(p) - 7'(e) * 7'(desc.groups_g);
+        end
+      end
+      first = CHAN_W'(member) * CHAN_W'(desc.pe_filters);
+      last  = first + CHAN_W'(desc.pe_filters);
+      if (!pw) begin
+        lane_chan_first[p] = CHAN_W'(LANES * p);
+        lane_chan_end[p]   = chan_limit_q;
+      end else begin
+        lane_chan_first[p] = first;
+        if (7'(p) >= used) begin
+          lane_chan_end[p] = '0;
+        end else begin
+          lane_chan_end[p] = (last < chan_limit_q) ? last : chan_limit_q;
+        end
+      end
+    end
+  end
+
+  // STORAGE STRIP
+  // A channel-major row gives a channel ceil(w / 8) words in each segment of w columns, so every
+  // (channel, column) of a row has its own event slot.
+  logic [7:0] out_cols;
+  logic [7:0] band_cols;
+
+  always_comb begin
+    if (fc) begin
+      out_cols = 8'd1;
+    end else if (pw) begin
+      out_cols = pw_cols_q;
+    end else if (pool == POOL_2X2) begin
+      out_cols = job_q.cols >> 1;
+    end else if (pool == POOL_3X3) begin
+      out_cols = (job_q.cols - 8'(col_odd_q) + 8'd1) >> 1;
+    end else begin
+      out_cols = job_q.cols;
+    end
+  end
+
+  assign band_cols = 8'(desc.out_band);
+
+  always_comb begin
+    logic [7:0] left;
+    logic [7:0] body;
+    if (out_cols >= {band_cols[6:0], 1'b0}) begin
+      left = band_cols;
+      body = out_cols - {band_cols[6:0], 1'b0};
+    end else begin
+      left = (band_cols < out_cols) ? band_cols : out_cols;
+      body = '0;
+    end
+    body_first    = left;
+    right_first   = left + body;
+    seg_chunks[0] = 5'((9'(left) + 9'd7) >> 3);
+    seg_chunks[1] = 5'((9'(body) + 9'd7) >> 3);
+    seg_chunks[2] = 5'((9'(out_cols - left - body) + 9'd7) >> 3);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      seg_base_q  <= '0;
+      seg_words_q <= '0;
+      row_words_q <= '0;
+    end else if (settle) begin
+      for (int k = 0; k < 3; k++) begin
+        seg_words_q[k] <= 16'(chan_limit_q * CHAN_W'(seg_chunks[k]));
+      end
+      seg_base_q[0] <= '0;
+      seg_base_q[1] <= RING_W'(chan_limit_q * CHAN_W'(seg_chunks[0]));
+      seg_base_q[2] <= RING_W'(chan_limit_q * (CHAN_W'(seg_chunks[0]) + CHAN_W'(seg_chunks[1])));
+      row_words_q   <= RING_W'(chan_limit_q * (CHAN_W'(seg_chunks[0]) + CHAN_W'(seg_chunks[1])
+                                               + CHAN_W'(seg_chunks[2])));
+    end
+  end
+
+endmodule
