@@ -259,7 +259,7 @@ module cmb_dma_store
       .rst_n     (run_rst_n),
       .out_region(out_region),
       .out_ptab  (out_ptab),
-      .strips    (geom.strips),
+      .strips    (geom.out_strips),
       .slices    (geom.slices),
       .rows      (geom.pooled_h),
       .tile_valid(tile_valid),
@@ -320,7 +320,7 @@ module cmb_dma_store
                           job.sub, job.dst_addr, job.row_first, job.row_last, job.strip_first,
                           job.strip_join, job.strips, job.slices, job.rows, job.frame_row,
                           job.frame_col, job.left_band, job.right_band, job.buf_bank,
-                          job.buf_banks_log2};
+                          job.buf_banks_log2, job.col_first, job.col_last, job.bytes};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

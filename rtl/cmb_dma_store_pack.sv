@@ -1,4 +1,4 @@
-// Event packer of the store engine: turns ring words into row-major event packets.
+// Event packer of the store engine: turns ring words into row-major or channel-major event packets.
 module cmb_dma_store_pack
   import cmb_pkg::*;
   import cmb_dma_store_pkg::*;
@@ -27,25 +27,31 @@ module cmb_dma_store_pack
 
   localparam int BLOCK_W = EV_CHAN_W - $clog2(PKT_BLOCK);
 
-  // Packets are keyed by column and channel block, which is the row-major order. Channel-major
-  // packets need the key and header swapped and are not built yet.
-  typedef struct packed {
-    logic [EV_COL_W-1:0] col;
-    logic [BLOCK_W-1:0]  block;
-  } pkt_key_t;
+  // Row-major packets are keyed by column and channel block, channel-major ones by channel and
+  // block of 32 columns counted from the segment's first column. Both keys have 14 bits.
+  typedef logic [EV_COL_W+BLOCK_W-1:0] pkt_key_t;
 
-  function automatic pkt_key_t key_of(logic [EV_COL_W-1:0] col, logic [BLOCK_W-1:0] block);
-    pkt_key_t key;
-    key.col   = col;
-    key.block = block;
-    return key;
+  function automatic pkt_key_t key_of(logic [EV_COL_W-1:0] col, logic [EV_CHAN_W-1:0] chan,
+                                      logic chan_major, logic [6:0] first_col);
+    logic [1:0] col_block;
+    col_block = 2'((col - first_col) >> 5);
+    if (chan_major) begin
+      return {chan, col_block};
+    end
+    return {col, chan[EV_CHAN_W-1-:BLOCK_W]};
   endfunction
 
-  function automatic logic [31:0] header_of(pkt_key_t key, logic [11:0] col_base);
+  function automatic logic [31:0] header_of(pkt_key_t key, logic chan_major, logic [6:0] first_col,
+                                            logic [11:0] col_base);
     cmb_pkt_header_t header;
     header.reserved = '0;
-    header.chan     = {key.block, 5'd0};
-    header.col      = col_base + 12'(key.col);
+    if (chan_major) begin
+      header.chan = key[EV_CHAN_W+1:2];
+      header.col  = col_base + 12'(first_col) + {5'd0, key[1:0], 5'd0};
+    end else begin
+      header.chan = {key[BLOCK_W-1:0], 5'd0};
+      header.col  = col_base + 12'(key[EV_COL_W+BLOCK_W-1:BLOCK_W]);
+    end
     return header;
   endfunction
 
@@ -61,13 +67,16 @@ module cmb_dma_store_pack
     return values;
   endfunction
 
-  function automatic logic [31:0] run_mask(cmb_event_t [7:0] ev, logic [3:0] first,
+  function automatic logic [31:0] run_mask(cmb_event_t [7:0] ev, logic chan_major,
+                                           logic [6:0] first_col, logic [3:0] first,
                                            logic [3:0] last);
     logic [31:0] mask;
+    logic [ 4:0] position;
     mask = '0;
     for (int j = 0; j < 8; j++) begin
+      position = chan_major ? 5'(ev[j].col - first_col) : ev[j].chan[4:0];
       if ((4'(j) >= first) && (4'(j) < last)) begin
-        mask = mask | (32'd1 << ev[j].chan[4:0]);
+        mask = mask | (32'd1 << position);
       end
     end
     return mask;
@@ -142,7 +151,12 @@ module cmb_dma_store_pack
   always_comb begin
     logic [3:0] rank;
     for (int j = 0; j < 8; j++) begin
-      comp_keys[j] = key_of(comp_events_q[j].col, comp_events_q[j].chan[EV_CHAN_W-1-:BLOCK_W]);
+      comp_keys[j] = key_of(
+        comp_events_q[j].col,
+        comp_events_q[j].chan,
+        comp_tag_q.chan_major,
+        comp_tag_q.first_col[6:0]
+      );
     end
     run_start[0] = !(prev_valid_q && (comp_keys[0] == prev_key_q)) && (comp_count_q != '0);
     for (int j = 1; j < 8; j++) begin
@@ -259,33 +273,45 @@ module cmb_dma_store_pack
   always_comb begin
     cont_values = run_values(run_events_q, 4'd0, cont_len);
     joined_values = acc_values_q | (256'(cont_values) << {acc_count_q, 3'd0});
-    joined_mask = acc_mask_q | run_mask(run_events_q, 4'd0, cont_len);
+    joined_mask = acc_mask_q |
+        run_mask(run_events_q, run_tag_q.chan_major, run_tag_q.first_col[6:0], 4'd0, cont_len);
     joined_count = acc_count_q + 6'(cont_len);
 
     x_values = run_values(run_events_q, x_first, y_first);
-    x_mask = run_mask(run_events_q, x_first, y_first);
+    x_mask =
+        run_mask(run_events_q, run_tag_q.chan_major, run_tag_q.first_col[6:0], x_first, y_first);
     x_count = y_first - x_first;
-    x_key = key_of(run_events_q[x_first[2:0]].col,
-                   run_events_q[x_first[2:0]].chan[EV_CHAN_W-1-:BLOCK_W]);
+    x_key = key_of(
+      run_events_q[x_first[2:0]].col,
+      run_events_q[x_first[2:0]].chan,
+      run_tag_q.chan_major,
+      run_tag_q.first_col[6:0]
+    );
 
     y_values = run_values(run_events_q, y_first, z_first);
-    y_mask = run_mask(run_events_q, y_first, z_first);
+    y_mask =
+        run_mask(run_events_q, run_tag_q.chan_major, run_tag_q.first_col[6:0], y_first, z_first);
     y_count = z_first - y_first;
-    y_key = key_of(run_events_q[y_first[2:0]].col,
-                   run_events_q[y_first[2:0]].chan[EV_CHAN_W-1-:BLOCK_W]);
+    y_key = key_of(
+      run_events_q[y_first[2:0]].col,
+      run_events_q[y_first[2:0]].chan,
+      run_tag_q.chan_major,
+      run_tag_q.first_col[6:0]
+    );
   end
 
   // Chunk of packed words
   always_comb begin
     len_open = close_open ? CHUNK_LEN_W'(6'd2 + ((joined_count + 6'd3) >> 2)) : '0;
-    len_x    = close_x ? CHUNK_LEN_W'(4'd2 + ((x_count + 4'd3) >> 2)) : '0;
+    len_x = close_x ? CHUNK_LEN_W'(4'd2 + ((x_count + 4'd3) >> 2)) : '0;
 
-    open_words[0] = header_of(acc_key_q, rec.col_base);
+    open_words[0] =
+        header_of(acc_key_q, run_tag_q.chan_major, run_tag_q.first_col[6:0], rec.col_base);
     open_words[1] = joined_mask;
     for (int i = 0; i < 8; i++) begin
       open_words[2+i] = joined_values[4*i+:4];
     end
-    x_words[0] = header_of(x_key, rec.col_base);
+    x_words[0] = header_of(x_key, run_tag_q.chan_major, run_tag_q.first_col[6:0], rec.col_base);
     x_words[1] = x_mask;
     x_words[2] = x_values[3:0];
     x_words[3] = x_values[7:4];
@@ -402,7 +428,7 @@ module cmb_dma_store_pack
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_pack;  // an empty word needs no flag of its own here
-  assign unused_pack = run_tag_q.empty;
+  assign unused_pack = ^{run_tag_q.empty, run_tag_q.first_col[7], comp_tag_q.first_col[7]};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

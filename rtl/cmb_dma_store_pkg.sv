@@ -19,9 +19,11 @@ package cmb_dma_store_pkg;
   // Ring word from the reader
   typedef struct packed {
     store_seg_e seg;
-    logic       seg_last;  // last word of a segment
-    logic       rec_last;  // last word of a storage tile record
-    logic       empty;     // stands for a record without words
+    logic       seg_last;    // last word of a segment
+    logic       rec_last;    // last word of a storage tile record
+    logic       empty;       // stands for a record without words
+    logic       chan_major;
+    logic [7:0] first_col;   // first column of the segment, from col_base
   } store_tag_t;
 
   typedef struct packed {

@@ -149,6 +149,27 @@ module cmb_dma_store_rd
     end
   end
 
+  // Segment columns of the record being read, for channel-major packets
+  logic       chan_major_q;
+  logic [7:0] body_first_q;
+  logic [7:0] right_first_q;
+  logic [7:0] item_first_col;
+
+  assign item_first_col = (item_seg == SEG_LEFT) ? '0
+                          : ((item_seg == SEG_BODY) ? body_first_q : right_first_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chan_major_q  <= 1'b0;
+      body_first_q  <= '0;
+      right_first_q <= '0;
+    end else if (take_record) begin
+      chan_major_q  <= seg.chan_major;
+      body_first_q  <= seg.body_first;
+      right_first_q <= seg.right_first;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rec_active_q <= 1'b0;
@@ -198,12 +219,14 @@ module cmb_dma_store_rd
     end else if (req_free) begin
       req_valid_q <= load;
       if (load) begin
-        req_tag_q.seg      <= item_seg;
-        req_tag_q.seg_last <= item_seg_last;
-        req_tag_q.rec_last <= item_rec_last;
-        req_tag_q.empty    <= empty_q;
-        req_bank_q         <= ring_base_bank + EVT_BANK_W'(ring_word_q & bank_mask);
-        req_addr_q         <= EVT_AW'(ring_word_q >> ring_banks_log2);
+        req_tag_q.seg        <= item_seg;
+        req_tag_q.seg_last   <= item_seg_last;
+        req_tag_q.rec_last   <= item_rec_last;
+        req_tag_q.empty      <= empty_q;
+        req_tag_q.chan_major <= chan_major_q;
+        req_tag_q.first_col  <= item_first_col;
+        req_bank_q           <= ring_base_bank + EVT_BANK_W'(ring_word_q & bank_mask);
+        req_addr_q           <= EVT_AW'(ring_word_q >> ring_banks_log2);
       end
     end
   end

@@ -5,7 +5,6 @@ module cmb_dma_store_chk
     input logic                  clk,
     input logic                  rst_n,
     input logic                  flush,
-    input logic                  chan_major,
     input logic [EVT_BANK_W-1:0] ring_base_bank,
     input logic [           2:0] ring_banks_log2,
 
@@ -25,6 +24,8 @@ module cmb_dma_store_chk
     input logic [          17:0] seg_words,
     input logic                  seg_first,
     input logic                  seg_last,
+    input logic [           7:0] seg_body_first,
+    input logic [           7:0] seg_right_first,
     input logic                  free_valid,
     input logic [          11:0] free_words,
     input logic                  ring_valid,
@@ -294,8 +295,8 @@ module cmb_dma_store_chk
   a_job_kind :
   assert property (job_valid |-> (job_kind == JOB_ESTORE));
 
-  a_row_major_only :
-  assert property (job_valid |-> !chan_major);
+  a_seg_columns_ordered :
+  assert property (seg_valid |-> (seg_body_first <= seg_right_first));
 
   a_ring_size :
   assert property (job_valid |-> (ring_banks_log2 <= 3'd3));
@@ -340,7 +341,6 @@ bind cmb_dma_store cmb_dma_store_chk u_cmb_dma_store_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (flush),
-    .chan_major     (desc.ctrl.chan_major),
     .ring_base_bank (desc.ring_bank),
     .ring_banks_log2(desc.ring_banks_log2),
     .job_valid      (job_valid),
@@ -356,6 +356,8 @@ bind cmb_dma_store cmb_dma_store_chk u_cmb_dma_store_chk (
     .seg_words      (18'(seg.rec.left_words) + 18'(seg.rec.body_words) + 18'(seg.rec.right_words)),
     .seg_first      (seg.rec.first_of_unit),
     .seg_last       (seg.rec.last_of_unit),
+    .seg_body_first (seg.rec.body_first),
+    .seg_right_first(seg.rec.right_first),
     .free_valid     (seg.free_valid),
     .free_words     (seg.free_words),
     .ring_valid     (ring_rd.valid),

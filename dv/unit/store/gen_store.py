@@ -56,6 +56,7 @@ class LayerSpec:
     err_beat: int = 0                # data beat (or table entry) given an error response
     err_resp: int = RESP_SLVERR
     stop_after: int = 0              # W beats before stop or reset
+    chan_major: bool = False         # channel-major packets and ring order
 
 
 @dataclass
@@ -97,6 +98,27 @@ def pack_segment(events, col_base):
             values.append(events[index][2] & 0xFF)
             index += 1
         header = ((block & 0xFFF) << 12) | ((col_base + col) & 0xFFF)
+        out += header.to_bytes(4, "little") + mask.to_bytes(4, "little") + values
+        out += bytes(-len(values) % 4)
+    return out
+
+
+def pack_segment_chan_major(events, col_base, seg_first):
+    """Channel-major packets of one segment: one channel and a block of 32 columns counted from the
+    segment's first column. events: (col, chan, value) sorted by chan, col."""
+    out = bytearray()
+    index = 0
+    while index < len(events):
+        col, chan, _ = events[index]
+        block = seg_first + (col - seg_first) // 32 * 32
+        mask = 0
+        values = bytearray()
+        while (index < len(events) and events[index][1] == chan
+               and seg_first + (events[index][0] - seg_first) // 32 * 32 == block):
+            mask |= 1 << (events[index][0] - block)
+            values.append(events[index][2] & 0xFF)
+            index += 1
+        header = ((chan & 0xFFF) << 12) | ((col_base + block) & 0xFFF)
         out += header.to_bytes(4, "little") + mask.to_bytes(4, "little") + values
         out += bytes(-len(values) % 4)
     return out
@@ -163,9 +185,15 @@ def build_layer(spec, rng, ring_size, tag_base):
                     events = tile_events(spec, rng, strip_cols, chan_lo, chan_hi, row)
                     packed = []
                     words = []
-                    for cols in segment_columns(strip_cols, spec.band):
+                    segments = segment_columns(strip_cols, spec.band)
+                    firsts = [0, len(segments[0]), len(segments[0]) + len(segments[1])]
+                    for cols, first in zip(segments, firsts):
                         seg_events = [e for e in events if e[0] in set(cols)]
-                        packed.append(pack_segment(seg_events, col_base))
+                        if spec.chan_major:
+                            seg_events.sort(key=lambda e: (e[1], e[0]))
+                            packed.append(pack_segment_chan_major(seg_events, col_base, first))
+                        else:
+                            packed.append(pack_segment(seg_events, col_base))
                         words.append(ring_words_of(seg_events, rng, spec.null_rate))
                     total_words = sum(len(w) for w in words)
                     assert total_words <= ring_size, "a record must fit the ring"
@@ -179,7 +207,9 @@ def build_layer(spec, rng, ring_size, tag_base):
                     layer.table[index] = entry
                     job["entries"].append(spec.out_ptab + BEAT * index)
                     job["records"].append({"row": row, "strip": strip, "slice": slc,
-                                           "col_base": col_base, "words": words})
+                                           "col_base": col_base, "words": words,
+                                           "chan_major": int(spec.chan_major),
+                                           "body_first": firsts[1], "right_first": firsts[2]})
                     layer.region += data
                     running += len(data)
                 assert len(job["records"]) <= MAX_RECORDS
@@ -266,6 +296,21 @@ def cases():
         "rate": ("+AXI_WLAT_MIN=20 +AXI_WLAT_MAX=40 +MIN_RATE=950", [
             LayerSpec(width=64, rows=2, strip_w=64, channels=256, slice_ch=256, tile_h=2, band=0,
                       density=1.0, isolated=True, ring_log2=3, **base)]),
+        "chan_major": ("+RING_READY=80 +SEG_GAP=20", [
+            LayerSpec(width=110, rows=3, strip_w=70, channels=100, slice_ch=60, tile_h=2, band=2,
+                      density=0.3, null_rate=0.05, ring_log2=2, chan_major=True, **base),
+            LayerSpec(width=16, rows=4, strip_w=16, channels=64, slice_ch=64, tile_h=2, band=1,
+                      density=0.4, out_region=0x0020_0000, out_ptab=0x0090_0000)]),
+        "chan_major_bands": ("", [
+            LayerSpec(width=14, rows=3, strip_w=7, channels=40, slice_ch=40, tile_h=3, band=band,
+                      density=0.4, chan_major=True, out_region=0x0010_0000 + 0x10000 * band,
+                      out_ptab=0x0080_0000 + 0x1000 * band, ring_start=100 * band)
+            for band in range(4)] + [
+            LayerSpec(width=5, rows=2, strip_w=5, channels=40, slice_ch=40, tile_h=2, band=3,
+                      density=0.7, chan_major=True, out_region=0x0015_0000, out_ptab=0x0085_0000),
+            LayerSpec(width=64, rows=2, strip_w=64, channels=8, slice_ch=8, tile_h=1, band=0,
+                      density=1.0, chan_major=True, out_region=0x0016_0000,
+                      out_ptab=0x0086_0000)]),
         "mixed": ("+RING_READY=60 +SEG_GAP=40 +JOB_GAP=40 +DONE_READY=50 +AXI_AW_STALL=30"
                   " +AXI_W_STALL=30 +AXI_B_GAP=30", [
             LayerSpec(width=40, rows=6, strip_w=24, channels=200, slice_ch=72, tile_h=3,
@@ -324,7 +369,8 @@ def write_case(name, out_dir, seed):
                 records.append(pack_fields([
                     (0, 16, rec["row"]), (16, 16, rec["strip"]), (32, 8, rec["slice"]),
                     (40, 12, rec["col_base"]), (52, 16, left), (68, 16, body), (84, 16, right),
-                    (100, 32, len(ring))]))
+                    (100, 32, len(ring)), (132, 1, rec["chan_major"]),
+                    (133, 8, rec["body_first"]), (141, 8, rec["right_first"])]))
                 for words in rec["words"]:
                     ring += words
         region += [int.from_bytes(layer.region[i:i + BEAT], "little")
