@@ -1,0 +1,98 @@
+// Residual add ordering: joins two coordinate-ordered streams, up to two output positions a cycle.
+module cmb_merge_core
+  import cmb_pkg::*;
+(
+    input logic chan_major,
+    input logic enable,      // room downstream for two items
+
+    // STREAMS
+    input  cmb_event_t [1:0]      a_head,
+    input  logic       [1:0][1:0] a_seg,
+    input  logic       [1:0]      a_valid,
+    input  logic                  a_exhausted,
+    input  logic       [1:0]      a_left,       // events left, saturated at 3
+    output logic       [1:0]      a_pop,
+    input  cmb_event_t [1:0]      b_head,
+    input  logic       [1:0][1:0] b_seg,
+    input  logic       [1:0]      b_valid,
+    input  logic                  b_exhausted,
+    input  logic       [1:0]      b_left,
+    output logic       [1:0]      b_pop,
+
+    // ITEMS
+    output logic        [1:0]      item_valid,
+    output logic signed [1:0][7:0] item_a,      // zero when absent
+    output logic signed [1:0][7:0] item_b,
+    output cmb_event_t  [1:0]      item_pos,    // channel and column, value unused
+    output logic        [1:0][1:0] item_seg
+);
+
+  localparam int KEY_W = 2 + EV_CHAN_W + EV_COL_W;
+
+  // KEY
+  // Left band, body and right band follow each other, so the segment leads the key.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic logic [KEY_W-1:0] key_of(input logic [1:0] seg, input cmb_event_t e);
+    if (chan_major) return {seg, e.chan, e.col};
+    return {seg, e.col, e.chan};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // TWO STEPS
+  // Step 1 looks at both stream heads. Step 2 looks at the heads left after step 1.
+  always_comb begin
+    logic [1:0] a_take;
+    logic [1:0] b_take;
+    a_take     = '0;
+    b_take     = '0;
+    item_valid = '0;
+    item_a     = '0;
+    item_b     = '0;
+    item_pos   = '0;
+    item_seg   = '0;
+    for (int step = 0; step < 2; step++) begin
+      cmb_event_t       a_event;
+      cmb_event_t       b_event;
+      logic       [1:0] a_event_seg;
+      logic       [1:0] b_event_seg;
+      logic             a_here;
+      logic             b_here;
+      logic             a_done;
+      logic             b_done;
+      logic             use_a;
+      logic             use_b;
+      a_event     = a_head[a_take[0]];
+      b_event     = b_head[b_take[0]];
+      a_event_seg = a_seg[a_take[0]];
+      b_event_seg = b_seg[b_take[0]];
+      a_here      = a_valid[a_take[0]];
+      b_here      = b_valid[b_take[0]];
+      a_done      = a_exhausted || (a_left == 2'(a_take));
+      b_done      = b_exhausted || (b_left == 2'(b_take));
+      use_a       = 1'b0;
+      use_b       = 1'b0;
+      if (enable && (step == 0 || item_valid[0])) begin
+        if (a_here && b_here) begin
+          use_a = (key_of(a_event_seg, a_event) <= key_of(b_event_seg, b_event));
+          use_b = (key_of(b_event_seg, b_event) <= key_of(a_event_seg, a_event));
+        end else if (a_here && b_done) begin
+          use_a = 1'b1;
+        end else if (b_here && a_done) begin
+          use_b = 1'b1;
+        end
+      end
+      if (use_a || use_b) begin
+        item_valid[step] = 1'b1;
+        item_a[step]     = use_a ? a_event.value : 8'sd0;
+        item_b[step]     = use_b ? b_event.value : 8'sd0;
+        item_pos[step]   = use_a ? a_event : b_event;
+        item_seg[step]   = use_a ? a_event_seg : b_event_seg;
+      end
+      a_take = a_take + 2'(use_a);
+      b_take = b_take + 2'(use_b);
+    end
+    a_pop = a_take;
+    b_pop = b_take;
+  end
+
+endmodule

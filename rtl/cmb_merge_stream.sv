@@ -1,0 +1,164 @@
+// Event stream of one merge input buffer: word reads ahead and a two-event window.
+module cmb_merge_stream
+  import cmb_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  flush,
+    input logic                  start,
+    input logic [EVT_BANK_W-1:0] base_bank,
+    input logic [          15:0] events,     // events in the buffer
+    input logic [          11:0] width,      // columns of the storage strip
+    input logic [           1:0] band,
+
+    // WINDOW
+    output cmb_event_t [1:0]      head,
+    output logic       [1:0][1:0] head_seg,    // left band, body or right band
+    output logic       [1:0]      head_valid,  // head 1 only with head 0
+    output logic                  exhausted,   // every event handed out
+    output logic       [1:0]      left_small,  // events left, saturated at 3
+    input  logic       [1:0]      pop,         // 0 to 2, never more than head_valid shows
+
+    cmb_ebank_if.req rd
+);
+
+  localparam int DEPTH = 4;
+  localparam int CREDIT_W = $clog2(DEPTH + 1);
+  localparam int WORD_W = 13;  // words of up to 2^16 events
+  localparam logic [2:0] LAST_SLOT = 3'(EVT_PER_WORD - 1);
+
+  // READS
+  logic [  EVT_BANK_W-1:0]      bank_q;
+  logic [      WORD_W-1:0]      words_q;  // words still to request
+  logic [      WORD_W-1:0]      word_q;  // next word to request
+  logic [    CREDIT_W-1:0]      credit_q;  // words requested and not yet in the window
+  logic                         request;
+  logic                         fifo_valid;
+  logic                         fifo_pop;
+  logic [  EVT_WORD_W-1:0]      fifo_head;
+  logic [EVT_PER_WORD-1:0][1:0] fifo_seg;
+  logic [EVT_PER_WORD-1:0][1:0] word_seg;
+
+  assign request  = (words_q != '0) && (credit_q != CREDIT_W'(DEPTH));
+  assign rd.valid = request;
+  assign rd.write = 1'b0;
+  assign rd.bank  = bank_q + EVT_BANK_W'(word_q[MERGE_BUF_LOG2-1:0]);
+  assign rd.addr  = EVT_AW'(word_q >> MERGE_BUF_LOG2);
+  assign rd.wdata = '0;
+
+  // SEGMENTS
+  logic [11:0] width_q;
+  logic [ 1:0] band_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      width_q <= '0;
+      band_q  <= '0;
+    end else if (start) begin
+      width_q <= width;
+      band_q  <= band;
+    end
+  end
+
+  // The segment of every event is found as its word arrives, which keeps it off the merge's compare path.
+  // A strip narrower than two bands puts every column past the left band into the right band.
+  always_comb begin
+    for (int e = 0; e < EVT_PER_WORD; e++) begin
+      logic [EV_COL_W-1:0] col;
+      col = rd.rdata[32*e+:EV_COL_W];
+      if (13'(col) < 13'(band_q)) word_seg[e] = 2'd0;
+      else if (13'(col) >= 13'(width_q) - 13'(band_q)) word_seg[e] = 2'd2;
+      else word_seg[e] = 2'd1;
+    end
+  end
+
+  // verilator lint_off PINCONNECTEMPTY
+  cmb_fifo #(
+      .WIDTH(EVT_WORD_W + 2 * EVT_PER_WORD),
+      .DEPTH(DEPTH)
+  ) u_words (
+      .clk      (clk),
+      .rst_n    (rst_n && !flush && !start),
+      .in_valid (rd.rvalid),
+      .in_ready (),                           // the credit keeps a place for every read
+      .in_data  ({word_seg, rd.rdata}),
+      .out_valid(fifo_valid),
+      .out_ready(fifo_pop),
+      .out_data ({fifo_seg, fifo_head}),
+      .count    ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      bank_q   <= '0;
+      words_q  <= '0;
+      word_q   <= '0;
+      credit_q <= '0;
+    end else if (start) begin
+      bank_q   <= base_bank;
+      words_q  <= WORD_W'((17'(events) + 17'(EVT_PER_WORD - 1)) >> 3);
+      word_q   <= '0;
+      credit_q <= '0;
+    end else begin
+      if (rd.valid && rd.ready) begin
+        words_q <= words_q - 1'b1;
+        word_q  <= word_q + 1'b1;
+      end
+      credit_q <= credit_q + CREDIT_W'(rd.valid && rd.ready) - CREDIT_W'(fifo_pop);
+    end
+  end
+
+  // WINDOW
+  logic [  EVT_WORD_W-1:0]      cur_q;
+  logic [EVT_PER_WORD-1:0][1:0] cur_seg_q;
+  logic                         cur_valid_q;
+  logic [             2:0]      slot_q;
+  logic [            15:0]      left_q;
+  logic [             3:0]      slot_next;
+
+  always_comb begin
+    head[0] = cur_q[32*slot_q+:32];
+    head[1] = (slot_q == LAST_SLOT) ? fifo_head[31:0] : cur_q[32*(3'(slot_q+3'd1))+:32];
+    head_seg[0] = cur_seg_q[slot_q];
+    head_seg[1] = (slot_q == LAST_SLOT) ? fifo_seg[0] : cur_seg_q[3'(slot_q+3'd1)];
+    head_valid[0] = cur_valid_q && (left_q != '0);
+    head_valid[1] = head_valid[0] && (left_q > 16'd1) && ((slot_q != LAST_SLOT) || fifo_valid);
+  end
+
+  assign exhausted  = (left_q == '0);
+  assign left_small = (left_q > 16'd2) ? 2'd3 : left_q[1:0];
+  assign slot_next  = 4'(slot_q) + 4'(pop);
+  assign fifo_pop   = fifo_valid && (!cur_valid_q || slot_next[3]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      cur_q       <= '0;
+      cur_seg_q   <= '0;
+      cur_valid_q <= 1'b0;
+      slot_q      <= '0;
+      left_q      <= '0;
+    end else if (start) begin
+      cur_valid_q <= 1'b0;
+      slot_q      <= '0;
+      left_q      <= events;
+    end else begin
+      left_q <= left_q - 16'(pop);
+      if (fifo_pop) begin
+        cur_q       <= fifo_head;
+        cur_seg_q   <= fifo_seg;
+        cur_valid_q <= 1'b1;
+        slot_q      <= cur_valid_q ? slot_next[2:0] : '0;
+      end else begin
+        slot_q <= slot_next[2:0];
+        if (slot_next[3]) cur_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_ready;
+  assign unused_ready = rd.ready;
+  // verilator lint_on UNUSEDSIGNAL
+
+endmodule
