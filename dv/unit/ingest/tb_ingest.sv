@@ -1,0 +1,210 @@
+`timescale 1ns / 1ps
+
+module tb_ingest;
+
+  import cmb_pkg::*;
+
+  localparam int RUNS = 60;
+  localparam longint unsigned TIMEOUT = 100_000;
+
+  logic clk;
+  logic rst_n;
+  logic flush;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  cmb_dense_if dense ();
+  cmb_ebank_if buf_wr ();
+
+  cmb_ingest dut (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .flush (flush),
+      .dense (dense),
+      .buf_wr(buf_wr)
+  );
+
+  int              failures;
+  int unsigned     stall;
+  longint unsigned cycle;
+
+  always @(posedge clk) cycle <= rst_n ? cycle + 1 : 0;
+
+  function automatic void fail(string message);
+    failures++;
+    $error("%s", message);
+  endfunction
+
+  // BUFFER
+  logic [EVT_WORD_W-1:0] written[int];
+  logic                  gate;
+
+  assign buf_wr.ready  = buf_wr.valid && gate;
+  assign buf_wr.rvalid = 1'b0;
+  assign buf_wr.rdata  = '0;
+
+  always @(posedge clk) begin
+    gate <= ($urandom_range(99) >= stall);
+    if (rst_n && buf_wr.valid && buf_wr.ready) begin
+      if (written.exists({buf_wr.bank, buf_wr.addr})) fail("buffer word written twice");
+      written[{buf_wr.bank, buf_wr.addr}] = buf_wr.wdata;
+    end
+  end
+
+  // EXPECTED EVENTS
+  // Every byte of every run is looked at on its own: its pixel and channel come from its place in the run.
+  logic [31:0] expect_events[$];
+
+  function automatic void expect_run(logic [AXI_DW-1:0] beats[$], int first, int run_bytes,
+                                     int pixel_log2, int in_c, int row, int col);
+    for (int i = 0; i < run_bytes; i++) begin
+      int         at = first + i;
+      logic [7:0] value = beats[at/16][8*(at%16)+:8];
+      int         pixel = i / (1 << pixel_log2);
+      int         chan = i % (1 << pixel_log2);
+      if (value != 0 && chan < in_c)
+        expect_events.push_back({value, 12'(chan), 5'(row), 7'(col + pixel)});
+    end
+  endfunction
+
+  // BEATS
+  typedef struct {
+    logic [AXI_DW-1:0] data;
+    int                offset;
+    int                run_bytes;
+    int                row;
+    int                col;
+    logic              empty;
+  } beat_t;
+
+  beat_t queue[$];
+  int    gaps;  // percent of cycles without a beat
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      dense.valid <= 1'b0;
+    end else begin
+      if (dense.valid && dense.ready) void'(queue.pop_front());
+      if ((queue.size() != 0) && ($urandom_range(99) >= gaps)) begin
+        dense.valid     <= 1'b1;
+        dense.data      <= queue[0].data;
+        dense.offset    <= 21'(queue[0].offset);
+        dense.run_bytes <= 20'(queue[0].run_bytes);
+        dense.row       <= 5'(queue[0].row);
+        dense.col       <= 7'(queue[0].col);
+        dense.empty     <= queue[0].empty;
+        dense.last      <= queue[0].empty;
+      end else begin
+        dense.valid <= 1'b0;
+      end
+    end
+  end
+
+  // One job: rows of random runs, then the end. The runs start anywhere in their first beat.
+  task automatic run_job(int pixel_log2, int in_c, int rows, int pixels, int density,
+                         int log2_banks, bit measure);
+    int              events;
+    int              words;
+    longint unsigned first_beat;
+    longint unsigned beats_in;
+    written.delete();
+    expect_events.delete();
+    dense.buf_bank       <= 5'(4);
+    dense.buf_banks_log2 <= 3'(log2_banks);
+    dense.in_c           <= 13'(in_c);
+    dense.pixel_log2     <= 4'(pixel_log2);
+    dense.start          <= 1'b1;
+    @(posedge clk);
+    dense.start <= 1'b0;
+    for (int r = 0; r < rows; r++) begin
+      logic [AXI_DW-1:0] beats[$];
+      int first = $urandom_range(15);
+      int run_bytes = pixels << pixel_log2;
+      int count = (first + run_bytes + 15) / 16;
+      int col = $urandom_range(127 - pixels);
+      for (int b = 0; b < count; b++) begin
+        logic [AXI_DW-1:0] data;
+        for (int k = 0; k < 16; k++)
+        data[8*k+:8] = ($urandom_range(99) < density) ? 8'($urandom_range(1, 255)) : 8'd0;
+        beats.push_back(data);
+        queue.push_back('{data: data, offset: 16 * b - first, run_bytes: run_bytes, row: r,
+                        col: col, empty: 1'b0});
+      end
+      expect_run(beats, first, run_bytes, pixel_log2, in_c, r, col);
+    end
+    queue.push_back('{data: '0, offset: 0, run_bytes: 0, row: 0, col: 0, empty: 1'b1});
+    beats_in   = queue.size();
+    first_beat = 0;
+    while (!(dense.complete && queue.size() == 0 && !dense.valid)) begin
+      @(posedge clk);
+      if (first_beat == 0 && dense.valid && dense.ready) first_beat = cycle;
+      if (dense.overflow) break;
+    end
+    if (measure) begin
+      longint unsigned cycles = cycle - first_beat;
+      $display("%0d beats in %0d cycles", beats_in, cycles);
+      if (cycles > beats_in + 8) fail("a beat was not taken in every cycle");
+    end
+    if (dense.events !== 16'(expect_events.size()))
+      fail($sformatf("%0d events counted, expected %0d", dense.events, expect_events.size()));
+    events = expect_events.size();
+    words  = (events + 7) / 8;
+    for (int w = 0; w < words; w++) begin
+      logic [EVT_WORD_W-1:0] want = '0;
+      int key = {5'(4 + w % (1 << log2_banks)), 8'(w >> log2_banks)};
+      for (int e = 0; e < 8 && 8 * w + e < events; e++) want[32*e+:32] = expect_events[8*w+e];
+      if (!written.exists(key)) fail($sformatf("word %0d not written", w));
+      else if (written[key] !== want)
+        fail($sformatf("word %0d is %h, expected %h", w, written[key], want));
+    end
+    if (written.size() != words)
+      fail($sformatf("%0d words written, expected %0d", written.size(), words));
+  endtask
+
+  initial begin
+    rst_n       = 1'b0;
+    flush       = 1'b0;
+    failures    = 0;
+    stall       = 0;
+    gaps        = 0;
+    dense.start = 1'b0;
+    dense.stop  = 1'b0;
+    dense.valid = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Decode: pixel sizes of 1 to 64 bytes, padded channels, stalls and gaps.
+    stall = 20;
+    gaps  = 20;
+    for (int j = 0; j < RUNS; j++) begin
+      automatic int pixel_log2 = $urandom_range(6);
+      automatic int in_c = $urandom_range(1, 1 << pixel_log2);
+      run_job(pixel_log2, in_c, $urandom_range(1, 8), $urandom_range(
+              1, 64 >> (pixel_log2 > 3 ? 3 : 0)), $urandom_range(0, 100), $urandom_range(3), 1'b0);
+    end
+
+    // Rate: with the bank always taking words and at most eight events a beat, a beat goes in every cycle.
+    stall = 0;
+    gaps  = 0;
+    run_job(2, 3, 16, 100, 20, 3, 1'b1);
+    run_job(0, 1, 16, 120, 40, 3, 1'b1);
+
+    // An all-zero tile gives an empty list.
+    run_job(2, 3, 4, 64, 0, 0, 1'b0);
+
+    if (failures == 0) $display("PASS tb_ingest");
+    else $error("tb_ingest: %0d checks failed", failures);
+    $finish;
+  end
+
+  initial begin
+    #(2 * TIMEOUT * 100);
+    $error("tb_ingest: timeout");
+    $finish;
+  end
+
+endmodule
