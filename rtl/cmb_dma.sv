@@ -14,7 +14,9 @@ module cmb_dma
           cmb_ebank_if.req   evt_wr,
           cmb_ebank_if.req   evt_rd,
           cmb_wbank_if.req   wgt_wr,
-          cmb_seg_if.dma     seg
+          cmb_seg_if.dma     seg,
+          cmb_dense_if.dma   dense,
+          cmb_merge_if.dma   merge
 );
 
   import cmb_pkg::*;
@@ -25,7 +27,7 @@ module cmb_dma
   localparam int CH_PTR = 2;
   localparam int CH_EVT = 3;
   localparam int CH_DNS = 4;
-  localparam int NUM_DONE = 4;
+  localparam int NUM_DONE = 6;
   localparam int OUT_W = $clog2(MAX_OUTSTANDING + 1);
   localparam logic [2:0] SIZE_16B = 3'd4;
   localparam logic [1:0] BURST_INCR = 2'b01;
@@ -41,6 +43,10 @@ module cmb_dma
   logic                                     fetch_busy;
   logic                                     wload_busy;
   logic                                     eload_busy;
+  logic                                     dload_start;
+  logic                                     dload_busy;
+  logic                                     dstore_start;
+  logic                                     dstore_busy;
 
   // READ ARBITER
   logic          [  NUM_CH-1:0]             req_valid;
@@ -69,6 +75,11 @@ module cmb_dma
 
   // ERRORS
   logic                                     eload_error;
+  logic                                     dload_error;
+  logic                                     dstore_error;
+  cmb_err_e                                 dstore_error_cause;
+  logic          [  AXI_AW-1:0]             dstore_error_addr;
+  logic                                     dstore_idle;
   logic                                     store_error;
   cmb_err_e                                 store_error_cause;
   cmb_chan_e                                store_error_chan;
@@ -92,20 +103,24 @@ module cmb_dma
       JOB_FETCH:  job_taken = !fetch_busy;
       JOB_WLOAD:  job_taken = !wload_busy;
       JOB_ELOAD:  job_taken = !eload_busy;
-      JOB_ESTORE: job_taken = store_job_ready;
+      JOB_ESTORE: job_taken = store_job_ready && !dstore_busy;
+      JOB_DLOAD:  job_taken = !dload_busy;
+      JOB_DSTORE: job_taken = !dstore_busy && store_idle;
       default:    job_taken = 1'b0;
     endcase
   end
 
-  assign halt            = error_q || ctl.stop;
-  assign ctl.job_ready   = job_taken && !halt && !flush;
-  assign fetch_start     = ctl.job_valid && ctl.job_ready && (job.kind == JOB_FETCH);
-  assign wload_start     = ctl.job_valid && ctl.job_ready && (job.kind == JOB_WLOAD);
-  assign eload_start     = ctl.job_valid && ctl.job_ready && (job.kind == JOB_ELOAD);
-  assign store_job_valid = ctl.job_valid && (job.kind == JOB_ESTORE) && !halt && !flush;
+  assign halt = error_q || ctl.stop;
+  assign ctl.job_ready = job_taken && !halt && !flush;
+  assign fetch_start = ctl.job_valid && ctl.job_ready && (job.kind == JOB_FETCH);
+  assign wload_start = ctl.job_valid && ctl.job_ready && (job.kind == JOB_WLOAD);
+  assign eload_start = ctl.job_valid && ctl.job_ready && (job.kind == JOB_ELOAD);
+  assign dload_start = ctl.job_valid && ctl.job_ready && (job.kind == JOB_DLOAD);
+  assign dstore_start = ctl.job_valid && ctl.job_ready && (job.kind == JOB_DSTORE);
+  assign store_job_valid = ctl.job_valid && (job.kind == JOB_ESTORE) && !halt && !flush && !dstore_busy;
 
   // READ ARBITER
-  assign rd_stop         = halt || eload_error || store_error;
+  assign rd_stop = halt || eload_error || dload_error || store_error || dstore_error;
 
   cmb_dma_rd #(
       .NUM_CH(NUM_CH)
@@ -143,11 +158,31 @@ module cmb_dma
   assign axi.arsize  = SIZE_16B;
   assign axi.arburst = BURST_INCR;
 
-  // Dense input reads are not built: the channel never requests.
-  assign req_valid[CH_DNS]  = 1'b0;
-  assign req_addr[CH_DNS]   = '0;
-  assign req_len[CH_DNS]    = '0;
-  assign beat_ready[CH_DNS] = 1'b1;
+  // DENSE LOAD
+  cmb_dma_dense u_dense (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (flush),
+      .stop       (rd_stop),
+      .row_stride (desc.dense_row_stride),
+      .pixel_bytes(desc.dense_pixel_bytes),
+      .in_c       (desc.in_c[EV_CHAN_W:0]),
+      .start      (dload_start),
+      .job        (job),
+      .busy       (dload_busy),
+      .done_valid (done_req[4]),
+      .done_ready (done_grant[4]),
+      .done       (done_src[4]),
+      .error      (dload_error),
+      .ar_valid   (req_valid[CH_DNS]),
+      .ar_ready   (req_ready[CH_DNS]),
+      .ar_addr    (req_addr[CH_DNS]),
+      .ar_len     (req_len[CH_DNS]),
+      .beat_valid (beat_valid[CH_DNS]),
+      .beat_ready (beat_ready[CH_DNS]),
+      .beat_data  (beat_data),
+      .dense      (dense)
+  );
 
   // COMMAND FETCH
   cmb_dma_fetch u_fetch (
@@ -208,7 +243,7 @@ module cmb_dma
       .rst_n         (rst_n),
       .clear         (flush),
       .stop          (halt),
-      .chan_major    (desc.ctrl.in_chan_major),
+      .chan_major    (merge.active ? merge.chan_major : desc.ctrl.in_chan_major),
       .start         (eload_start),
       .job           (job),
       .busy          (eload_busy),
@@ -239,15 +274,74 @@ module cmb_dma
 
   assign evt_wr.write = 1'b1;
 
+  // STORE PLACEMENT
+  // A merge brings its own output list and ring, because the descriptor and geometry still hold
+  // the previous layer's.
+  cmb_desc_t store_desc;
+  cmb_geom_t store_geom;
+
+  always_comb begin
+    store_desc = desc;
+    store_geom = geom;
+    if (merge.active) begin
+      store_desc.out_region_lo    = merge.out_region[31:0];
+      store_desc.out_region_hi    = 32'(merge.out_region[AXI_AW-1:32]);
+      store_desc.out_ptab_lo      = merge.out_ptab[31:0];
+      store_desc.out_ptab_hi      = 32'(merge.out_ptab[AXI_AW-1:32]);
+      store_desc.out_region_bytes = merge.out_region_bytes;
+      store_desc.ring_bank        = EVT_BANK_W'(MERGE_RING_BANK);
+      store_desc.ring_banks_log2  = 3'(MERGE_RING_LOG2);
+      store_geom.strips           = merge.strips;
+      store_geom.out_strips       = merge.strips;
+      store_geom.slices           = merge.slices;
+      store_geom.pooled_h         = merge.rows;
+    end
+  end
+
+  // WRITE CHANNELS
+  // The store engine and the dense store never run together: each takes its job only while the
+  // other is idle. Responses go by ID.
+  logic [  AXI_IDW-1:0] st_awid;
+  logic [   AXI_AW-1:0] st_awaddr;
+  logic [          7:0] st_awlen;
+  logic                 st_awvalid;
+  logic [   AXI_DW-1:0] st_wdata;
+  logic [AXI_STRBW-1:0] st_wstrb;
+  logic                 st_wlast;
+  logic                 st_wvalid;
+  logic                 st_bvalid;
+  logic [   AXI_AW-1:0] dw_awaddr;
+  logic [          7:0] dw_awlen;
+  logic                 dw_awvalid;
+  logic [   AXI_DW-1:0] dw_wdata;
+  logic [AXI_STRBW-1:0] dw_wstrb;
+  logic                 dw_wlast;
+  logic                 dw_wvalid;
+  logic                 dw_bvalid;
+  logic                 dense_b;
+
+  assign dense_b     = (axi.bid == AXI_IDW'(CHAN_DENSE_WR));
+  assign st_bvalid   = axi.bvalid && !dense_b;
+  assign dw_bvalid   = axi.bvalid && dense_b && axi.bready;
+
+  assign axi.awid    = dstore_busy ? AXI_IDW'(CHAN_DENSE_WR) : st_awid;
+  assign axi.awaddr  = dstore_busy ? dw_awaddr : st_awaddr;
+  assign axi.awlen   = dstore_busy ? dw_awlen : st_awlen;
+  assign axi.awvalid = dstore_busy ? dw_awvalid : st_awvalid;
+  assign axi.wdata   = dstore_busy ? dw_wdata : st_wdata;
+  assign axi.wstrb   = dstore_busy ? dw_wstrb : st_wstrb;
+  assign axi.wlast   = dstore_busy ? dw_wlast : st_wlast;
+  assign axi.wvalid  = dstore_busy ? dw_wvalid : st_wvalid;
+
   // EVENT STORE
-  assign store_stop   = halt || rd_error || eload_error;
+  assign store_stop  = halt || rd_error || eload_error || dload_error || dstore_error;
 
   cmb_dma_store u_store (
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (flush),
-      .desc       (desc),
-      .geom       (geom),
+      .desc       (store_desc),
+      .geom       (store_geom),
       .job_valid  (store_job_valid),
       .job_ready  (store_job_ready),
       .job        (job),
@@ -256,19 +350,19 @@ module cmb_dma
       .done       (done_src[3]),
       .seg        (seg),
       .ring_rd    (evt_rd),
-      .awid       (axi.awid),
-      .awaddr     (axi.awaddr),
-      .awlen      (axi.awlen),
-      .awvalid    (axi.awvalid),
-      .awready    (axi.awready),
-      .wdata      (axi.wdata),
-      .wstrb      (axi.wstrb),
-      .wlast      (axi.wlast),
-      .wvalid     (axi.wvalid),
-      .wready     (axi.wready),
+      .awid       (st_awid),
+      .awaddr     (st_awaddr),
+      .awlen      (st_awlen),
+      .awvalid    (st_awvalid),
+      .awready    (axi.awready && !dstore_busy),
+      .wdata      (st_wdata),
+      .wstrb      (st_wstrb),
+      .wlast      (st_wlast),
+      .wvalid     (st_wvalid),
+      .wready     (axi.wready && !dstore_busy),
       .bid        (axi.bid),
       .bresp      (axi.bresp),
-      .bvalid     (axi.bvalid),
+      .bvalid     (st_bvalid),
       .bready     (axi.bready),
       .stop       (store_stop),
       .error      (store_error),
@@ -280,6 +374,39 @@ module cmb_dma
 
   assign axi.awsize  = SIZE_16B;
   assign axi.awburst = BURST_INCR;
+
+  // DENSE STORE
+  cmb_dma_dense_wr u_dense_wr (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (flush),
+      .stop       (halt || rd_error || eload_error || dload_error || store_error),
+      .start      (dstore_start),
+      .job        (job),
+      .busy       (dstore_busy),
+      .done_valid (done_req[5]),
+      .done_ready (done_grant[5]),
+      .done       (done_src[5]),
+      .in_valid   (merge.dense_valid),
+      .in_ready   (merge.dense_ready),
+      .in_data    (merge.dense_data),
+      .in_strb    (merge.dense_strb),
+      .awaddr     (dw_awaddr),
+      .awlen      (dw_awlen),
+      .awvalid    (dw_awvalid),
+      .awready    (axi.awready && dstore_busy),
+      .wdata      (dw_wdata),
+      .wstrb      (dw_wstrb),
+      .wlast      (dw_wlast),
+      .wvalid     (dw_wvalid),
+      .wready     (axi.wready && dstore_busy),
+      .bvalid     (dw_bvalid),
+      .bresp      (axi.bresp),
+      .error      (dstore_error),
+      .error_cause(dstore_error_cause),
+      .error_addr (dstore_error_addr),
+      .idle       (dstore_idle)
+  );
 
   // COMPLETIONS
   // One completion a cycle. Engines hold theirs until granted.
@@ -332,19 +459,25 @@ module cmb_dma
           error_cause_q <= rd_error_cause;
           error_chan_q  <= rd_error_chan;
           error_addr_q  <= rd_error_addr;
-        end else if (eload_error) begin
+        end else if (eload_error || dload_error) begin
           error_q       <= 1'b1;
           error_cause_q <= ERR_IBUF_OVERFLOW;
-          error_chan_q  <= CHAN_EVT_RD;
+          error_chan_q  <= CHAN_NONE;
           error_addr_q  <= '0;
         end else if (store_error) begin
+          // An output region overflow is found on chip, so it names no channel or burst.
           error_q       <= 1'b1;
           error_cause_q <= store_error_cause;
-          error_chan_q  <= store_error_chan;
-          error_addr_q  <= store_error_addr;
+          error_chan_q  <= (store_error_cause == ERR_OUT_OVERFLOW) ? CHAN_NONE : store_error_chan;
+          error_addr_q  <= (store_error_cause == ERR_OUT_OVERFLOW) ? '0 : store_error_addr;
+        end else if (dstore_error) begin
+          error_q       <= 1'b1;
+          error_cause_q <= dstore_error_cause;
+          error_chan_q  <= CHAN_DENSE_WR;
+          error_addr_q  <= dstore_error_addr;
         end
       end
-      if (error_q && rd_idle && store_idle) begin
+      if (error_q && rd_idle && store_idle && dstore_idle) begin
         error_shown_q <= 1'b1;
       end
     end
@@ -356,8 +489,9 @@ module cmb_dma
   assign ctl.error_addr = error_shown_q ? error_addr_q : '0;
 
   // IDLE
-  assign engines_busy = fetch_busy || wload_busy || eload_busy;
-  assign ctl.idle     = !engines_busy && rd_idle && store_idle && !done_valid_q && (done_req == '0)
+  assign engines_busy = fetch_busy || wload_busy || eload_busy || dload_busy || dstore_busy;
+  assign ctl.idle     = !engines_busy && rd_idle && store_idle && dstore_idle && !done_valid_q
+                        && (done_req == '0)
                         && (!error_q || error_shown_q);
 
   // verilator lint_off UNUSEDSIGNAL

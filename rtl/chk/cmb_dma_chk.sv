@@ -1,8 +1,8 @@
-// Assertions of the DMA: AXI manager rules on the read side, handshakes and error behaviour.
+// Assertions of the DMA: AXI manager rules, handshakes and error behaviour.
 module cmb_dma_chk
   import cmb_pkg::AXI_IDW, cmb_pkg::AXI_AW, cmb_pkg::EVT_BANK_W, cmb_pkg::EVT_AW, cmb_pkg::EVT_WORD_W;
   import cmb_pkg::WGT_AW, cmb_pkg::WGT_WORD_W, cmb_pkg::cmb_dma_job_t, cmb_pkg::cmb_err_e;
-  import cmb_pkg::cmb_chan_e;
+  import cmb_pkg::cmb_chan_e, cmb_pkg::AXI_DW, cmb_pkg::AXI_STRBW;
 #(
     parameter int NUM_PE = 16,
     parameter int OUT_W  = 5
@@ -12,16 +12,34 @@ module cmb_dma_chk
     input logic flush,
 
     // AXI READ ADDRESS
-    input logic               arvalid,
-    input logic               arready,
-    input logic [AXI_IDW-1:0] arid,
-    input logic [ AXI_AW-1:0] araddr,
-    input logic [        7:0] arlen,
-    input logic [        2:0] arsize,
-    input logic [        1:0] arburst,
-    input logic               rready,
-    input logic               awvalid,
-    input logic [  OUT_W-1:0] outstanding,
+    input logic                 arvalid,
+    input logic                 arready,
+    input logic [  AXI_IDW-1:0] arid,
+    input logic [   AXI_AW-1:0] araddr,
+    input logic [          7:0] arlen,
+    input logic [          2:0] arsize,
+    input logic [          1:0] arburst,
+    input logic                 rready,
+    input logic                 awvalid,
+    input logic                 awready,
+    input logic [  AXI_IDW-1:0] awid,
+    input logic [   AXI_AW-1:0] awaddr,
+    input logic [          7:0] awlen,
+    input logic                 wvalid,
+    input logic                 wready,
+    input logic [   AXI_DW-1:0] wdata,
+    input logic [AXI_STRBW-1:0] wstrb,
+    input logic                 wlast,
+    input logic [    OUT_W-1:0] outstanding,
+
+    // DENSE TRANSFERS
+    input logic              dense_busy,   // dense store running
+    input logic              store_idle,
+    input logic              dense_valid,  // beats to ingest
+    input logic              dense_ready,
+    input logic              dense_last,
+    input logic              dense_stop,
+    input logic [AXI_DW-1:0] dense_data,
 
     // JOBS AND COMPLETIONS
     input logic         job_valid,
@@ -122,8 +140,42 @@ module cmb_dma_chk
   a_job_held :
   assert property (job_valid && !job_ready && !flush |=> job_valid && $stable(job));
 
-  a_job_built :
-  assert property (job_valid |-> (job.kind != JOB_DLOAD) && (job.kind != JOB_DSTORE));
+  a_job_kind :
+  assert property (job_valid |-> (job.kind <= JOB_DSTORE));
+
+  // WRITE CHANNELS
+  a_aw_held :
+  assert property (awvalid && !awready && !flush |=> awvalid && $stable({awid, awaddr, awlen}));
+
+  a_w_held :
+  assert property (wvalid && !wready && !flush |=> wvalid && $stable({wdata, wstrb, wlast}));
+
+  a_aw_dense :
+  assert property (awvalid && (awid == AXI_IDW'(CHAN_DENSE_WR)) |-> (awaddr[3:0] == '0)
+                   && (int'(awlen) < MAX_BURST) && !crosses_4k(
+      awaddr[11:4], awlen
+  ));
+
+  // Only the dense vector writes partial beats, and the event store never runs beside it.
+  a_partial_dense :
+  assert property (wvalid && (wstrb != '1) |-> dense_busy);
+
+  a_dense_alone :
+  assert property (dense_busy |-> store_idle);
+
+  a_dense_id :
+  assert property (awvalid && dense_busy |-> (awid == AXI_IDW'(CHAN_DENSE_WR)));
+
+  // DENSE INGEST BEATS
+  a_dense_held :
+  assert property (dense_valid && !dense_ready && !dense_stop && !flush |=> dense_stop || dense_valid);
+
+  // The end of a job carries no data, so only a data beat must keep its data.
+  a_dense_data_held :
+  assert property (dense_valid && !dense_ready && !dense_stop && !dense_last && !flush |=> dense_stop
+                   || $stable(
+      {dense_data, dense_last}
+  ));
 
   a_fetch_last :
   assert property (fetch_last |-> fetch_valid);
@@ -173,7 +225,23 @@ bind cmb_dma cmb_dma_chk #(
     .arburst    (axi.arburst),
     .rready     (axi.rready),
     .awvalid    (axi.awvalid),
+    .awready    (axi.awready),
+    .awid       (axi.awid),
+    .awaddr     (axi.awaddr),
+    .awlen      (axi.awlen),
+    .wvalid     (axi.wvalid),
+    .wready     (axi.wready),
+    .wdata      (axi.wdata),
+    .wstrb      (axi.wstrb),
+    .wlast      (axi.wlast),
     .outstanding(rd_outstanding),
+    .dense_busy (dstore_busy),
+    .store_idle (store_idle),
+    .dense_valid(dense.valid),
+    .dense_ready(dense.ready),
+    .dense_last (dense.last),
+    .dense_stop (dense.stop),
+    .dense_data (dense.data),
     .job_valid  (ctl.job_valid),
     .job_ready  (ctl.job_ready),
     .job        (ctl.job),

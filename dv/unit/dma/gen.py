@@ -12,9 +12,10 @@ EVT_DEPTH = 256
 TILE_ROWS = 32
 TILE_COLS = 128
 
-JOB_FETCH, JOB_WLOAD, JOB_ELOAD = 0, 1, 2
+JOB_FETCH, JOB_WLOAD, JOB_ELOAD, JOB_ESTORE, JOB_DLOAD, JOB_DSTORE = 0, 1, 2, 3, 4, 5
 ERR_AXI_SLVERR, ERR_AXI_DECERR, ERR_IBUF_OVERFLOW = 0x01, 0x02, 0x20
 CHAN_CMD, CHAN_WEIGHT, CHAN_PTR_RD, CHAN_EVT_RD = 0, 1, 2, 3
+CHAN_DENSE_RD, CHAN_DENSE_WR, CHAN_NONE = 4, 10, 0xF
 
 
 class Memory:
@@ -369,7 +370,7 @@ def test_overflow(t):
                         frame_row=0, frame_col=0, buf_bank=3, buf_log2=0)
     assert len(events) > EVT_DEPTH * EVT_PER_WORD
     t.say("wait")
-    t.say("expect_error", ERR_IBUF_OVERFLOW, CHAN_EVT_RD, 0)
+    t.say("expect_error", ERR_IBUF_OVERFLOW, CHAN_NONE, 0)
     t.say("expect_done", 1, "x", 1)
     t.say("flush")
     t.say("clear")
@@ -451,6 +452,227 @@ def test_reset(t):
     t.say("expect_no_error")
 
 
+def test_pw_tile(t):
+    # An input tile of the 1x1 target layer: 3 rows of a 28-column strip, 64 channels at half density, at a
+    # latency of 250 cycles. Two pointer reads and the packet reads of one tile cannot take less than about
+    # two latencies and one beat a cycle.
+    t.say("latency", 250, 250)
+    lst = EventList(t.rng, width=56, strip_w=28, band=0, slices=1, slice_chans=64, rows=6, density=0.5,
+                    chan_major=False)
+    lst.place(t.mem, 0x100000, 0x0FF000)
+    t.say("clear_counters")
+    t.say("rate_begin")
+    events = check_eload(t, 1, lst, row_first=0, row_last=2, strip_first=1, join=1, left=0, right=0,
+                         frame_row=0, frame_col=28, buf_bank=0, buf_log2=2)
+    t.say("time_end", 900)
+    assert len(events) > 2000
+
+
+# DENSE TRANSFERS
+def dense_events(tensor, in_c, rows, cols, frame_row, frame_col):
+    """Events of a dense HWC window in ingest order: row, column, channel."""
+    out = []
+    for y in rows:
+        for x in cols:
+            for c in range(in_c):
+                code = int(tensor[y, x, c])
+                if code:
+                    out.append(((code & 0xFF) << 24) | (c << 12) | ((y - frame_row) << 7) | (x - frame_col))
+    return out
+
+
+def place_dense(t, addr, height, width, in_c, pixel_bytes, row_stride, density):
+    """A dense INT8 tensor with padded channels; the pad bytes are nonzero so that ingest must skip them."""
+    tensor = t.rng.integers(-128, 128, size=(height, width, pixel_bytes))
+    tensor[t.rng.random(size=tensor.shape) >= density] = 0
+    pad = t.rng.integers(1, 128, size=(height, width, pixel_bytes))
+    tensor[:, :, in_c:] = pad[:, :, in_c:]
+    for y in range(height):
+        row = bytes(int(v) & 0xFF for v in tensor[y].reshape(-1))
+        t.mem.write(addr + y * row_stride, row)
+    return tensor
+
+
+def dload(t, tag, addr, tensor, in_c, row_first, row_last, col_first, col_last, frame_row, frame_col,
+          buf_bank, buf_log2):
+    t.say("dload", tag, addr, row_first, row_last, col_first, col_last, frame_row & 0xFFFF,
+          frame_col & 0xFFFF, buf_bank, buf_log2)
+    events = dense_events(tensor, in_c, range(row_first, row_last + 1), range(col_first, col_last + 1),
+                          frame_row, frame_col)
+    return events, buffer_words(events, buf_bank, buf_log2)
+
+
+def check_dload(t, tag, *args, **kw):
+    events, words = dload(t, tag, *args, **kw)
+    t.say("wait")
+    t.say("expect_done", tag, len(events), 0)
+    t.expect_file("evt", words)
+    t.say("clear")
+    return events
+
+
+def test_dense_load(t):
+    t.say("latency", 20, 80)
+    t.say("rgap", 10)
+    t.say("evt_stall", 20)
+    # camera-like: 3 channels in 4-byte pixels, an unaligned row stride, a window with padding
+    addr = 0x100008 & ~0xF
+    tensor = place_dense(t, addr, 20, 50, 3, 4, 50 * 4 + 20, 0.6)
+    t.say("dense_desc", 50 * 4 + 20, 4, 3)
+    check_dload(t, 1, addr, tensor, 3, row_first=0, row_last=9, col_first=0, col_last=33,
+                frame_row=-1, frame_col=-1, buf_bank=0, buf_log2=2)
+    check_dload(t, 2, addr, tensor, 3, row_first=8, row_last=19, col_first=31, col_last=49,
+                frame_row=8, frame_col=31, buf_bank=4, buf_log2=1)
+    # one channel in one byte: sixteen pixels a beat, rows that start in the middle of a beat
+    addr = 0x200000
+    tensor = place_dense(t, addr, 12, 100, 1, 1, 103, 0.5)
+    t.say("dense_desc", 103, 1, 1)
+    check_dload(t, 3, addr, tensor, 1, row_first=1, row_last=11, col_first=5, col_last=99,
+                frame_row=0, frame_col=3, buf_bank=8, buf_log2=3)
+    # a pixel of two beats, channels 0 to 19 of 32
+    addr = 0x300000
+    tensor = place_dense(t, addr, 6, 9, 20, 32, 9 * 32, 0.5)
+    t.say("dense_desc", 9 * 32, 32, 20)
+    check_dload(t, 4, addr, tensor, 20, row_first=0, row_last=5, col_first=0, col_last=8,
+                frame_row=0, frame_col=0, buf_bank=16, buf_log2=0)
+
+
+def test_dense_zero(t):
+    t.say("latency", 10, 40)
+    addr = 0x100000
+    tensor = place_dense(t, addr, 8, 32, 3, 4, 128, 0.0)
+    t.say("dense_desc", 128, 4, 3)
+    events = check_dload(t, 1, addr, tensor, 3, row_first=0, row_last=7, col_first=0, col_last=31,
+                         frame_row=0, frame_col=0, buf_bank=0, buf_log2=0)
+    assert not events
+    # an empty window loads nothing and still completes
+    t.say("dload", 2, addr, 5, 4, 0, 31, 0, 0, 0, 0)
+    t.say("wait")
+    t.say("expect_done", 2, 0, 0)
+    t.say("expect_no_error")
+
+
+def test_dense_rate(t):
+    t.say("latency", 250, 250)
+    addr = 0x100000
+    tensor = place_dense(t, addr, 32, 128, 3, 4, 512, 0.1)
+    t.say("dense_desc", 512, 4, 3)
+    t.say("ingest_begin")
+    check_dload(t, 1, addr, tensor, 3, row_first=0, row_last=31, col_first=0, col_last=127,
+                frame_row=0, frame_col=0, buf_bank=0, buf_log2=3)
+    t.say("ingest_end", 850)
+
+
+def test_dense_overflow(t):
+    t.say("latency", 10, 50)
+    addr = 0x100000
+    tensor = place_dense(t, addr, 32, 64, 4, 4, 256, 1.0)
+    t.say("dense_desc", 256, 4, 4)
+    events, _ = dload(t, 1, addr, tensor, 4, row_first=0, row_last=31, col_first=0, col_last=63,
+                      frame_row=0, frame_col=0, buf_bank=2, buf_log2=0)
+    assert len(events) > EVT_DEPTH * EVT_PER_WORD
+    t.say("wait")
+    t.say("expect_error", ERR_IBUF_OVERFLOW, CHAN_NONE, 0)
+    t.say("expect_done", 1, "x", 1)
+    t.say("expect_drained")
+    t.say("flush")
+    t.say("clear")
+    check_dload(t, 2, addr, tensor, 4, row_first=0, row_last=3, col_first=0, col_last=63,
+                frame_row=0, frame_col=0, buf_bank=2, buf_log2=0)
+    t.say("expect_no_error")
+
+
+def test_dense_error(t):
+    t.say("latency", 40, 120)
+    t.say("evt_stall", 30)
+    addr = 0x100000
+    tensor = place_dense(t, addr, 16, 64, 3, 4, 256, 0.5)
+    t.say("dense_desc", 256, 4, 3)
+    dload(t, 1, addr, tensor, 3, row_first=0, row_last=15, col_first=0, col_last=63,
+          frame_row=0, frame_col=0, buf_bank=0, buf_log2=3)
+    # DECERR in the second burst of row 9
+    t.say("decerr", addr + 9 * 256 + 0x100, addr + 9 * 256 + 0x10F)
+    t.say("wait")
+    t.say("expect_error", ERR_AXI_DECERR, CHAN_DENSE_RD, addr + 9 * 256 + 0x100)
+    t.say("expect_done", 1, "x", 1)
+    t.say("expect_drained")
+    t.say("flush")
+    t.say("clear_errors")
+    t.say("clear")
+    check_dload(t, 2, addr, tensor, 3, row_first=6, row_last=11, col_first=10, col_last=40,
+                frame_row=5, frame_col=9, buf_bank=0, buf_log2=3)
+    t.say("expect_no_error")
+
+
+def vector_beats(data):
+    beats = []
+    for i in range(0, len(data), BEAT):
+        chunk = data[i:i + BEAT]
+        beats.append((int.from_bytes(chunk + bytes(BEAT - len(chunk)), "little"), (1 << len(chunk)) - 1))
+    return beats
+
+
+def dstore(t, tag, addr, data):
+    beats = vector_beats(data)
+    t.say("vector", len(beats))
+    for value, strb in beats:
+        t.say(f"{value:x}", f"{strb:x}")
+    t.say("dstore", tag, addr, len(data))
+
+
+def expect_lines(t, lo, hi, image):
+    rows = []
+    for line in range(lo & ~0xF, (hi + 15) & ~0xF, BEAT):
+        rows.append((line, int.from_bytes(image.read(line, BEAT), "little")))
+    t.expect_file("mem", rows)
+
+
+def test_dense_store(t):
+    t.say("latency", 20, 60)
+    # the region is filled first, so that bytes past a partial beat must keep their value
+    for addr, size in ((0x100000, 1280), (0x200F80, 37), (0x300000, 4096)):
+        t.mem.write(addr, t.rng.integers(0, 256, size=size + 64, dtype=np.uint8).tobytes())
+    image = Memory()
+    image.lines = {k: bytearray(v) for k, v in t.mem.lines.items()}
+    tag = 1
+    for addr, size in ((0x100000, 1280), (0x200F80, 37), (0x300000, 4096)):
+        data = t.rng.integers(-128, 128, size=size).astype(np.int8).tobytes()
+        data = bytes(b if i % 3 else 0 for i, b in enumerate(data))
+        dstore(t, tag, addr, data)
+        image.write(addr, data)
+        t.say("wait")
+        t.say("bwait")
+        t.say("expect_done", tag, 0, 0)
+        expect_lines(t, addr, addr + size + 64, image)
+        tag += 1
+    t.say("expect_no_error")
+
+
+def test_dense_store_error(t):
+    t.say("latency", 20, 60)
+    addr = 0x100000
+    data = t.rng.integers(1, 128, size=1280).astype(np.int8).tobytes()
+    # SLVERR on the third burst's response
+    t.say("write_error", addr + 0x200, addr + 0x20F, 0)
+    dstore(t, 1, addr, data)
+    t.say("wait")
+    t.say("expect_error", ERR_AXI_SLVERR, CHAN_DENSE_WR, addr + 0x200)
+    t.say("expect_done", 1, "x", 1)
+    t.say("expect_drained")
+    t.say("flush")
+    t.say("clear_errors")
+    image = Memory()
+    image.lines = {k: bytearray(v) for k, v in t.mem.lines.items()}
+    second = t.rng.integers(-128, 128, size=300).astype(np.int8).tobytes()
+    dstore(t, 2, 0x400000, second)
+    image.write(0x400000, second)
+    t.say("wait")
+    t.say("bwait")
+    t.say("expect_done", 2, 0, 0)
+    expect_lines(t, 0x400000, 0x400000 + 300, image)
+    t.say("expect_no_error")
+
+
 TESTS = {
     "fetch_4k": test_fetch_4k,
     "outstanding": test_outstanding,
@@ -464,6 +686,14 @@ TESTS = {
     "error": test_error,
     "rate": test_rate,
     "reset": test_reset,
+    "pw_tile": test_pw_tile,
+    "dense_load": test_dense_load,
+    "dense_zero": test_dense_zero,
+    "dense_rate": test_dense_rate,
+    "dense_overflow": test_dense_overflow,
+    "dense_error": test_dense_error,
+    "dense_store": test_dense_store,
+    "dense_store_error": test_dense_store_error,
 }
 
 

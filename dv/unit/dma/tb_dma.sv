@@ -28,6 +28,9 @@ module tb_dma
   cmb_ebank_if evt_rd ();
   cmb_wbank_if #(.NUM_PE(NUM_PE)) wgt_wr ();
   cmb_seg_if seg ();
+  cmb_dense_if dense ();
+  cmb_merge_if merge ();
+  cmb_ebank_if ingest_wr ();
 
   cmb_dma #(
       .NUM_PE(NUM_PE)
@@ -42,7 +45,17 @@ module tb_dma
       .evt_wr(evt_wr),
       .evt_rd(evt_rd),
       .wgt_wr(wgt_wr),
-      .seg   (seg)
+      .seg   (seg),
+      .dense (dense),
+      .merge (merge)
+  );
+
+  cmb_ingest u_ingest (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .flush (flush),
+      .dense (dense),
+      .buf_wr(ingest_wr)
   );
 
   // MEMORY
@@ -89,19 +102,65 @@ module tb_dma
   end
 
   // EVENT BANKS
-  int unsigned                  evt_stall;
-  logic                         evt_gate;
-  logic        [EVT_WORD_W-1:0] evt_written[logic [EVT_BANK_W+EVT_AW-1:0]];
+  int unsigned evt_stall;
+  logic evt_gate;
+  logic [EVT_WORD_W-1:0] evt_written[logic [EVT_BANK_W+EVT_AW-1:0]];
 
-  assign evt_wr.ready = evt_wr.valid && evt_gate;
+  logic ingest_gate;
+  longint unsigned ingest_beats;
+  longint unsigned ingest_first;  // cycles of the first and last beat since ingest_begin
+  longint unsigned ingest_last;
+
+  assign evt_wr.ready    = evt_wr.valid && evt_gate;
+  assign ingest_wr.ready = ingest_wr.valid && ingest_gate;
+  assign ingest_wr.rvalid = 1'b0;
+  assign ingest_wr.rdata  = '0;
 
   always @(posedge clk) begin
-    evt_gate <= ($urandom_range(99) >= evt_stall);
+    evt_gate    <= ($urandom_range(99) >= evt_stall);
+    ingest_gate <= ($urandom_range(99) >= evt_stall);
     if (rst_n && evt_wr.valid && evt_wr.ready) begin
       if (!evt_wr.write) fail("event buffer port used for a read");
       if (evt_written.exists({evt_wr.bank, evt_wr.addr}))
         fail($sformatf("event bank %0d word %0d written twice", evt_wr.bank, evt_wr.addr));
       evt_written[{evt_wr.bank, evt_wr.addr}] = evt_wr.wdata;
+    end
+    if (rst_n && ingest_wr.valid && ingest_wr.ready) begin
+      if (!ingest_wr.write) fail("ingest port used for a read");
+      if (evt_written.exists({ingest_wr.bank, ingest_wr.addr}))
+        fail($sformatf("event bank %0d word %0d written twice", ingest_wr.bank, ingest_wr.addr));
+      evt_written[{ingest_wr.bank, ingest_wr.addr}] = ingest_wr.wdata;
+    end
+    if (rst_n && dense.valid && dense.ready && !dense.empty) begin
+      if (ingest_beats == 0) ingest_first = cycle;
+      ingest_last = cycle;
+      ingest_beats++;
+    end
+  end
+
+  // DENSE VECTOR
+  // Beats of a dense store come from a queue that the script fills, as the merge unit would.
+  logic [AXI_DW+AXI_STRBW-1:0] vector[$];
+
+  assign merge.active           = 1'b0;
+  assign merge.chan_major       = 1'b0;
+  assign merge.out_region       = '0;
+  assign merge.out_region_bytes = '0;
+  assign merge.out_ptab         = '0;
+  assign merge.strips           = '0;
+  assign merge.slices           = '0;
+  assign merge.rows             = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n || flush) begin
+      if (flush) vector.delete();
+      merge.dense_valid <= 1'b0;
+      merge.dense_data  <= '0;
+      merge.dense_strb  <= '0;
+    end else begin
+      if (merge.dense_valid && merge.dense_ready) void'(vector.pop_front());
+      merge.dense_valid <= (vector.size() != 0);
+      {merge.dense_data, merge.dense_strb} <= (vector.size() != 0) ? vector[0] : '0;
     end
   end
 
@@ -289,6 +348,31 @@ module tb_dma
     $display("%s: %0d fetched beats checked", name, rows);
   endtask
 
+  task automatic check_mem(string name, int rows);
+    int fd = $fopen(path(name), "r");
+    logic [AXI_AW-1:0] addr;
+    logic [AXI_DW-1:0] data;
+    int bad = 0;
+    if (fd == 0) begin
+      fail({"cannot open ", name});
+      return;
+    end
+    for (int i = 0; i < rows; i++) begin
+      if ($fscanf(fd, "%h %h", addr, data) != 2) begin
+        fail({"bad line in ", name});
+        break;
+      end
+      if (mem.read_line(64'(addr)) !== data) begin
+        bad++;
+        if (bad < 5)
+          fail($sformatf("%s: line %h is %h, expected %h", name, addr, mem.read_line(64'(addr)), data));
+      end
+    end
+    $fclose(fd);
+    if (bad != 0) fail($sformatf("%s: %0d lines differ", name, bad));
+    else $display("%s: %0d memory lines match", name, rows);
+  endtask
+
   task automatic expect_done(string tag_text, string events_text, string error_text);
     logic [ 3:0] tag;
     logic [15:0] events;
@@ -356,6 +440,7 @@ module tb_dma
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     job_queue.delete();
+    vector.delete();
     evt_written.delete();
     wgt_written.delete();
     fetched.delete();
@@ -493,6 +578,82 @@ module tb_dma
                    beats * 1000 / cycles);
           if (beats * 1000 < v[0] * cycles) fail($sformatf("read rate below %0d per mille", v[0]));
         end
+        "dense_desc": begin
+          void'($fscanf(script, "%h %h %h", v[0], v[1], v[2]));
+          desc.dense_row_stride  = 32'(v[0]);
+          desc.dense_pixel_bytes = 32'(v[1]);
+          desc.in_c              = 16'(v[2]);
+        end
+        "dload": begin
+          for (int i = 0; i < 10; i++) void'($fscanf(script, "%h", v[i]));
+          job                = '0;
+          job.kind           = JOB_DLOAD;
+          job.tag            = 4'(v[0]);
+          job.addr           = AXI_AW'(v[1]);
+          job.row_first      = 16'(v[2]);
+          job.row_last       = 16'(v[3]);
+          job.col_first      = 16'(v[4]);
+          job.col_last       = 16'(v[5]);
+          job.frame_row      = 16'(v[6]);
+          job.frame_col      = 16'(v[7]);
+          job.buf_bank       = EVT_BANK_W'(v[8]);
+          job.buf_banks_log2 = 3'(v[9]);
+          job_queue.push_back(job);
+        end
+        "vector": begin
+          void'($fscanf(script, "%h", v[0]));
+          for (int i = 0; i < int'(v[0]); i++) begin
+            logic [AXI_DW-1:0] data;
+            logic [AXI_STRBW-1:0] strb;
+            void'($fscanf(script, "%h %h", data, strb));
+            vector.push_back({data, strb});
+          end
+        end
+        "dstore": begin
+          void'($fscanf(script, "%h %h %h", v[0], v[1], v[2]));
+          job       = '0;
+          job.kind  = JOB_DSTORE;
+          job.tag   = 4'(v[0]);
+          job.addr  = AXI_AW'(v[1]);
+          job.bytes = 16'(v[2]);
+          job_queue.push_back(job);
+        end
+        "write_error": begin
+          void'($fscanf(script, "%h %h %h", v[0], v[1], v[2]));
+          mem.inject_error(v[0], v[1], 1'b1, v[2][0] ? 2'b11 : 2'b10);
+        end
+        "bwait": begin
+          longint unsigned start = cycle;
+          while (mem.writes_outstanding() != 0) begin
+            @(posedge clk);
+            if (cycle - start > TIMEOUT) begin
+              fail("timeout waiting for write responses");
+              break;
+            end
+          end
+        end
+        "check_mem": begin
+          void'($fscanf(script, "%s %h", a, v[0]));
+          check_mem(a, int'(v[0]));
+        end
+        "ingest_begin":   ingest_beats = 0;
+        "ingest_end": begin
+          longint unsigned beats = ingest_beats;
+          longint unsigned cycles = ingest_last - ingest_first + 1;
+          void'($fscanf(script, "%h", v[0]));
+          $display("ingest rate: %0d beats in %0d cycles from the first (%0d per mille)", beats,
+                   cycles, beats * 1000 / cycles);
+          if (beats * 1000 < v[0] * cycles)
+            fail($sformatf("ingest rate below %0d per mille", v[0]));
+        end
+        "time_end": begin
+          longint unsigned beats = mem.read_beats - rate_beats;
+          longint unsigned cycles = cycle - rate_cycle;
+          void'($fscanf(script, "%h", v[0]));
+          $display("load: %0d cycles from the job to its completion, %0d beats, at most %0d reads in flight",
+                   cycles, beats, mem.max_reads);
+          if (cycles > v[0]) fail($sformatf("load took over %0d cycles", v[0]));
+        end
         "expect_max_reads": begin
           void'($fscanf(script, "%h", v[0]));
           $display("most reads outstanding: %0d", mem.max_reads);
@@ -508,17 +669,18 @@ module tb_dma
   endtask
 
   initial begin
-    rst_n      = 1'b0;
-    flush      = 1'b0;
-    desc       = '0;
-    geom       = '0;
-    ctl.stop   = 1'b0;
-    evt_stall  = 0;
-    wgt_stall  = 0;
-    failures   = 0;
-    jobs_taken = 0;
-    dones      = 0;
-    error_seen = 1'b0;
+    rst_n        = 1'b0;
+    flush        = 1'b0;
+    desc         = '0;
+    geom         = '0;
+    ctl.stop     = 1'b0;
+    ingest_beats = 0;
+    evt_stall    = 0;
+    wgt_stall    = 0;
+    failures     = 0;
+    jobs_taken   = 0;
+    dones        = 0;
+    error_seen   = 1'b0;
     if (!$value$plusargs("DIR=%s", dir)) begin
       $error("no +DIR= given");
       $finish;
