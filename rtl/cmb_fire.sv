@@ -59,6 +59,7 @@ module cmb_fire #(
   // JOB SETUP
   logic pw;
   logic fc;
+  logic dw;
   logic chan_major;
   cmb_pool_e pool;
   logic pool_max;
@@ -100,6 +101,7 @@ module cmb_fire #(
       .settle         (state_q == ST_WAIT),
       .pw             (pw),
       .fc             (fc),
+      .dw             (dw),
       .chan_major     (chan_major),
       .pool           (pool),
       .pool_max       (pool_max),
@@ -429,7 +431,8 @@ module cmb_fire #(
   for (genvar p = 0; p < NUM_PE; p++) begin : g_lane
     cmb_fire_lane #(
         .QUEUE_DEPTH (QUEUE_DEPTH),
-        .RESULT_DEPTH(RESULT_DEPTH)
+        .RESULT_DEPTH(RESULT_DEPTH),
+        .SPREAD      (NUM_PE)
     ) u_lane (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -445,6 +448,7 @@ module cmb_fire #(
         .load_sub     (desc.weight_sub),
         .chan_first   (lane_chan_first[p]),
         .chan_step    (lane_chan_step),
+        .chan_spread  (dw),
         .chan_end     (lane_chan_end[p]),
         .load_done    (load_done[p]),
         .load_error   (load_error[p]),
@@ -514,8 +518,23 @@ module cmb_fire #(
       .step_pop    (step_pop && pw)
   );
 
+  // CHANNEL ORDER
+  // A DW step holds channel p + NUM_PE k of the group in lane k of PE p, so its results are
+  // taken by lane, then by PE, to give the merger and the collector rising channels.
+  logic [NUM_PE-1:0][LANES-1:0][7:0] ordered_values;
+
+  always_comb begin
+    for (int c = 0; c < GROUP_CHANS; c++) begin
+      if (dw) begin
+        ordered_values[c/LANES][c%LANES] = result_values[c%NUM_PE][c/NUM_PE];
+      end else begin
+        ordered_values[c/LANES][c%LANES] = result_values[c/LANES][c%LANES];
+      end
+    end
+  end
+
   // MERGER INPUT
-  // Conv and FC steps take one result of every lane, PW steps one gathered PE.
+  // Conv, DW and FC steps take one result of every lane, PW steps one gathered PE.
   logic [NUM_BLOCKS-1:0]                 merge_valid;
   logic [NUM_BLOCKS-1:0][LANES-1:0][7:0] merge_values;
   logic                                  merge_info_valid;
@@ -540,7 +559,7 @@ module cmb_fire #(
       merge_last       = gather_last;
     end else begin
       merge_valid[NUM_PE-1:0]  = result_valid;
-      merge_values[NUM_PE-1:0] = result_values;
+      merge_values[NUM_PE-1:0] = ordered_values;
       merge_info_valid         = info_valid && !chan_major;
       merge_chan               = info_chan;
       merge_col                = info_col;
@@ -623,7 +642,7 @@ module cmb_fire #(
       .seg_chunks    (seg_chunks),
       .seg_base      (seg_base_q),
       .lane_valid    (result_valid),
-      .lane_values   (result_values),
+      .lane_values   (ordered_values),
       .info_valid    (info_valid && chan_major),
       .info_chan     (info_chan),
       .info_col      (info_col),

@@ -2,6 +2,7 @@
 module cmb_fire_lane #(
     parameter  int QUEUE_DEPTH  = 4,
     parameter  int RESULT_DEPTH = 8,
+    parameter  int SPREAD       = cmb_pkg::NUM_PE,              // channels between lanes in DW mode
     localparam int CHAN_W       = cmb_pkg::EV_CHAN_W + 1,
     localparam int SLOT_W       = $clog2(cmb_pkg::MAX_GROUPS),
     localparam int STEP_W       = 7,
@@ -23,6 +24,7 @@ module cmb_fire_lane #(
     input  logic                           load_sub,
     input  logic [             CHAN_W-1:0] chan_first,   // slice channel of lane 0 in word 0
     input  logic [             CHAN_W-1:0] chan_step,    // channels between words
+    input  logic                           chan_spread,  // lanes SPREAD channels apart
     input  logic [             CHAN_W-1:0] chan_end,     // first channel not to requantize
     output logic                           load_done,
     output logic                           load_error,
@@ -133,7 +135,8 @@ module cmb_fire_lane #(
     for (int k = 0; k < LANES; k++) begin
       logic signed [SUM_W-1:0] mult;
       mult = prm_rdata[PARAM_W*k+32+:SUM_W];
-      chan_enable[k] = (response_chan_q + CHAN_W'(k)) < chan_end;
+      chan_enable[k] = (response_chan_q + (chan_spread ? CHAN_W'(SPREAD * k) : CHAN_W'(k)))
+                       < chan_end;
       mult_bad[k] = chan_enable[k] && (mult <= 0);
       bias_wdata[BIAS_W*k+:BIAS_W] = {chan_enable[k], prm_rdata[PARAM_W*k+:SUM_W]};
       scale_wdata[SCALE_W*k+:SCALE_W] = {

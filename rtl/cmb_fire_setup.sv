@@ -20,6 +20,7 @@ module cmb_fire_setup #(
     // LAYER MODE
     output logic                     pw,
     output logic                     fc,
+    output logic                     dw,
     output logic                     chan_major,
     output cmb_pkg::cmb_pool_e       pool,
     output logic                     pool_max,
@@ -67,6 +68,7 @@ module cmb_fire_setup #(
 
   assign pw             = (desc.ctrl.mode == MODE_PW);
   assign fc             = (desc.ctrl.mode == MODE_FC);
+  assign dw             = (desc.ctrl.mode == MODE_DW);
   // An FC row has one column, where both orders agree, so FC takes the row-major path.
   assign chan_major     = desc.ctrl.chan_major && !fc;
   assign pool           = fc ? POOL_NONE : desc.ctrl.pool;
@@ -180,7 +182,7 @@ module cmb_fire_setup #(
 
   // LANE CHANNELS
   // A PW PE serves filters F i to F i + F - 1 of its group's slice, where i is its place in the
-  // group. PEs past E G hold no filters.
+  // group. PEs past E G hold no filters. A DW PE p holds channels p + NUM_PE k of each group.
 
   assign lane_chan_step = pw ? CHAN_W'(LANES) : CHAN_W'(GROUP_CHANS);
 
@@ -199,7 +201,10 @@ module cmb_fire_setup #(
       end
       first = CHAN_W'(member) * CHAN_W'(desc.pe_filters);
       last  = first + CHAN_W'(desc.pe_filters);
-      if (!pw) begin
+      if (dw) begin
+        lane_chan_first[p] = CHAN_W'(p);
+        lane_chan_end[p]   = chan_limit_q;
+      end else if (!pw) begin
         lane_chan_first[p] = CHAN_W'(LANES * p);
         lane_chan_end[p]   = chan_limit_q;
       end else begin

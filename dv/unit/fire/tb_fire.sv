@@ -373,6 +373,19 @@ module tb_fire #(
     plan.push_back(st);
   endfunction
 
+  // CHANNEL PLACEMENT
+  // CONV and DW layers share the accumulator words and parameter words of a slice and group. Lane
+  // k of PE p holds filter 4 p + k in CONV mode and channel p + NUM_PE k in DW mode (section
+  // Slices of the interface specification).
+  function automatic bit spatial(cmb_mode_e mode);
+    return (mode == MODE_CONV) || (mode == MODE_DW);
+  endfunction
+
+  function automatic int slice_chan(cmb_mode_e mode, int slice, int g, int p, int k);
+    if (mode == MODE_DW) return SLICE_CHANS * slice + GROUP_CHANS * g + NUM_PE * k + p;
+    return SLICE_CHANS * slice + GROUP_CHANS * g + LANES * p + k;
+  endfunction
+
   // LAYER SET-UP
   int layer_groups;  // groups of a full slice
   int layer_slices;
@@ -388,7 +401,7 @@ module tb_fire #(
     geom                 = '0;
     overlap              = (st.pool == POOL_3X3) ? 1 : 0;
     desc.ctrl.mode       = st.mode;
-    desc.ctrl.ksize      = (st.mode == MODE_CONV) ? 3'd3 : 3'd1;
+    desc.ctrl.ksize      = spatial(st.mode) ? 3'd3 : 3'd1;
     desc.ctrl.act        = st.act;
     desc.ctrl.relu6_code = 8'(st.relu6_code);
     desc.ctrl.pool       = st.pool;
@@ -429,11 +442,11 @@ module tb_fire #(
     layer_slices = (st.out_c + slice_chans - 1) / slice_chans;
     geom.groups = 4'(layer_groups);
     geom.slices = 8'(layer_slices);
-    geom.groups_last = (st.mode == MODE_CONV)
-        ? 4'((st.out_c - (layer_slices - 1) * SLICE_CHANS + GROUP_CHANS - 1) / GROUP_CHANS) : 4'd1;
+    geom.groups_last = spatial(st.mode) ?
+        4'((st.out_c - (layer_slices - 1) * SLICE_CHANS + GROUP_CHANS - 1) / GROUP_CHANS) : 4'd1;
     geom.tile_w3 = 6'(tile_w3);
     geom.group_words = 5'(rows3 * tile_w3);
-    if (st.mode == MODE_CONV && layer_groups * rows3 * tile_w3 > ACC_DEPTH) begin
+    if (spatial(st.mode) && layer_groups * rows3 * tile_w3 > ACC_DEPTH) begin
       $fatal(1, "%s: tile over the accumulator capacity", st.name);
     end
     if (st.mode == MODE_PW && ((st.pool == POOL_3X3) ? (st.tile_h + 1) * (st.tile_w + 1) : pw_words(
@@ -483,7 +496,7 @@ module tb_fire #(
             int bias;
             int mult;
             int shift;
-            ch = SLICE_CHANS * s + GROUP_CHANS * g + LANES * p + k;
+            ch = slice_chan(st.mode, s, g, p, k);
             make_param(st.style, ch, bias, mult, shift);
             if (ch >= st.out_c) begin
               bias  = 0;
@@ -702,7 +715,7 @@ module tb_fire #(
               int          y;
               int          x;
               longint      prod;
-              ch = SLICE_CHANS * int'(j.slice) + GROUP_CHANS * g + LANES * p + k;
+              ch = slice_chan(desc.ctrl.mode, int'(j.slice), g, p, k);
               if (ch >= int'(desc.out_c)) continue;
               bank = 3 * (r % 3) + (c % 3);
               addr = (r / 3) * tile_w3 + (c / 3) + g * group_words;
@@ -906,7 +919,7 @@ module tb_fire #(
                 int banks[$];
                 int words[$];
                 int ch;
-                ch = SLICE_CHANS * int'(j.slice) + GROUP_CHANS * g + LANES * p + k;
+                ch = slice_chan(desc.ctrl.mode, int'(j.slice), g, p, k);
                 if (ch >= int'(desc.out_c)) continue;
                 foreach (ys[w]) begin
                   banks.push_back(3 * (ys[w] % 3) + (xs[w] % 3));
@@ -937,8 +950,8 @@ module tb_fire #(
     end
   endfunction
 
-  // Segment columns of the storage strip and, for channel-major rows, the slot layout of each
-  // segment with the events in channel order
+  // Segment columns of the storage strip, and the events of each segment by column, then channel,
+  // or for channel-major rows by channel at the slots of the row layout
   function automatic void finish_row(exp_row row, int out_cols, int slice);
     int band;
     int widths[3];
@@ -955,7 +968,10 @@ module tb_fire #(
     row.rec.body_first  = 8'(widths[0]);
     row.rec.right_first = 8'(widths[0] + widths[1]);
     row.chans           = 0;
-    if (!desc.ctrl.chan_major || desc.ctrl.mode == MODE_FC) return;
+    if (!desc.ctrl.chan_major || desc.ctrl.mode == MODE_FC) begin
+      for (int s = 0; s < 3; s++) row.events[s].sort(ev) with ({ev.col, ev.chan});
+      return;
+    end
     row.chan_first = slice_chans * slice;
     row.chans      = int'(desc.out_c) - row.chan_first;
     if (row.chans > slice_chans) row.chans = slice_chans;
@@ -1169,7 +1185,7 @@ module tb_fire #(
     expected_reads = 0;
     foreach (want[i]) expected_reads += want[i];
     if (!expect_error) begin
-      if (desc.ctrl.mode == MODE_CONV && desc.ctrl.pool == POOL_NONE) begin
+      if (spatial(desc.ctrl.mode) && desc.ctrl.pool == POOL_NONE) begin
         expect_job(j);
       end else begin
         expect_general(j);
@@ -1227,7 +1243,7 @@ module tb_fire #(
     j.cols    = 8'(cols);
     j.slice   = 8'(slice);
     j.groups  = 4'((slice == layer_slices - 1) ? int'(geom.groups_last) : layer_groups);
-    if (desc.ctrl.mode != MODE_CONV) j.groups = 4'd1;
+    if (!spatial(desc.ctrl.mode)) j.groups = 4'd1;
     j.strip = 16'(strip);
     return j;
   endfunction
@@ -1778,6 +1794,179 @@ module tb_fire #(
     end
   endfunction
 
+  // DW layers are planned from a generator of their own, so that adding them leaves the random
+  // values of the other tests as they were.
+  int dw_seed = 7;
+
+  function automatic int dw_range(int lo, int hi);
+    int value;
+    value = $random(dw_seed);
+    return lo + int'((value & 32'h7fff_ffff) % (hi - lo + 1));
+  endfunction
+
+  // DW rings lie in banks 16 to 23, clear of the per-PE event banks, and take the fewest banks
+  // that hold a storage tile.
+  function automatic void add_dw(string name, cmb_act_e act, int out_c, int band, int tile_rows,
+                                 int tile_cols, int layer_h, int layer_w, cmb_pool_e pool,
+                                 bit pool_avg, bit chan_major, param_style_e style,
+                                 sum_style_e sums);
+    step_t st;
+    st = layer_step(
+        name,
+        act,
+        dw_range(
+            1, 127
+        ),
+        out_c,
+        band,
+        tile_rows,
+        tile_cols,
+        16,
+        0,
+        dw_range(
+            0, 1
+        ),
+        dw_range(
+            0, 60
+        ),
+        style,
+        layer_h,
+        layer_w,
+        sums,
+        15
+    );
+    st.mode = MODE_DW;
+    st.pool = pool;
+    st.pool_avg = pool_avg;
+    st.chan_major = chan_major;
+    slice_chans = SLICE_CHANS;
+    while (st.ring_log2 < 3 && (max_tile_words(
+        out_c, tile_cols
+    ) > (256 << st.ring_log2) || (chan_major && chan_major_words(
+        st
+    ) > (256 << st.ring_log2)))) begin
+      st.ring_log2++;
+    end
+    plan.push_back(st);
+  endfunction
+
+  // Depthwise layers of 16, 32, 64, 960 and 1200 channels (two and three slices at 16 PEs), a
+  // second slice of a single group and part of its lanes, pooled and channel-major rows, and a
+  // throughput step.
+  function automatic void plan_dw();
+    int wide;
+    step_t st;
+    wide = SLICE_CHANS + 2 * SLICE_CHANS / 3;
+    add_dw($sformatf("dw %0d", GROUP_CHANS / 4), ACT_RELU, GROUP_CHANS / 4, 1, 6, 9, 8, 20,
+           POOL_NONE, 1'b0, 1'b0, PARAM_RANDOM, SUMS_WIDE);
+    add_dw($sformatf("dw %0d", GROUP_CHANS / 2), ACT_NONE, GROUP_CHANS / 2, 2, 3, 12, 5, 15,
+           POOL_NONE, 1'b0, 1'b0, PARAM_CORNER, SUMS_SMALL);
+    add_dw($sformatf("dw %0d", GROUP_CHANS), ACT_RELU6, GROUP_CHANS, 0, 6, 6, 7, 10, POOL_NONE,
+           1'b0, 1'b0, PARAM_RANDOM, SUMS_WIDE);
+    add_dw($sformatf("dw %0d", wide), ACT_RELU, wide, 1, 3, 9, 5, 14, POOL_NONE, 1'b0, 1'b0,
+           PARAM_RANDOM, SUMS_WIDE);
+    add_dw($sformatf("dw %0d", wide), ACT_NONE, wide, 3, 3, 9, 3, 11, POOL_NONE, 1'b0, 1'b0,
+           PARAM_CORNER, SUMS_FULL);
+    add_dw($sformatf("dw %0d", 2 * SLICE_CHANS + 3 * GROUP_CHANS / 4), ACT_RELU,
+           2 * SLICE_CHANS + 3 * GROUP_CHANS / 4, 1, 3, 6, 3, 8, POOL_NONE, 1'b0, 1'b0,
+           PARAM_RANDOM, SUMS_WIDE);
+    add_dw("dw partial second slice", ACT_NONE, SLICE_CHANS + GROUP_CHANS / 2 - 3, 1, 3, 6, 4, 8,
+           POOL_NONE, 1'b0, 1'b0, PARAM_RANDOM, SUMS_WIDE);
+    add_dw("dw eventless", ACT_NONE, GROUP_CHANS + 5, 1, 3, 6, 3, 7, POOL_NONE, 1'b0, 1'b0,
+           PARAM_UNIT, SUMS_ZERO);
+    add_dw("dw all negative", ACT_RELU, 2 * GROUP_CHANS, 1, 3, 6, 3, 7, POOL_NONE, 1'b0, 1'b0,
+           PARAM_RANDOM, SUMS_NEGATIVE);
+
+    add_dw("dw max 2x2", ACT_NONE, GROUP_CHANS, 1, 4, 6, 9, 13, POOL_2X2, 1'b0, 1'b0, PARAM_RANDOM,
+           SUMS_WIDE);
+    add_dw("dw avg 2x2", ACT_RELU, wide, 1, 2, 6, 4, 13, POOL_2X2, 1'b1, 1'b0, PARAM_RANDOM,
+           SUMS_SMALL);
+    add_dw("dw max 3x3", ACT_RELU, GROUP_CHANS / 2, 1, 4, 6, 9, 13, POOL_3X3, 1'b0, 1'b0,
+           PARAM_CORNER, SUMS_SMALL);
+    add_dw("dw avg 3x3", ACT_NONE, wide, 1, 2, 4, 5, 9, POOL_3X3, 1'b1, 1'b0, PARAM_RANDOM,
+           SUMS_WIDE);
+    add_dw("dw max 3x3 negative", ACT_NONE, GROUP_CHANS / 4, 0, 4, 6, 7, 11, POOL_3X3, 1'b0, 1'b0,
+           PARAM_RANDOM, SUMS_NEGATIVE);
+
+    add_dw("dw channel-major", ACT_RELU, GROUP_CHANS / 4, 1, 3, 9, 4, 11, POOL_NONE, 1'b0, 1'b1,
+           PARAM_RANDOM, SUMS_WIDE);
+    add_dw($sformatf("dw channel-major %0d", wide), ACT_NONE, wide, 1, 3, 9, 3, 12, POOL_NONE, 1'b0,
+           1'b1, PARAM_RANDOM, SUMS_WIDE);
+    add_dw("dw channel-major max 3x3", ACT_NONE, GROUP_CHANS, 1, 4, 6, 9, 13, POOL_3X3, 1'b0, 1'b1,
+           PARAM_RANDOM, SUMS_WIDE);
+    add_dw("dw channel-major avg 2x2", ACT_RELU6, wide, 1, 2, 6, 4, 8, POOL_2X2, 1'b1, 1'b1,
+           PARAM_RANDOM, SUMS_SMALL);
+
+    add_knobs(100, 100, 100, 0, 0);
+    st = layer_step(
+        "dw relu half dense",
+        ACT_RELU,
+        0,
+        9 * GROUP_CHANS,
+        0,
+        3,
+        9,
+        16,
+        3,
+        0,
+        0,
+        PARAM_RANDOM,
+        3,
+        9,
+        SUMS_SMALL,
+        0
+    );
+    st.mode = MODE_DW;
+    add_step(STEP_MEASURE, st, 1);
+    add_knobs(70, 80, 70, 20, 8);
+  endfunction
+
+  // Random DW layers: any tile that fits the accumulators, pooling on even tiles, either order
+  function automatic void plan_dw_random(int count);
+    for (int i = 0; i < count; i++) begin
+      cmb_pool_e pool;
+      int extra;
+      int rows;
+      int cols;
+      int groups;
+      int out_c;
+      bit chan_major;
+      step_t probe;
+      pool  = cmb_pool_e'(dw_range(0, 2));
+      extra = (pool == POOL_3X3) ? 1 : 0;
+      if (pool == POOL_NONE) begin
+        rows = dw_range(1, 9);
+        cols = dw_range(1, 12);
+      end else begin
+        rows = 2 * dw_range(1, 4);
+        cols = 2 * dw_range(1, 6);
+      end
+      groups = ACC_DEPTH / (((rows + extra + 2) / 3) * ((cols + extra + 2) / 3));
+      if (groups > MAX_GROUPS) groups = MAX_GROUPS;
+      out_c = dw_range(1, groups * GROUP_CHANS);
+      if (dw_range(0, 2) == 0 && groups == MAX_GROUPS) out_c = dw_range(1, 2 * SLICE_CHANS);
+      chan_major = (dw_range(0, 2) == 0);
+      probe = layer_step("", ACT_NONE, 0, out_c, 0, rows, cols, 0, 0, 0, 0, PARAM_RANDOM, 1, 1,
+                         SUMS_WIDE, 0);
+      probe.pool = pool;
+      slice_chans = SLICE_CHANS;
+      for (int band = 0; band < 4; band++) begin
+        probe.band = band;
+        while (chan_major && chan_major_words(
+            probe
+        ) > 2048) begin
+          probe.out_c = (probe.out_c + 1) / 2;
+        end
+      end
+      add_knobs(dw_range(20, 100), dw_range(20, 100), dw_range(20, 100), dw_range(0, 60), dw_range(
+                0, 20));
+      add_dw($sformatf("dw random %0d", i), cmb_act_e'(dw_range(0, 2)), probe.out_c, dw_range(0, 3),
+             rows, cols, dw_range(1, 2 * rows + 1), dw_range(1, 2 * cols + 1), pool, dw_range(0, 1),
+             chan_major, param_style_e'(dw_range(0, 2)), sum_style_e'(dw_range(0, 4)));
+    end
+    add_knobs(70, 80, 70, 20, 8);
+  endfunction
+
   // MAIN
   initial begin
     int    random_layers;
@@ -1793,6 +1982,7 @@ module tb_fire #(
     reset_models();
     if (!$value$plusargs("random_layers=%d", random_layers)) random_layers = 6;
     if (!$value$plusargs("test=%s", only)) only = "";
+    void'($value$plusargs("dw_seed=%d", dw_seed));
 
     if (only == "" || only == "basic") plan_basic();
     if (only == "" || only == "relu") plan_relu();
@@ -1807,6 +1997,8 @@ module tb_fire #(
     if (only == "" || only == "throughput") plan_throughput();
     if (only == "" || only == "pool") plan_pool();
     if (only == "" || only == "chan_major") plan_chan_major();
+    if (only == "" || only == "dw") plan_dw();
+    if (only == "" || only == "dw_random") plan_dw_random(random_layers);
     if (NUM_PE == 16) begin
       if (only == "" || only == "pw") plan_pw();
       if (only == "" || only == "pw_pool") plan_pw_pool();
