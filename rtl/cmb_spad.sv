@@ -2,22 +2,23 @@
 module cmb_spad #(
     parameter int NUM_PE = cmb_pkg::NUM_PE
 ) (
-    input logic             clk,
-    input logic             rst_n,
+    input logic              clk,
+    input logic              rst_n,
     // event banks
-          cmb_ebank_if.spad dma_wr,
-          cmb_ebank_if.spad dma_rd,
-          cmb_ebank_if.spad ingest_wr,
-          cmb_ebank_if.spad disp_rd,
-          cmb_ebank_if.spad fire_wr0,
-          cmb_ebank_if.spad fire_wr1,
-          cmb_ebank_if.spad merge_rd0,
-          cmb_ebank_if.spad merge_rd1,
-          cmb_ebank_if.spad merge_wr,
+          cmb_ebank_if.spad  dma_wr,
+          cmb_ebank_if.spad  dma_rd,
+          cmb_ebank_if.spad  ingest_wr,
+          cmb_ebank_if.spad  disp_rd,
+          cmb_ebank_if.spad  fire_wr0,
+          cmb_ebank_if.spad  fire_wr1,
+          cmb_ebank_if.spad  merge_rd0,
+          cmb_ebank_if.spad  merge_rd1,
+          cmb_ebank_if.spad  merge_wr,
+          cmb_pebank_if.spad pe_bank,
     // weight banks
-          cmb_wbank_if.spad dma_wgt,
-          cmb_wrd_if.spad   stage_rd,
-          cmb_wrd_if.spad   fire_rd
+          cmb_wbank_if.spad  dma_wgt,
+          cmb_wrd_if.spad    stage_rd,
+          cmb_wrd_if.spad    fire_rd
 );
 
   import cmb_pkg::*;
@@ -132,31 +133,127 @@ module cmb_spad #(
 
   assign port_write                  = port_write_req & WRITE_PORTS;
 
+  // PER-PE BANK PORTS
+  // Banks 0 to 15 take two more requesters in depthwise layers: the dispatcher's read of PE p in
+  // bank p and the loader's write of that bank. Each bank grants on its own, so a multi-bank write
+  // can be taken in part and the loader holds the rest.
+  localparam int PE_BANKS = (NUM_PE < 16) ? NUM_PE : 16;
+  localparam int BANK_REQ = EVT_PORTS + 2;
+  localparam int R_PE_RD = EVT_PORTS;
+  localparam int R_PE_WR = EVT_PORTS + 1;
+
   // EVENT BANKS
-  logic [EVT_BANKS-1:0][ EVT_PORTS-1:0] bank_req;
   logic [EVT_BANKS-1:0][ EVT_PORTS-1:0] bank_grant;
+  logic [EVT_BANKS-1:0][  BANK_REQ-1:0] bank_req;
+  logic [EVT_BANKS-1:0][  BANK_REQ-1:0] bank_grant_all;
   logic [EVT_BANKS-1:0][EVT_WORD_W-1:0] bank_rdata;
+  logic [   NUM_PE-1:0]                 pe_rd_grant;
+  logic [   NUM_PE-1:0]                 pe_rd_valid;
+  logic [   NUM_PE-1:0][    EVT_AW-1:0] pe_rd_addr;
+  logic [   NUM_PE-1:0]                 pe_rd_rvalid;
+  logic [   NUM_PE-1:0]                 pe_wr_valid;
+  logic [   NUM_PE-1:0]                 pe_wr_ready;
+  logic [   NUM_PE-1:0][    EVT_AW-1:0] pe_wr_addr;
+  logic [   NUM_PE-1:0][EVT_WORD_W-1:0] pe_wr_data;
+
+  assign pe_rd_valid       = pe_bank.rd_valid;
+  assign pe_rd_addr        = pe_bank.rd_addr;
+  assign pe_wr_valid       = pe_bank.wr_valid;
+  assign pe_wr_addr        = pe_bank.wr_addr;
+  assign pe_wr_data        = pe_bank.wr_data;
+  assign pe_bank.rd_ready  = pe_rd_grant;
+  assign pe_bank.wr_ready  = pe_wr_ready;
+  assign pe_bank.rd_rvalid = pe_rd_rvalid;
 
   for (genvar b = 0; b < EVT_BANKS; b++) begin : g_ebank
 
     localparam logic [EVT_BANK_W-1:0] BANK = EVT_BANK_W'(b);
 
+    logic [BANK_REQ-1:0]                 write;
+    logic [BANK_REQ-1:0][    EVT_AW-1:0] addr;
+    logic [BANK_REQ-1:0][EVT_WORD_W-1:0] wdata;
+
     for (genvar r = 0; r < EVT_PORTS; r++) begin : g_req
       assign bank_req[b][r] = port_valid[r] && (port_bank[r] == BANK);
     end
 
+    assign write[EVT_PORTS-1:0] = port_write;
+    assign addr[EVT_PORTS-1:0]  = port_addr;
+    assign wdata[EVT_PORTS-1:0] = port_wdata;
+
+    if (b < PE_BANKS) begin : g_pe_ports
+      assign bank_req[b][R_PE_RD] = pe_rd_valid[b];
+      assign bank_req[b][R_PE_WR] = pe_wr_valid[b];
+      assign write[R_PE_RD]       = 1'b0;
+      assign write[R_PE_WR]       = 1'b1;
+      assign addr[R_PE_RD]        = pe_rd_addr[b];
+      assign addr[R_PE_WR]        = pe_wr_addr[b];
+      assign wdata[R_PE_RD]       = '0;
+      assign wdata[R_PE_WR]       = pe_wr_data[b];
+    end else begin : g_no_pe_ports
+      assign bank_req[b][R_PE_RD]   = 1'b0;
+      assign bank_req[b][R_PE_WR]   = 1'b0;
+      assign write[R_PE_WR:R_PE_RD] = '0;
+      assign addr[R_PE_WR:R_PE_RD]  = '0;
+      assign wdata[R_PE_WR:R_PE_RD] = '0;
+    end
+
     cmb_spad_ebank #(
-        .NUM_REQ(EVT_PORTS)
+        .NUM_REQ(BANK_REQ)
     ) u_bank (
         .clk  (clk),
         .rst_n(rst_n),
         .req  (bank_req[b]),
-        .write(port_write),
-        .addr (port_addr),
-        .wdata(port_wdata),
-        .grant(bank_grant[b]),
+        .write(write),
+        .addr (addr),
+        .wdata(wdata),
+        .grant(bank_grant_all[b]),
         .rdata(bank_rdata[b])
     );
+
+    assign bank_grant[b] = bank_grant_all[b][EVT_PORTS-1:0];
+
+  end
+
+  // PER-PE BANK READ RETURN
+  for (genvar p = 0; p < NUM_PE; p++) begin : g_pe_bank
+
+    if (p < PE_BANKS) begin : g_port
+
+      logic                  pending_q;
+      logic                  rvalid_q;
+      logic [EVT_WORD_W-1:0] rdata_q;
+
+      assign pe_rd_grant[p] = bank_grant_all[p][R_PE_RD];
+      assign pe_wr_ready[p] = bank_grant_all[p][R_PE_WR];
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          pending_q <= 1'b0;
+          rvalid_q  <= 1'b0;
+        end else begin
+          pending_q <= pe_rd_grant[p];
+          rvalid_q  <= pending_q;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (pending_q) begin
+          rdata_q <= bank_rdata[p];
+        end
+      end
+
+      assign pe_rd_rvalid[p]     = rvalid_q;
+      assign pe_bank.rd_rdata[p] = rdata_q;
+
+    end else begin : g_no_port
+
+      assign pe_rd_grant[p]      = 1'b0;
+      assign pe_wr_ready[p]      = 1'b0;
+      assign pe_rd_rvalid[p]     = 1'b0;
+      assign pe_bank.rd_rdata[p] = '0;
+
+    end
 
   end
 

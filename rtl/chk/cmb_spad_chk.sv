@@ -18,6 +18,16 @@ module cmb_spad_chk
     input logic [ EVT_PORTS-1:0][    EVT_AW-1:0] port_addr,
     input logic [ EVT_PORTS-1:0][EVT_WORD_W-1:0] port_wdata,
     input logic [ EVT_BANKS-1:0][ EVT_PORTS-1:0] bank_grant,
+    input logic [ EVT_BANKS-1:0][ EVT_PORTS+1:0] bank_grant_all,
+    // per-PE bank ports
+    input logic [    NUM_PE-1:0]                 pe_rd_valid,
+    input logic [    NUM_PE-1:0]                 pe_rd_grant,
+    input logic [    NUM_PE-1:0][    EVT_AW-1:0] pe_rd_addr,
+    input logic [    NUM_PE-1:0]                 pe_rd_rvalid,
+    input logic [    NUM_PE-1:0]                 pe_wr_valid,
+    input logic [    NUM_PE-1:0]                 pe_wr_ready,
+    input logic [    NUM_PE-1:0][    EVT_AW-1:0] pe_wr_addr,
+    input logic [    NUM_PE-1:0][EVT_WORD_W-1:0] pe_wr_data,
     // weight ports
     input logic                                  wgt_dma_valid,
     input logic                                  wgt_dma_ready,
@@ -48,7 +58,7 @@ module cmb_spad_chk
   a_no_ready_in_reset :
   assert property (disable iff (1'b0)
     !rst_n |-> ((port_ready == '0) && !wgt_dma_ready && (wgt_stage_ready == '0)
-                && (wgt_fire_ready == '0)));
+                && (wgt_fire_ready == '0) && (pe_rd_grant == '0) && (pe_wr_ready == '0)));
 
   // EVENT PORTS
   for (genvar r = 0; r < EVT_PORTS; r++) begin : g_port
@@ -103,6 +113,64 @@ module cmb_spad_chk
     for (genvar r = 0; r < EVT_PORTS; r++) begin : g_requester
       a_grant_on_request :
       assert property (bank_grant[b][r] |-> (port_valid[r] && (port_bank[r] == EVT_BANK_W'(b))));
+    end
+
+  end
+
+  // PER-PE BANKS
+  localparam int PE_BANKS = (NUM_PE < 16) ? NUM_PE : 16;
+
+  for (genvar b = 0; b < EVT_BANKS; b++) begin : g_bank_all
+    a_one_grant_all :
+    assert property ($onehot0(bank_grant_all[b]));
+  end
+
+  for (genvar p = 0; p < NUM_PE; p++) begin : g_pe_port
+
+    logic [  SPAD_RD_LATENCY-1:0] read_age_q;
+    logic                         rd_waiting_q;
+    logic                         wr_waiting_q;
+    logic [           EVT_AW-1:0] rd_addr_q;
+    logic [EVT_AW+EVT_WORD_W-1:0] wr_payload_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_age_q   <= '0;
+        rd_waiting_q <= 1'b0;
+        wr_waiting_q <= 1'b0;
+      end else begin
+        read_age_q   <= {read_age_q[SPAD_RD_LATENCY-2:0], pe_rd_grant[p]};
+        rd_waiting_q <= pe_rd_valid[p] && !pe_rd_grant[p];
+        wr_waiting_q <= pe_wr_valid[p] && !pe_wr_ready[p];
+      end
+      rd_addr_q    <= pe_rd_addr[p];
+      wr_payload_q <= {pe_wr_addr[p], pe_wr_data[p]};
+    end
+
+    a_rd_hold :
+    assert property (rd_waiting_q |-> (pe_rd_valid[p] && (pe_rd_addr[p] === rd_addr_q)));
+
+    a_wr_hold :
+    assert property (wr_waiting_q |-> (pe_wr_valid[p] && ({pe_wr_addr[p], pe_wr_data[p]} === wr_payload_q)));
+
+    a_rd_grant_on_request :
+    assert property (pe_rd_grant[p] |-> pe_rd_valid[p]);
+
+    a_wr_grant_on_request :
+    assert property (pe_wr_ready[p] |-> pe_wr_valid[p]);
+
+    a_rvalid_at_latency :
+    assert property (pe_rd_rvalid[p] == read_age_q[SPAD_RD_LATENCY-1]);
+
+    // The per-PE ports reach only their own bank, which exists for PEs below 16.
+    if (p < PE_BANKS) begin : g_own_bank
+      a_rd_own_bank :
+      assert property (pe_rd_grant[p] == bank_grant_all[p][EVT_PORTS]);
+      a_wr_own_bank :
+      assert property (pe_wr_ready[p] == bank_grant_all[p][EVT_PORTS+1]);
+    end else begin : g_no_bank
+      a_never_granted :
+      assert property (!pe_rd_grant[p] && !pe_wr_ready[p]);
     end
 
   end

@@ -8,14 +8,18 @@ module tb_spad #(
   localparam int EVT_PORTS = 9;
   localparam logic [EVT_PORTS-1:0] READERS = 9'b011001010;  // dma_rd, disp_rd, merge_rd0, merge_rd1
 
-  // Wait limits of the round-robin arbitration, in cycles with valid high and ready low
-  localparam int EVT_MAX_WAIT = EVT_PORTS - 1;
+  // Wait limits of the round-robin arbitration, in cycles with valid high and ready low. Banks 0
+  // to 15 also serve the per-PE read and write ports.
+  localparam int PE_BANKS = (NUM_PE < 16) ? NUM_PE : 16;
+  localparam int EVT_MAX_WAIT = EVT_PORTS + 1;
   localparam int WGT_READ_MAX_WAIT = 4;
   localparam int WGT_DMA_MAX_WAIT = 1;
 
-  // Read return slots: the event ports, then the stager's and fire's reader of each PE
+  // Read return slots: the event ports, the stager's and fire's reader of each PE, then the
+  // per-PE event bank readers
   localparam int WGT_SLOT = EVT_PORTS;
-  localparam int SLOTS = EVT_PORTS + 2 * NUM_PE;
+  localparam int PE_SLOT = EVT_PORTS + 2 * NUM_PE;
+  localparam int SLOTS = EVT_PORTS + 3 * NUM_PE;
   localparam int SLOT_W = $clog2(SLOTS);
 
   localparam int RESET_CYCLES = 4;
@@ -55,6 +59,7 @@ module tb_spad #(
   cmb_wbank_if #(.NUM_PE(NUM_PE)) wgt_if ();
   cmb_wrd_if #(.NUM_PE(NUM_PE)) stage_if ();
   cmb_wrd_if #(.NUM_PE(NUM_PE)) fire_if ();
+  cmb_pebank_if #(.NUM_PE(NUM_PE)) pe_if ();
 
   cmb_spad #(
       .NUM_PE(NUM_PE)
@@ -70,6 +75,7 @@ module tb_spad #(
       .merge_rd0(ev_if[6]),
       .merge_rd1(ev_if[7]),
       .merge_wr (ev_if[8]),
+      .pe_bank  (pe_if),
       .dma_wgt  (wgt_if),
       .stage_rd (stage_if),
       .fire_rd  (fire_if)
@@ -128,6 +134,19 @@ module tb_spad #(
   assign rd_rvalid[1]   = fire_if.rvalid;
   assign rd_rdata[1]    = fire_if.rdata;
 
+  // Per-PE event bank ports
+  logic [NUM_PE-1:0]                 pe_rd_valid;
+  logic [NUM_PE-1:0][    EVT_AW-1:0] pe_rd_addr;
+  logic [NUM_PE-1:0]                 pe_wr_valid;
+  logic [NUM_PE-1:0][    EVT_AW-1:0] pe_wr_addr;
+  logic [NUM_PE-1:0][EVT_WORD_W-1:0] pe_wr_data;
+
+  assign pe_if.rd_valid = pe_rd_valid;
+  assign pe_if.rd_addr  = pe_rd_addr;
+  assign pe_if.wr_valid = pe_wr_valid;
+  assign pe_if.wr_addr  = pe_wr_addr;
+  assign pe_if.wr_data  = pe_wr_data;
+
   // REFERENCE MODEL
   logic [EVT_WORD_W-1:0] evt_mem[int];  // key bank * depth + address
   logic [WGT_WORD_W-1:0] wgt_mem[int];  // key (pe * 2 + sub) * depth + address
@@ -144,6 +163,12 @@ module tb_spad #(
   int resets_done;
 
   int port_taken[EVT_PORTS];
+  int pe_rd_taken[NUM_PE];
+  int pe_wr_taken[NUM_PE];
+  int pe_rd_wait[NUM_PE];
+  int pe_wr_wait[NUM_PE];
+  int multi_writes;  // cycles with writes granted in several per-PE banks
+  int pe_conflicts;  // cycles where a per-PE port waited on another requester of its bank
   int reader_taken[2][NUM_PE];
 
   int ev_wait[EVT_PORTS];
@@ -268,6 +293,18 @@ module tb_spad #(
     dma_wdata <= random_word();
   endtask
 
+  // Per-PE requests reach only their own bank, and only banks below 16 exist for them.
+  task automatic new_pe_read(int p);
+    pe_rd_valid[p] <= (p < PE_BANKS) && (pick(100) < phase.pct);
+    pe_rd_addr[p]  <= EVT_AW'(pick(phase.words));
+  endtask
+
+  task automatic new_pe_write(int p);
+    pe_wr_valid[p] <= (p < PE_BANKS) && (pick(100) < phase.pct / 2);
+    pe_wr_addr[p]  <= EVT_AW'(pick(phase.words));
+    pe_wr_data[p]  <= EVT_WORD_W'(random_word());
+  endtask
+
   task automatic new_weight_read(int k, int p);
     rd_valid[k][p] <= (pick(100) < phase.pct);
     rd_sub[k][p]   <= 1'(pick(2));
@@ -295,6 +332,14 @@ module tb_spad #(
     dma_sub   <= 1'(pick(2));
     dma_addr  <= WGT_AW'(pick(WGT_DEPTH));
     dma_wdata <= random_word();
+    // Per-PE ports get banks that no event port uses in this cycle.
+    for (int p = 0; p < NUM_PE; p++) begin
+      pe_rd_valid[p] <= (p >= EVT_PORTS) && (p < PE_BANKS) && !with_dma;
+      pe_rd_addr[p]  <= EVT_AW'(pick(EVT_DEPTH));
+      pe_wr_valid[p] <= (p >= EVT_PORTS) && (p < PE_BANKS) && with_dma;
+      pe_wr_addr[p]  <= EVT_AW'(pick(EVT_DEPTH));
+      pe_wr_data[p]  <= EVT_WORD_W'(random_word());
+    end
     for (int p = 0; p < NUM_PE; p++) begin
       rd_valid[0][p] <= !with_dma;
       rd_valid[1][p] <= !with_dma;
@@ -323,6 +368,11 @@ module tb_spad #(
     rd_valid = '0;
     rd_sub = '0;
     rd_addr = '0;
+    pe_rd_valid = '0;
+    pe_rd_addr = '0;
+    pe_wr_valid = '0;
+    pe_wr_addr = '0;
+    pe_wr_data = '0;
     phase_index = 0;
     phase = phase_of(0);
     forever begin
@@ -337,6 +387,8 @@ module tb_spad #(
     logic [EVT_PORTS-1:0] ev_taken;
     logic dma_taken;
     logic [1:0][NUM_PE-1:0] rd_taken;
+    logic [NUM_PE-1:0] pe_rd_grant;
+    logic [NUM_PE-1:0] pe_wr_grant;
     logic [WGT_WORD_W-1:0] word;
     bit known;
     int key;
@@ -344,10 +396,13 @@ module tb_spad #(
     ev_taken  = ev_valid & ev_ready;
     dma_taken = dma_valid && wgt_if.ready;
     rd_taken  = rd_valid & rd_ready;
+    pe_rd_grant = pe_if.rd_ready;
+    pe_wr_grant = pe_if.wr_ready;
 
     if (!rst_n) begin
       // No transfer in reset, and reads still in flight are lost
-      if ((ev_ready != '0) || wgt_if.ready || (rd_ready != '0)) begin
+      if ((ev_ready != '0) || wgt_if.ready || (rd_ready != '0) || (pe_rd_grant != '0)
+          || (pe_wr_grant != '0)) begin
         fail("ready asserted in reset");
       end
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -356,6 +411,8 @@ module tb_spad #(
       ev_wait  = '{default: 0};
       rd_wait  = '{default: '{default: 0}};
       dma_wait = 0;
+      pe_rd_wait = '{default: 0};
+      pe_wr_wait = '{default: 0};
     end else begin
 
       // Directed access right after reset must be taken in its first cycle
@@ -368,6 +425,10 @@ module tb_spad #(
         end
         if (!directed_dma && (rd_taken != '1)) begin
           fail($sformatf("first cycle after reset: weight reads taken %b", rd_taken));
+        end
+        if ((pe_rd_grant != pe_rd_valid) || (pe_wr_grant != pe_wr_valid)) begin
+          fail($sformatf("first cycle after reset: per-PE reads %b of %b, writes %b of %b",
+                         pe_rd_grant, pe_rd_valid, pe_wr_grant, pe_wr_valid));
         end
       end
 
@@ -384,6 +445,11 @@ module tb_spad #(
           check_return(SLOT_W'(WGT_SLOT + k * NUM_PE + p), rd_rvalid[k][p], rd_rdata[k][p],
                        $sformatf("%s[%0d]", (k == 0) ? "stage_rd" : "fire_rd", p));
         end
+      end
+
+      for (int p = 0; p < NUM_PE; p++) begin
+        check_return(SLOT_W'(PE_SLOT + p), pe_if.rd_rvalid[p], WGT_WORD_W'(pe_if.rd_rdata[p]),
+                     $sformatf("pe_rd[%0d]", p));
       end
 
       // Accepted event requests
@@ -409,6 +475,49 @@ module tb_spad #(
             evt_mem[key] = ev_wdata[r];
           end
         end
+      end
+
+      // Accepted per-PE requests, each in its own bank
+      for (int p = 0; p < NUM_PE; p++) begin
+        if ((pe_rd_grant[p] && !pe_rd_valid[p]) || (pe_wr_grant[p] && !pe_wr_valid[p])) begin
+          fail($sformatf("per-PE port %0d: ready without valid", p));
+        end
+        if (p >= PE_BANKS) begin
+          if (pe_rd_grant[p] || pe_wr_grant[p]) begin
+            fail($sformatf("per-PE port %0d granted without a bank", p));
+          end
+          continue;
+        end
+        if (pe_rd_grant[p]) begin
+          pe_rd_taken[p]++;
+          if (ev_bank_used[p]) begin
+            fail($sformatf("pe_rd[%0d]: bank %0d served twice in one cycle", p, p));
+          end
+          ev_bank_used[p] = 1'b1;
+          key = evt_key(p, int'(pe_rd_addr[p]));
+          known = evt_mem.exists(key);
+          word  = known ? WGT_WORD_W'(evt_mem[key]) : '0;
+          pending[PE_SLOT+p].push_back('{due: cycle + SPAD_RD_LATENCY, known: known, data: word,
+                                       key: key});
+        end
+        if (pe_wr_grant[p]) begin
+          pe_wr_taken[p]++;
+          if (ev_bank_used[p]) begin
+            fail($sformatf("pe_wr[%0d]: bank %0d served twice in one cycle", p, p));
+          end
+          ev_bank_used[p] = 1'b1;
+          evt_mem[evt_key(p, int'(pe_wr_addr[p]))] = pe_wr_data[p];
+        end
+        if ((pe_rd_valid[p] && !pe_rd_grant[p]) || (pe_wr_valid[p] && !pe_wr_grant[p])) begin
+          for (int r = 0; r < EVT_PORTS; r++) begin
+            if (ev_taken[r] && (ev_bank[r] == EVT_BANK_W'(p))) begin
+              pe_conflicts++;
+            end
+          end
+        end
+      end
+      if ($countones(pe_wr_grant) > 1) begin
+        multi_writes++;
       end
 
       // Accepted weight requests
@@ -457,6 +566,14 @@ module tb_spad #(
           fail($sformatf("%s: waiting %0d cycles", port_name[r], ev_wait[r]));
         end
       end
+      for (int p = 0; p < NUM_PE; p++) begin
+        pe_rd_wait[p] = (pe_rd_valid[p] && !pe_rd_grant[p]) ? pe_rd_wait[p] + 1 : 0;
+        pe_wr_wait[p] = (pe_wr_valid[p] && !pe_wr_grant[p]) ? pe_wr_wait[p] + 1 : 0;
+        if ((pe_rd_wait[p] > EVT_MAX_WAIT) || (pe_wr_wait[p] > EVT_MAX_WAIT)) begin
+          fail($sformatf("per-PE port %0d: waiting %0d and %0d cycles", p, pe_rd_wait[p],
+                         pe_wr_wait[p]));
+        end
+      end
       dma_wait = (dma_valid && !dma_taken) ? dma_wait + 1 : 0;
       longest_dma_wait = (dma_wait > longest_dma_wait) ? dma_wait : longest_dma_wait;
       if (dma_wait > WGT_DMA_MAX_WAIT) begin
@@ -497,6 +614,14 @@ module tb_spad #(
       if (!dma_valid || dma_taken || !rst_n) begin
         new_dma_request();
       end
+      for (int p = 0; p < NUM_PE; p++) begin
+        if (!pe_rd_valid[p] || pe_rd_grant[p] || !rst_n) begin
+          new_pe_read(p);
+        end
+        if (!pe_wr_valid[p] || pe_wr_grant[p] || !rst_n) begin
+          new_pe_write(p);
+        end
+      end
       for (int k = 0; k < 2; k++) begin
         for (int p = 0; p < NUM_PE; p++) begin
           if (!rd_valid[k][p] || rd_taken[k][p] || !rst_n) begin
@@ -528,12 +653,24 @@ module tb_spad #(
         end
       end
     end
+    for (int p = 0; p < PE_BANKS; p++) begin
+      if ((pe_rd_taken[p] == 0) || (pe_wr_taken[p] == 0)) begin
+        fail($sformatf("per-PE port %0d: %0d reads and %0d writes taken", p, pe_rd_taken[p],
+                       pe_wr_taken[p]));
+      end
+    end
+    if ((multi_writes == 0) || (pe_conflicts == 0)) begin
+      fail($sformatf("%0d multi-bank write cycles and %0d conflicts with other ports seen",
+                     multi_writes, pe_conflicts));
+    end
     if (resets_done < 3) begin
       fail($sformatf("only %0d resets ended", resets_done));
     end
     $display("tb_spad: NUM_PE %0d, %0d cycles, %0d event and %0d weight requests taken", NUM_PE,
              CYCLES, accepted_evt, accepted_wgt);
     $display("tb_spad: %0d reads of unwritten words checked for timing only", unknown_reads);
+    $display("tb_spad: %0d multi-bank per-PE write cycles, %0d per-PE waits behind another port",
+             multi_writes, pe_conflicts);
     $display("tb_spad: longest waits %0d (event ports), %0d (multicast), %0d (weight reads)",
              longest_ev_wait, longest_dma_wait, longest_rd_wait);
     $display("spad: %0d passed, %0d failed", data_checks, errors);
