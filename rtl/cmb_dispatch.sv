@@ -11,6 +11,7 @@ module cmb_dispatch
   input cmb_pkg::cmb_geom_t geom,
         cmb_tile_if.disp    tile,
         cmb_ebank_if.req    buf_rd,
+        cmb_pebank_if.disp  pe_rd,
         cmb_issue_if.disp   issue,
         cmb_hazard_if.disp  hazard
 );
@@ -83,6 +84,31 @@ module cmb_dispatch
   logic                                        hazard_wait;
   logic                                        weight_wait;
 
+  // DEPTHWISE
+  logic                                        mode_dw;
+  // verilator lint_off UNUSEDSIGNAL
+  dw_counts_t                                  dw_pe_events;  // a reduced array reads its own PEs only
+  // verilator lint_on UNUSEDSIGNAL
+  logic                                        dw_buffer_b;
+  logic        [           7:0]                dw_slice;
+  logic                                        dw_run;
+  logic                                        dw_job_take;
+  logic                                        dw_job_ready;
+  dw_job_t                                     dw_job;
+  dw_layer_t                                   dw_layer;
+  logic                                        dw_idle;
+  logic        [    NUM_PE-1:0]                dw_valid;
+  cmb_issue_t  [    NUM_PE-1:0]                dw_items;
+  logic        [           1:0][   TAKE_W-1:0] dw_take;
+  logic        [           4:0]                dw_events_issued;
+  logic        [    MACS_W-1:0]                dw_macs;
+  logic                                        dw_hazard_wait;
+  logic                                        dw_weight_wait;
+  logic                                        dw_input_wait;
+  logic                                        dw_tokens;
+  logic                                        dw_tokens_half;
+  logic                                        hazard_token;
+
   // HAZARDS
   logic        [           1:0][   TAKE_W-1:0] take;
   logic                                        token_queued;
@@ -115,11 +141,15 @@ module cmb_dispatch
     .job_ready       (tile.job_ready),
     .job             (tile.job),
     .job_finished    (job_finished),
-    .drained         (pw_idle),
+    .drained         (pw_idle && dw_idle),
     .job_info        (job_info),
     .pw_info         (pw_info),
     .fc_info         (fc_info),
     .pw_members      (pw_members),
+    .dw_pe_events    (dw_pe_events),
+    .dw_buffer_b     (dw_buffer_b),
+    .dw_slice        (dw_slice),
+    .dw_run          (dw_run),
     .fetch_start     (fetch_start),
     .fetch_words     (fetch_words),
     .fetch_sweeps    (fetch_sweeps),
@@ -174,7 +204,8 @@ module cmb_dispatch
   // The mode changes only at a layer start, after the PW groups have drained.
   assign mode_pw       = (job_info.mode == MODE_PW);
   assign mode_fc       = (job_info.mode == MODE_FC);
-  assign conv_ev_valid = ev_valid && !mode_pw && !mode_fc;
+  assign mode_dw       = (job_info.mode == MODE_DW);
+  assign conv_ev_valid = ev_valid && !mode_pw && !mode_fc && !mode_dw;
   assign fc_ev_valid   = ev_valid && mode_fc;
   assign pw_ev_valid   = ev_valid && mode_pw;
   assign ev_ready      = mode_pw ? pw_ev_ready : (mode_fc ? fc_ev_ready : conv_ev_ready);
@@ -251,6 +282,58 @@ module cmb_dispatch
     .idle         (pw_idle)
   );
 
+  // DEPTHWISE STREAMS
+  assign dw_job.half          = job_info.half;
+  assign dw_job.buffer_b      = dw_buffer_b;
+  assign dw_job.row_origin    = pw_info.row_origin;
+  assign dw_job.col_origin    = pw_info.col_origin;
+  assign dw_job.chan_first    = EV_CHAN_W'(dw_slice * DW_SLICE_CH);
+  assign dw_job.slice_words   = 6'(dw_slice * MULTS);
+  assign dw_job.rows          = job_info.rows;
+  assign dw_job.row_limit     = job_info.row_limit;
+  assign dw_job.col_limit     = job_info.col_limit;
+
+  assign dw_layer.int4        = desc.ctrl.int4;
+  assign dw_layer.stride2     = job_info.stride2;
+  assign dw_layer.weight_sub  = job_info.weight_sub;
+  assign dw_layer.weight_base = desc.weight_base;
+  assign dw_layer.tile_h      = job_info.tile_h;
+  assign dw_layer.tile_w3     = job_info.tile_w3;
+  assign dw_layer.group_words = geom.group_words;
+
+  assign dw_job_take          = dw_run && dw_job_ready;
+
+  cmb_dispatch_dw #(
+    .NUM_PE(NUM_PE)
+  ) u_dw (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .flush          (flush),
+    .job_valid      (dw_run),
+    .job_ready      (dw_job_ready),
+    .job            (dw_job),
+    .job_events     (dw_pe_events[NUM_PE-1:0]),
+    .layer          (dw_layer),
+    .idle           (dw_idle),
+    .rd_valid       (pe_rd.rd_valid),
+    .rd_ready       (pe_rd.rd_ready),
+    .rd_addr        (pe_rd.rd_addr),
+    .rd_rvalid      (pe_rd.rd_rvalid),
+    .rd_rdata       (pe_rd.rd_rdata),
+    .issue_valid    (dw_valid),
+    .issue_ready    (issue_ready),
+    .issue_item     (dw_items),
+    .take           (dw_take),
+    .events_issued  (dw_events_issued),
+    .issue_macs     (dw_macs),
+    .hazard_wait    (dw_hazard_wait),
+    .weight_wait    (dw_weight_wait),
+    .input_wait     (dw_input_wait),
+    .release_half   (release_half),
+    .all_tokens     (dw_tokens),
+    .all_tokens_half(dw_tokens_half)
+  );
+
   assign issue_ready = issue.ready;
 
   for (genvar p = 0; p < NUM_PE; p++) begin : g_pe
@@ -258,6 +341,9 @@ module cmb_dispatch
       if (mode_pw) begin
         issue.valid[p] = pw_valid[p];
         issue.item[p]  = pw_items[p];
+      end else if (mode_dw) begin
+        issue.valid[p] = dw_valid[p];
+        issue.item[p]  = dw_items[p];
       end else if (mode_fc) begin
         issue.valid[p] = fc_valid;
         issue.item[p]  = fc_item;
@@ -268,8 +354,8 @@ module cmb_dispatch
     end
   end
 
-  assign hazard_wait = conv_hazard_wait || fc_hazard_wait || pw_hazard_wait;
-  assign weight_wait = conv_weight_wait || fc_weight_wait || pw_weight_wait;
+  assign hazard_wait = conv_hazard_wait || fc_hazard_wait || pw_hazard_wait || dw_hazard_wait;
+  assign weight_wait = conv_weight_wait || fc_weight_wait || pw_weight_wait || dw_weight_wait;
 
   // HAZARDS
   // CONV and FC operations are counted as they enter the PE queues, PW events as they enter a
@@ -277,7 +363,7 @@ module cmb_dispatch
   localparam logic [TAKE_W-1:0] ALL_PES = TAKE_W'(NUM_PE);
 
   always_comb begin
-    take = pw_take;
+    take = pw_take | dw_take;
     if (event_issued) begin
       take[0] = issue_halves[0] ? ALL_PES : '0;
       take[1] = issue_halves[1] ? ALL_PES : '0;
@@ -286,8 +372,10 @@ module cmb_dispatch
     end
   end
 
+  // In DW mode the hazard logic sees one token per job, once every PE has queued its own.
   assign token_queued = token_issued || fc_token_issued || pw_token_queued;
-  assign token_half   = mode_pw ? pw_token_half : job_info.half;
+  assign hazard_token = token_queued || dw_tokens;
+  assign token_half   = dw_tokens ? dw_tokens_half : (mode_pw ? pw_token_half : job_info.half);
   always_comb begin
     token_pes = '0;
     for (int k = 0; k < GROUPS; k++) begin
@@ -296,7 +384,8 @@ module cmb_dispatch
     if (!mode_pw) token_pes = '1;
   end
 
-  assign job_finished      = token_queued;
+  // A DW job leaves the sequence when the streams take it, and is done when its tokens are queued.
+  assign job_finished      = mode_dw ? dw_job_take : token_queued;
   assign retire            = hazard.retire;
   assign release_half      = hazard.release_half;
   assign hazard.fire_ready = fire_ready;
@@ -308,7 +397,7 @@ module cmb_dispatch
     .rst_n            (rst_n),
     .flush            (flush),
     .take             (take),
-    .token_issue      (token_queued),
+    .token_issue      (hazard_token),
     .token_half       (token_half),
     .token_pes        (token_pes),
     .busy             (busy),
@@ -323,7 +412,7 @@ module cmb_dispatch
   // DONE AND COUNTERS
   // Registered, so they follow the issue by one cycle.
   logic              done_q;
-  logic [       2:0] stat_event_q;
+  logic [       4:0] stat_event_q;
   logic [MACS_W-1:0] stat_macs_q;
   logic              stat_stall_hazard_q;
   logic              stat_stall_weight_q;
@@ -338,17 +427,22 @@ module cmb_dispatch
       stat_stall_weight_q <= 1'b0;
       stat_stall_input_q  <= 1'b0;
     end else begin
-      done_q              <= token_queued;
-      stat_event_q        <= mode_pw ? pw_events_issued : 3'(event_issued || fc_event_issued);
-      stat_macs_q         <= mode_pw ? pw_macs : (event_issued ? issue_macs : '0);
+      done_q <= token_queued || dw_tokens;
+      if (mode_dw) begin
+        stat_event_q <= dw_events_issued;
+        stat_macs_q  <= dw_macs;
+      end else begin
+        stat_event_q <= mode_pw ? 5'(pw_events_issued) : 5'(event_issued || fc_event_issued);
+        stat_macs_q  <= mode_pw ? pw_macs : (event_issued ? issue_macs : '0);
+      end
       stat_stall_hazard_q <= hazard_wait;
       stat_stall_weight_q <= weight_wait;
-      stat_stall_input_q  <= stall_input;
+      stat_stall_input_q  <= stall_input || dw_input_wait;
     end
   end
 
   assign tile.done              = done_q;
-  assign tile.stat_events       = 5'(stat_event_q);
+  assign tile.stat_events       = stat_event_q;
   assign tile.stat_macs         = stat_macs_q;
   assign tile.stat_stall_hazard = stat_stall_hazard_q;
   assign tile.stat_stall_weight = stat_stall_weight_q;

@@ -2,7 +2,9 @@
 module cmb_dispatch_fetch
   import cmb_pkg::*;
   import cmb_dispatch_pkg::*;
-(
+#(
+  parameter int DEPTH = FETCH_DEPTH  // words requested ahead
+) (
   input logic clk,
   input logic rst_n,
   input logic flush,
@@ -31,8 +33,8 @@ module cmb_dispatch_fetch
   input  logic                  word_pop
 );
 
-  localparam int OWED_W = $clog2(FETCH_DEPTH + 1);
-  localparam logic [OWED_W-1:0] OWED_FULL = OWED_W'(FETCH_DEPTH);
+  localparam int OWED_W = $clog2(DEPTH + 1);
+  localparam logic [OWED_W-1:0] OWED_FULL = OWED_W'(DEPTH);
 
   logic                  active_q;  // words left to request
   logic [   WORDS_W-1:0] word_q;
@@ -52,7 +54,7 @@ module cmb_dispatch_fetch
   logic [   WORDS_W-1:0] bank_mask;
 
   // REQUEST
-  // A word popped in this cycle frees its place at once, so FETCH_DEPTH words in flight keep up
+  // A word popped in this cycle frees its place at once, so DEPTH words in flight keep up
   // with one word per cycle when words hold a single event.
   assign grant        = req_valid_q && rd_ready;
   assign room         = (owed_q != OWED_FULL) || word_pop;
@@ -139,7 +141,7 @@ module cmb_dispatch_fetch
   assign push = want_q[SPAD_RD_LATENCY-1] && rd_rvalid;
 
   // WORD BUFFER
-  localparam int COUNT_W = $clog2(FETCH_DEPTH + 1);
+  localparam int COUNT_W = $clog2(DEPTH + 1);
 
   logic                buffer_in_ready;
   logic [ COUNT_W-1:0] buffer_count;
@@ -147,7 +149,7 @@ module cmb_dispatch_fetch
 
   cmb_fifo #(
     .WIDTH(EVT_WORD_W + 1),
-    .DEPTH(FETCH_DEPTH)
+    .DEPTH(DEPTH)
   ) u_words (
     .clk      (clk),
     .rst_n    (rst_n && !flush),

@@ -21,6 +21,9 @@ package cmb_dispatch_pkg;
   localparam int SLICE_MACS_W = 10;  // products of one PW group issue, 0 to 576
   localparam int TAKE_W = 9;  // operations queued in one cycle for one half
   localparam int FC_INDEX_W = 24;  // (y in_w + x) in_c + c below 4096 x 4096
+  localparam int DW_JOBS = 2;  // tile jobs open at once in DW mode
+  localparam int DW_EVENTS_W = 11;  // events of one PE bank buffer, 0 to 1024
+  localparam int DW_SLICE_CH = 576;
 
   // STAGE RECORDS
   // An event with the sweep values that its target computation needs.
@@ -70,6 +73,34 @@ package cmb_dispatch_pkg;
     logic [31:0]       inputs;    // fc_inputs
     logic [WGT_AW-1:0] ptr_base;
   } disp_fc_t;
+
+  // DW values of one tile job, shared by the 16 streams. The event counts of the PE banks are kept
+  // apart.
+  typedef struct packed {
+    logic                          half;
+    logic                          buffer_b;     // words 128 to 255 of every PE bank
+    logic signed [NEAR_W-1:0]      row_origin;   // as in disp_pw_t
+    logic signed [NEAR_W-1:0]      col_origin;
+    logic [cmb_pkg::EV_CHAN_W-1:0] chan_first;   // first channel of the slice
+    logic [5:0]                    slice_words;  // 9 s, the slice's first weight word
+    logic [7:0]                    rows;
+    logic [LIMIT_W-1:0]            row_limit;
+    logic [LIMIT_W-1:0]            col_limit;
+  } dw_job_t;
+
+  // Events in each PE bank's buffer, for the job.
+  typedef logic [cmb_pkg::NUM_PE-1:0][DW_EVENTS_W-1:0] dw_counts_t;
+
+  // DW values of the layer.
+  typedef struct packed {
+    logic                       int4;
+    logic                       stride2;
+    logic                       weight_sub;
+    logic [cmb_pkg::WGT_AW-1:0] weight_base;
+    logic [LOCAL_W-1:0]         tile_h;
+    logic [cmb_pkg::ACC_AW-1:0] tile_w3;
+    logic [cmb_pkg::ACC_AW-1:0] group_words;
+  } dw_layer_t;
 
   // A buffer word in a PW group queue. Slot data is the same for every group and the mask picks
   // the group's own events.

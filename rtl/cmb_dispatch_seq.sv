@@ -23,6 +23,10 @@ module cmb_dispatch_seq
   output disp_pw_t                                        pw_info,
   output disp_fc_t                                        fc_info,
   output logic                   [GROUPS-1:0][NUM_PE-1:0] pw_members,    // PEs of each PW group
+  output logic                                            dw_run,        // a DW job waits for a table slot
+  output dw_counts_t                                      dw_pe_events,
+  output logic                                            dw_buffer_b,   // buffer B of the PE banks
+  output logic                   [       7:0]             dw_slice,
 
   // FETCH
   output logic                           fetch_start,
@@ -243,7 +247,15 @@ module cmb_dispatch_seq
     end
   end
 
-  assign fetch_start      = (phase_q == PH_START);
+  // DW jobs go to the per-PE streams and leave the shared fetch and sweeps idle.
+  logic dw_mode;
+
+  assign dw_mode          = (job_info.mode == MODE_DW);
+  assign dw_run           = (phase_q == PH_RUN) && dw_mode;
+  assign dw_pe_events     = job_q.pe_events;
+  assign dw_buffer_b      = job_q.buf_bank[0];
+  assign dw_slice         = job_q.slice;
+  assign fetch_start      = (phase_q == PH_START) && !dw_mode;
   assign fetch_words      = words_q;
   assign fetch_sweeps     = sweeps_q;
   assign fetch_bank       = job_q.buf_bank;
@@ -273,7 +285,7 @@ module cmb_dispatch_seq
   logic signed [COORD_W-1:0] filters_left_q;
   logic        [ WGT_AW-1:0] waddr_q;
 
-  assign running     = (phase_q == PH_RUN);
+  assign running     = (phase_q == PH_RUN) && !dw_mode;
   assign want_event  = running && !token_due_q && !token_sent_q;
   assign ev_valid    = (want_event && word_valid) || (running && token_due_q);
   assign take        = ev_valid && ev_ready;

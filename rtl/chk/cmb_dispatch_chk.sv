@@ -33,6 +33,11 @@ module cmb_dispatch_chk
   input logic                                                         fc_token_issued,
   input logic                                                         mode_pw,
   input logic                                                         mode_fc,
+  input logic                                                         mode_dw,
+  input logic                [             NUM_PE-1:0]                dw_valid,
+  input cmb_pkg::cmb_issue_t [             NUM_PE-1:0]                dw_items,
+  input logic                                                         dw_tokens,
+  input logic                                                         dw_idle,
   input logic                [             NUM_PE-1:0]                pw_valid,
   input cmb_pkg::cmb_issue_t [             NUM_PE-1:0]                pw_items,
   input logic                [             GROUPS-1:0][   NUM_PE-1:0] pw_members,
@@ -101,7 +106,35 @@ module cmb_dispatch_chk
   assert property (@(posedge clk) disable iff (!rst_n) conv_valid |-> (&issue_ready));
 
   a_one_source :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({conv_valid, fc_valid, |pw_valid}));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({conv_valid, fc_valid, |pw_valid, |dw_valid}));
+
+  // DW STREAMS
+  a_dw_in_mode :
+  assert property (@(posedge clk) disable iff (!rst_n) (|dw_valid) |-> mode_dw);
+
+  a_dw_token_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) dw_tokens |-> !token_queued);
+
+  for (genvar p = 0; p < NUM_PE; p++) begin : g_dw_pe
+    logic one_lane;
+
+    assign one_lane = $onehot(dw_items[p].op.lane_en) && any_target(dw_items[p].op.tgt)
+        && banks_distinct(dw_items[p].op.tgt) && (dw_items[p].op.value != '0);
+
+    a_dw_needs_ready :
+    assert property (@(posedge clk) disable iff (!rst_n) dw_valid[p] |-> issue_ready[p]);
+
+    a_dw_event_sound :
+    assert property (@(posedge clk) disable iff (!rst_n) (dw_valid[p] && !dw_items[p].token) |-> one_lane);
+
+    a_dw_event_not_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (dw_valid[p] && !dw_items[p].token) |-> !reaches_busy(dw_items[p].op.tgt, busy));
+
+    a_dw_token_not_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (dw_valid[p] && dw_items[p].token) |-> !busy[dw_items[p].token_half]);
+  end
 
   a_source_of_mode :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -231,11 +264,15 @@ module cmb_dispatch_chk
     members_q  <= pw_members;
   end
 
+  a_dw_layer_change_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (tracking_q && $changed(mode_dw)) |-> dw_idle);
+
   a_members_change_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) (tracking_q && (pw_members != members_q)) |-> idle_q);
 
+  // DW jobs end per PE, after the next job may have been accepted.
   a_done_only_after_token :
-  assert property (@(posedge clk) disable iff (!rst_n) done_q |-> after_token_q);
+  assert property (@(posedge clk) disable iff (!rst_n) (done_q && !mode_dw) |-> after_token_q);
 
   // BUFFER READS
   a_read_held :

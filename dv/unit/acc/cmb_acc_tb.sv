@@ -323,6 +323,27 @@ module cmb_acc_tb #(
     return result;
   endfunction
 
+  // A depthwise event on one lane: a 3x3 window of outputs whose first column is col0, multiplier
+  // 3 ky + kx on output row 2 - ky and column col0 + 2 - kx, placed as in CONV mode with three
+  // words per accumulator row.
+  function automatic cmb_lane_op_t dw_op(int unsigned half, int unsigned lane, int unsigned col0);
+    cmb_pe_op_t op;
+    op         = '0;
+    op.value   = random_value();
+    op.lane_en = 4'(1 << lane);
+    for (int m = 0; m < MULTS; m++) begin
+      int unsigned row;
+      int unsigned col;
+      row             = 2 - m / 3;
+      col             = col0 + 2 - m % 3;
+      op.tgt[m].valid = 1'b1;
+      op.tgt[m].half  = 1'(half);
+      op.tgt[m].bank  = 4'(3 * (row % 3) + (col % 3));
+      op.tgt[m].addr  = ACC_AW'(col / 3);
+    end
+    return lane_op(op);
+  endfunction
+
   // An FC entry word: multiplier k writes bank k, each lane at its own word, all in one half.
   function automatic cmb_lane_op_t fc_op(int unsigned half, int unsigned addr_span, bit last,
                                          int unsigned lane_percent);
@@ -446,6 +467,7 @@ module cmb_acc_tb #(
     PH_RESET,
     PH_TRAFFIC,
     PH_CHAIN,
+    PH_DW,
     PH_FC,
     PH_DRAIN,
     PH_SWEEP,
@@ -581,6 +603,39 @@ module cmb_acc_tb #(
         end
       end
 
+      // Depthwise streams along an output row. Each PE takes events of one channel at columns
+      // 0, 1, 2 and on, so a sum is updated again one and two events later. The gap puts one
+      // bubble between events (1), an event of a second channel on another lane (2), or random
+      // bubbles (3).
+      PH_DW: begin
+        int unsigned lane[NUM_PE];
+        int unsigned other[NUM_PE];
+        int unsigned half;
+        int unsigned columns;
+        half    = $urandom_range(1, 0);
+        columns = 3 * ((ACC_DEPTH < 4) ? ACC_DEPTH : 4) - 2;
+        for (int p = 0; p < NUM_PE; p++) begin
+          lane[p]  = $urandom_range(LANES - 1, 0);
+          other[p] = (lane[p] + 1 + $urandom_range(LANES - 2, 0)) % LANES;
+        end
+        for (int k = 0; k < columns; k++) begin
+          for (int p = 0; p < NUM_PE; p++) begin
+            stage_update(p, dw_op(half, lane[p], k), random_weights());
+          end
+          step();
+          if (phase.distance == 1) begin
+            step();
+          end else if (phase.distance == 2) begin
+            for (int p = 0; p < NUM_PE; p++) begin
+              stage_update(p, dw_op(half, other[p], k), random_weights());
+            end
+            step();
+          end else if ((phase.distance == 3) && ($urandom_range(1, 0) == 0)) begin
+            repeat ($urandom_range(2, 1)) step();
+          end
+        end
+      end
+
       // FC entry streams. Every PE works through items of its own length, one operation per entry
       // word, and an item without entry words is one operation that only retires. PEs 0 and 3
       // take long lists, the others short or empty ones. Open items are finished at the end.
@@ -696,6 +751,16 @@ module cmb_acc_tb #(
       end
     end
     add_test("pw_distance");
+
+    // depthwise windows of one channel at neighbouring columns, with bubbles and a second channel
+    add(PH_BEGIN);
+    for (int round = 0; round < 3; round++) begin
+      for (int gap = 0; gap < 4; gap++) begin
+        add(PH_DW, 0, 0, ACC_DEPTH, 2, 100, 0, -1, END_NONE, gap);
+        add_check_and_release();
+      end
+    end
+    add_test("dw_windows");
 
     // FC entry words with a word per lane, items of very different lengths per PE, empty items,
     // and fire reading the other half meanwhile

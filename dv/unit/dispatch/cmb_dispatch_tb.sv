@@ -31,6 +31,7 @@ module cmb_dispatch_tb #(
 
   cmb_tile_if tile ();
   cmb_ebank_if buf_rd ();
+  cmb_pebank_if #(.NUM_PE(NUM_PE)) pe_rd ();
   cmb_issue_if #(.NUM_PE(NUM_PE)) issue ();
   cmb_hazard_if #(.NUM_PE(NUM_PE)) hazard ();
 
@@ -44,9 +45,15 @@ module cmb_dispatch_tb #(
     .geom  (geom),
     .tile  (tile),
     .buf_rd(buf_rd),
+    .pe_rd (pe_rd),
     .issue (issue),
     .hazard(hazard)
   );
+
+  // The per-PE banks are read only in DW layers, which this testbench does not run.
+  assign pe_rd.rd_ready  = '0;
+  assign pe_rd.rd_rvalid = '0;
+  assign pe_rd.rd_rdata  = '0;
 
   cmb_dispatch_tb_ebank u_ebank (
     .clk  (clk),

@@ -1,0 +1,395 @@
+// Depthwise event stream of one PE: reads the PE's own bank, computes one lane's targets and issues to that PE.
+module cmb_dispatch_dw_stream
+  import cmb_dispatch_pkg::*;
+(
+  input logic      clk,
+  input logic      rst_n,
+  input logic      flush,
+  input dw_layer_t layer,
+
+  // JOBS
+  input  logic                      job_present,  // a job at this stream's place in the table
+  input  dw_job_t                   job,
+  input  logic    [DW_EVENTS_W-1:0] job_events,
+  output logic                      job_next,     // the job's token has entered the pipeline
+  output logic                      idle,
+
+  // PE BANK
+  output logic                           rd_valid,
+  input  logic                           rd_ready,
+  output logic [    cmb_pkg::EVT_AW-1:0] rd_addr,
+  input  logic                           rd_rvalid,
+  input  logic [cmb_pkg::EVT_WORD_W-1:0] rd_rdata,
+
+  // ISSUE
+  input  logic                [1:0] sent,          // halves whose token this PE sent, not yet released
+  output logic                      issue_valid,
+  input  logic                      issue_ready,
+  output cmb_pkg::cmb_issue_t       issue_item,
+  output logic                      event_issued,
+  output logic                      token_issued,
+  output logic                [1:0] issue_halves,
+  output logic                [3:0] issue_macs,
+  output logic                      hazard_wait,
+  output logic                      weight_wait,
+  output logic                      input_wait
+);
+
+  import cmb_pkg::*;
+
+  localparam int SUB_W = NEAR_W + 2;
+  localparam int REL_W = EV_CHAN_W + 1;
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_START,
+    ST_RUN,
+    ST_TOKEN
+  } state_e;
+
+  // Per-job values travel with each event, because the next job can start behind them.
+  typedef struct packed {
+    logic               half;
+    logic [7:0]         rows;
+    logic [LIMIT_W-1:0] row_limit;
+    logic [LIMIT_W-1:0] col_limit;
+  } job_fields_t;
+
+  typedef struct packed {
+    logic                   token;
+    cmb_event_t             evt;
+    logic signed [NEAR_W:0] row_dist;
+    logic signed [NEAR_W:0] col_dist;
+    logic [EV_CHAN_W-1:0]   chan_first;
+    logic [5:0]             slice_words;
+    job_fields_t            info;
+  } s1_t;
+
+  typedef struct packed {
+    logic                   token;
+    logic                   live;
+    logic signed [7:0]      value;
+    logic [1:0]             lane;
+    logic [3:0]             group;
+    logic [6:0]             word_index;  // 9 s + g
+    logic signed [NEAR_W:0] row_dist;
+    logic signed [NEAR_W:0] col_dist;
+    job_fields_t            info;
+  } s2_t;
+
+  typedef struct packed {
+    logic                    token;
+    logic signed [7:0]       value;
+    logic [1:0]              lane;
+    logic [WGT_AW-1:0]       waddr;
+    logic                    nibble;
+    logic [2:0]              row_ok;
+    logic [2:0]              row_half;
+    logic [2:0][LOCAL_W-1:0] row_local;
+    logic [2:0]              col_ok;
+    logic [2:0][LOCAL_W-1:0] col_local;
+    logic [ACC_AW-1:0]       group_offset;
+    logic                    half;
+  } s3_t;
+
+  // JOB CONTROL
+  state_e                   state_q;
+  dw_job_t                  job_q;
+  logic    [   WORDS_W-1:0] words_q;
+  logic    [           2:0] last_slot_q;
+  logic    [           2:0] slot_q;
+  logic                     s0_valid;
+  logic                     s0_token;
+  logic                     s1_ready;
+  logic                     take;
+  logic                     word_valid;
+  logic    [EVT_WORD_W-1:0] word_data;
+  logic                     word_last;
+  logic                     word_pop;
+  logic                     word_end;
+  logic                     fetch_start;
+  logic                     fetch_idle;
+  logic                     pipe_empty;
+
+  // The fetch's bank, overrun flag and top address bit are not used here.
+  // verilator lint_off UNUSEDSIGNAL
+  logic    [    EVT_AW-1:0] fetch_addr;
+  logic                     unused_overrun;
+  logic    [EVT_BANK_W-1:0] unused_bank;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      state_q <= ST_IDLE;
+    end else begin
+      unique case (state_q)
+        ST_IDLE:  if (job_present) state_q <= ST_START;
+        ST_START: state_q <= (words_q == '0) ? ST_TOKEN : ST_RUN;
+        ST_RUN:   if (word_pop && word_last) state_q <= ST_TOKEN;
+        ST_TOKEN: if (take) state_q <= ST_IDLE;
+        default:  state_q <= ST_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if ((state_q == ST_IDLE) && job_present) begin
+      job_q       <= job;
+      words_q     <= WORDS_W'(({3'b000, job_events} + 14'd7) >> 3);
+      last_slot_q <= job_events[2:0] - 3'd1;
+    end
+  end
+
+  assign fetch_start = (state_q == ST_START);
+  assign job_next    = (state_q == ST_TOKEN) && take;
+
+  // BANK READS
+  // A word lasts up to eight events, so two words ahead cover the read latency.
+  cmb_dispatch_fetch #(
+    .DEPTH(2)
+  ) u_fetch (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .flush     (flush),
+    .start     (fetch_start),
+    .words     (words_q),
+    .sweeps    (SWEEPS_W'(1)),
+    .first_bank('0),
+    .banks_log2(3'd0),
+    .idle      (fetch_idle),
+    .overrun   (unused_overrun),
+    .rd_valid  (rd_valid),
+    .rd_ready  (rd_ready),
+    .rd_bank   (unused_bank),
+    .rd_addr   (fetch_addr),
+    .rd_rvalid (rd_rvalid),
+    .rd_rdata  (rd_rdata),
+    .word_valid(word_valid),
+    .word_data (word_data),
+    .word_last (word_last),
+    .word_pop  (word_pop)
+  );
+
+  // Buffer B is the upper half of the bank, and a buffer never holds more than 128 words.
+  assign rd_addr    = {job_q.buffer_b, fetch_addr[EVT_AW-2:0]};
+
+  // EVENTS OUT OF THE WORDS
+  assign s0_token   = (state_q == ST_TOKEN);
+  assign s0_valid   = ((state_q == ST_RUN) && word_valid) || s0_token;
+  assign take       = s0_valid && s1_ready;
+  assign word_end   = (slot_q == (word_last ? last_slot_q : 3'd7));
+  assign word_pop   = take && !s0_token && word_end;
+  assign input_wait = (state_q == ST_RUN) && !word_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || fetch_start) begin
+      slot_q <= '0;
+    end else if (take && !s0_token) begin
+      slot_q <= word_end ? 3'd0 : slot_q + 3'd1;
+    end
+  end
+
+  // PIPELINE FLOW
+  logic s1_valid_q;
+  s1_t  s1_q;
+  logic s2_valid_q;
+  s2_t  s2_q;
+  logic s3_valid_q;
+  s3_t  s3_q;
+  logic s4_valid_q;
+  logic s2_ready;
+  logic s3_ready;
+  logic s4_ready;
+  logic s2_keep;
+  logic fire;
+
+  assign s4_ready   = !s4_valid_q || fire;
+  assign s3_ready   = !s3_valid_q || s4_ready;
+  assign s2_ready   = !s2_valid_q || s3_ready;
+  assign s1_ready   = !s1_valid_q || s2_ready;
+  assign pipe_empty = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
+  assign idle       = (state_q == ST_IDLE) && fetch_idle && pipe_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+    end else begin
+      if (s1_ready) s1_valid_q <= s0_valid;
+      if (s2_ready) s2_valid_q <= s1_valid_q;
+      if (s3_ready) s3_valid_q <= s2_valid_q && s2_keep;
+      if (s4_ready) s4_valid_q <= s3_valid_q;
+    end
+  end
+
+  // STAGE 1: DISTANCE TO THE TILE ORIGIN
+  cmb_event_t evt;
+
+  assign evt = cmb_event_t'(word_data[32*slot_q+:32]);
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      s1_q.token          <= s0_token;
+      s1_q.evt            <= s0_token ? NULL_EVENT : evt;
+      s1_q.row_dist       <= (NEAR_W + 1)'(job_q.row_origin) + (NEAR_W + 1)'(evt.row);
+      s1_q.col_dist       <= (NEAR_W + 1)'(job_q.col_origin) + (NEAR_W + 1)'(evt.col);
+      s1_q.chan_first     <= job_q.chan_first;
+      s1_q.slice_words    <= job_q.slice_words;
+      s1_q.info.half      <= job_q.half;
+      s1_q.info.rows      <= job_q.rows;
+      s1_q.info.row_limit <= job_q.row_limit;
+      s1_q.info.col_limit <= job_q.col_limit;
+    end
+  end
+
+  // STAGE 2: CHANNEL IN THE SLICE
+  // Channel c of slice s is 576 s + 64 g + 16 l + p, so its lane is bits 5:4 and its group the
+  // bits above 6 of the distance to the slice's first channel.
+  logic signed [REL_W-1:0] chan_rel;
+  logic                    in_slice;
+
+  assign chan_rel = $signed({1'b0, s1_q.evt.chan}) - $signed({1'b0, s1_q.chan_first});
+  assign in_slice = !chan_rel[REL_W-1] && (chan_rel < REL_W'(DW_SLICE_CH));
+
+  always_ff @(posedge clk) begin
+    if (s1_valid_q && s2_ready) begin
+      s2_q.token      <= s1_q.token;
+      s2_q.live       <= !s1_q.token && (s1_q.evt.value != '0) && in_slice;
+      s2_q.value      <= s1_q.evt.value;
+      s2_q.lane       <= s1_q.evt.chan[5:4];
+      s2_q.group      <= chan_rel[9:6];
+      s2_q.word_index <= 7'(s1_q.slice_words) + 7'(chan_rel[9:6]);
+      s2_q.row_dist   <= s1_q.row_dist;
+      s2_q.col_dist   <= s1_q.col_dist;
+      s2_q.info       <= s1_q.info;
+    end
+  end
+
+  // STAGE 3: OUTPUT ROWS AND COLUMNS
+  logic [2:0]              row_ok;
+  logic [2:0]              row_spill;
+  logic [2:0][LOCAL_W-1:0] row_local;
+  logic [2:0]              col_ok;
+  logic [2:0][LOCAL_W-1:0] col_local;
+
+  for (genvar k = 0; k < 3; k++) begin : g_offset
+
+    logic signed [SUB_W-1:0] row_diff;
+    logic signed [SUB_W-1:0] row_pos;
+    logic signed [SUB_W-1:0] col_diff;
+    logic signed [SUB_W-1:0] col_pos;
+
+    assign row_diff = SUB_W'(s2_q.row_dist) - SUB_W'(k);
+    assign col_diff = SUB_W'(s2_q.col_dist) - SUB_W'(k);
+    assign row_pos = layer.stride2 ? (row_diff >>> 1) : row_diff;
+    assign col_pos = layer.stride2 ? (col_diff >>> 1) : col_diff;
+
+    assign row_ok[k] = s2_q.live && !(layer.stride2 && row_diff[0]) && !row_pos[SUB_W-1]
+        && (row_pos[SUB_W-2:0] < (SUB_W - 1)'(s2_q.info.row_limit));
+    assign col_ok[k] = s2_q.live && !(layer.stride2 && col_diff[0]) && !col_pos[SUB_W-1]
+        && (col_pos[SUB_W-2:0] < (SUB_W - 1)'(s2_q.info.col_limit));
+
+    // Rows past the tile carry into the next tile, which starts tile_h rows further down.
+    assign row_spill[k] = (row_pos[SUB_W-2:0] >= (SUB_W - 1)'(s2_q.info.rows));
+    assign row_local[k] = row_spill[k] ? row_pos[LOCAL_W-1:0] - layer.tile_h : row_pos[LOCAL_W-1:0];
+    assign col_local[k] = col_pos[LOCAL_W-1:0];
+
+  end
+
+  assign s2_keep = s2_q.token || ((|row_ok) && (|col_ok));
+
+  always_ff @(posedge clk) begin
+    if (s2_valid_q && s2_keep && s3_ready) begin
+      s3_q.token        <= s2_q.token;
+      s3_q.value        <= s2_q.value;
+      s3_q.lane         <= s2_q.lane;
+      s3_q.waddr        <= layer.weight_base + (layer.int4 ? WGT_AW'(s2_q.word_index[6:1]) : WGT_AW'(s2_q.word_index));
+      s3_q.nibble       <= layer.int4 && s2_q.word_index[0];
+      s3_q.row_ok       <= row_ok;
+      s3_q.row_half     <= row_spill ^ {3{s2_q.info.half}};
+      s3_q.row_local    <= row_local;
+      s3_q.col_ok       <= col_ok;
+      s3_q.col_local    <= col_local;
+      s3_q.group_offset <= ACC_AW'(s2_q.group * layer.group_words);
+      s3_q.half         <= s2_q.info.half;
+    end
+  end
+
+  // STAGE 4: ACCUMULATOR BANKS AND WORDS
+  logic       [      2:0][       1:0] row_mod;
+  logic       [      2:0][ACC_AW-1:0] row_word;
+  logic       [      2:0][       1:0] col_mod;
+  logic       [      2:0][ACC_AW-1:0] col_word;
+  cmb_tgt_t   [MULTS-1:0]             targets;
+  logic       [      1:0]             halves;
+  logic       [      1:0]             row_count;
+  logic       [      1:0]             col_count;
+  cmb_issue_t                         item;
+  cmb_issue_t                         s4_q;
+  logic       [      1:0]             s4_halves_q;
+  logic       [      3:0]             s4_macs_q;
+
+  for (genvar k = 0; k < 3; k++) begin : g_table
+    assign row_mod[k]  = MOD3[s3_q.row_local[k]];
+    assign row_word[k] = ACC_AW'(DIV3[s3_q.row_local[k]] * layer.tile_w3);
+    assign col_mod[k]  = MOD3[s3_q.col_local[k]];
+    assign col_word[k] = DIV3[s3_q.col_local[k]] + s3_q.group_offset;
+  end
+
+  for (genvar m = 0; m < MULTS; m++) begin : g_target
+    localparam int MY = m / 3;
+    localparam int MX = m % 3;
+    assign targets[m].valid = s3_q.row_ok[MY] && s3_q.col_ok[MX];
+    assign targets[m].half  = s3_q.row_half[MY];
+    assign targets[m].bank  = 4'({row_mod[MY], 1'b0}) + 4'(row_mod[MY]) + 4'(col_mod[MX]);
+    assign targets[m].addr  = row_word[MY] + col_word[MX];
+  end
+
+  assign halves[0] = (|s3_q.col_ok) && (|(s3_q.row_ok & ~s3_q.row_half));
+  assign halves[1] = (|s3_q.col_ok) && (|(s3_q.row_ok & s3_q.row_half));
+  assign row_count = 2'(s3_q.row_ok[0]) + 2'(s3_q.row_ok[1]) + 2'(s3_q.row_ok[2]);
+  assign col_count = 2'(s3_q.col_ok[0]) + 2'(s3_q.col_ok[1]) + 2'(s3_q.col_ok[2]);
+
+  always_comb begin
+    item            = '0;
+    item.token      = s3_q.token;
+    item.token_half = s3_q.half;
+    item.sub        = layer.weight_sub;
+    if (!s3_q.token) begin
+      item.waddr                 = s3_q.waddr;
+      item.nibble                = s3_q.nibble;
+      item.op.lane_en            = '0;
+      item.op.lane_en[s3_q.lane] = 1'b1;
+      item.op.value              = s3_q.value;
+      item.op.tgt                = targets;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_valid_q && s4_ready) begin
+      s4_q        <= item;
+      s4_halves_q <= s3_q.token ? 2'b00 : halves;
+      s4_macs_q   <= 4'(row_count * col_count);
+    end
+  end
+
+  // STAGE 5: ISSUE
+  // An event waits here, outside the PE queue and uncounted, while a half it reaches is one whose
+  // token this PE has sent and fire has not released. Other streams go on.
+  logic blocked;
+
+  assign blocked      = s4_q.token ? sent[s4_q.token_half] : |(s4_halves_q & sent);
+  assign fire         = s4_valid_q && issue_ready && !blocked;
+
+  assign issue_valid  = fire;
+  assign issue_item   = s4_q;
+  assign event_issued = fire && !s4_q.token;
+  assign token_issued = fire && s4_q.token;
+  assign issue_halves = s4_halves_q;
+  assign issue_macs   = s4_macs_q;
+  assign hazard_wait  = s4_valid_q && !s4_q.token && blocked;
+  assign weight_wait  = s4_valid_q && !blocked && !issue_ready;
+
+endmodule
