@@ -45,12 +45,13 @@ module cmb_dma_ptr
     ROLE_LEFT_BAND    // strip right of the consumer
   } role_e;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     S_IDLE,
     S_SPAN,
     S_BASE,
     S_SIZE,
     S_BLOCKS,
+    S_PRODUCT,
     S_ENTRY,
     S_PLAN,
     S_RUN
@@ -70,99 +71,103 @@ module cmb_dma_ptr
     logic [WORDS_W-1:0] words;
   } segment_t;
 
-  state_e                      state_q;
+  state_e                            state_q;
   // verilator lint_off UNUSEDSIGNAL
-  cmb_dma_job_t                job_q;  // the reader uses the table fields only
+  cmb_dma_job_t                      job_q;  // the reader uses the table fields only
   // verilator lint_on UNUSEDSIGNAL
 
   // JOB GEOMETRY
-  logic                        use_left_q;
-  logic                        use_right_q;
-  logic         [ STRIP_W-1:0] strip_lo_q;
-  logic         [ STRIP_W-1:0] strip_end_q;
-  logic         [        15:0] row_hi;
-  logic         [        15:0] nrows_q;
-  logic         [NSTRIP_W-1:0] nstrip_q;
-  logic         [        23:0] slice_rows_q;  // entries between strips
-  logic         [        23:0] first_block_q;
-  logic         [   BLK_W-1:0] nblock_q;
-  logic         [ ENTRY_W-1:0] base_q;  // entry of the first strip, slice and row
-  logic                        grouped_q;  // more blocks than half the buffer
-  logic         [         2:0] chunk_log2_q;  // rows per chunk, log2
-  logic         [         5:0] chunk_rows;
-  logic         [         2:0] chunk_log2;
-  logic                        nothing;
+  logic                              use_left_q;
+  logic                              use_right_q;
+  logic         [ STRIP_W-1:0]       strip_lo_q;
+  logic         [ STRIP_W-1:0]       strip_end_q;
+  logic         [        15:0]       row_hi;
+  logic         [        15:0]       nrows_q;
+  logic         [NSTRIP_W-1:0]       nstrip_q;
+  logic         [        23:0]       slice_rows_q;  // entries between strips
+  logic         [        23:0]       first_block_q;
+  logic         [   BLK_W-1:0]       nblock_q;
+  logic         [ ENTRY_W-1:0]       base_q;  // beat of the first strip, slice and row
+  logic         [         3:0][27:0] nibble_product_q;  // first block times each nibble of the rows
+  logic         [        31:0]       base_low_q;  // first block times the low byte of the rows
+  logic         [        31:0]       base_high_q;  // first block times the high byte of the rows
+  logic         [        15:0]       rows_q;  // copy of the job's rows for the entry product
+  logic                              grouped_q;  // more blocks than half the buffer
+  logic         [         2:0]       chunk_log2_q;  // rows per chunk, log2
+  logic         [         5:0]       chunk_rows;
+  logic         [         2:0]       chunk_log2;
+  logic                              nothing;
 
   // PRODUCER
-  logic                        prod_active_q;
-  logic                        prod_half_q;
-  logic         [        15:0] prod_row_q;  // first row of the chunk, or the row
-  logic         [   BLK_W-1:0] prod_block_q;
-  logic         [NSTRIP_W-1:0] prod_strip_q;
-  logic         [         7:0] prod_slice_q;
-  logic         [         4:0] prod_k_q;  // entry within a group
-  logic         [ ENTRY_W-1:0] prod_row_base_q;
-  logic         [ ENTRY_W-1:0] prod_slice_base_q;
-  logic         [ ENTRY_W-1:0] prod_entry_q;
-  logic         [        15:0] prod_rows_left;
-  logic         [         5:0] prod_count;
-  logic                        prod_last_strip;
-  logic                        prod_last_slice;
-  logic                        prod_last_row;
-  logic                        prod_last_block;
-  logic                        prod_chunk_last;
-  logic                        prod_fire;
-  role_e                       prod_role;
-  logic                        run_valid;
-  logic                        run_ready;
-  logic         [ ENTRY_W-1:0] run_beat;
+  logic                              prod_active_q;
+  logic                              prod_half_q;
+  logic         [        15:0]       prod_row_q;  // first row of the chunk, or the row
+  logic         [   BLK_W-1:0]       prod_block_q;
+  logic         [NSTRIP_W-1:0]       prod_strip_q;
+  logic         [         7:0]       prod_slice_q;
+  logic         [         4:0]       prod_k_q;  // entry within a group
+  logic         [ ENTRY_W-1:0]       prod_row_base_q;
+  logic         [ ENTRY_W-1:0]       prod_slice_base_q;
+  logic         [ ENTRY_W-1:0]       prod_entry_q;
+  logic         [        15:0]       prod_rows_left;
+  logic         [         5:0]       prod_count;
+  logic                              prod_last_strip;
+  logic                              prod_last_slice;
+  logic                              prod_last_row;
+  logic                              prod_last_block;
+  logic                              prod_chunk_last;
+  logic                              prod_fire;
+  role_e                             prod_role;
+  logic                              run_valid;
+  logic                              run_ready;
+  logic         [ ENTRY_W-1:0]       run_beat;
 
   // RECEIVER
-  logic                        rec_in_ready;
-  logic                        rec_valid;
-  record_t                     rec_in;
-  record_t                     rec;
-  logic         [         5:0] rec_offset_q;
-  logic                        rec_pop;
-  logic                        write_q;
-  logic         [         5:0] write_addr_q;
-  role_e                       write_role_q;
-  logic                        write_fill_q;
-  logic                        write_half_q;
+  logic                              rec_in_ready;
+  logic                              rec_valid;
+  record_t                           rec_in;
+  record_t                           rec;
+  logic         [         5:0]       rec_offset_q;
+  logic                              rec_pop;
+  logic                              write_q;
+  logic         [         5:0]       write_addr_q;
+  role_e                             write_role_q;
+  logic                              write_fill_q;
+  logic                              write_half_q;
   // verilator lint_off UNUSEDSIGNAL
-  logic         [  AXI_DW-1:0] write_entry_q;  // address bits 63:40 are zero in the format
+  logic         [  AXI_DW-1:0]       write_entry_q;  // address bits 63:40 are zero in the format
   // verilator lint_on UNUSEDSIGNAL
-  segment_t                    write_seg;
-  logic         [ START_W-1:0] entry_start;
-  logic         [        15:0] entry_left;
-  logic         [        31:0] entry_body;
-  logic         [        15:0] entry_right;
+  segment_t                          write_seg;
+  logic         [ START_W-1:0]       entry_start;
+  logic         [        15:0]       entry_left;
+  logic         [        31:0]       entry_body;
+  logic         [        15:0]       entry_right;
 
   // HALVES
-  logic         [         1:0] claimed_q;
-  logic         [         1:0] filled_q;
-  logic         [         1:0] release_half;
+  logic         [         1:0]       claimed_q;
+  logic         [         1:0]       filled_q;
+  logic         [         1:0]       release_half;
 
   // CONSUMER
-  logic                        cons_active_q;
-  logic                        cons_half_q;
-  logic         [        15:0] cons_row_q;
-  logic         [         4:0] cons_row_off_q;
-  logic         [NSTRIP_W-1:0] cons_strip_q;
-  logic         [         7:0] cons_slice_q;
-  logic         [   BLK_W-1:0] cons_index_q;  // strip * slices + slice
-  logic         [         4:0] cons_k_q;
-  logic                        cons_last_strip;
-  logic                        cons_last_slice;
-  logic                        cons_last_row;
-  logic                        cons_chunk_end;
-  logic                        cons_fire;
-  logic         [         5:0] read_addr;
-  segment_t                    read_seg;
-  logic                        cons_done_q;
-  logic                        out_valid_q;
-  segment_t                    out_seg_q;
-  logic         [        15:0] out_row_q;
+  logic                              cons_active_q;
+  logic                              cons_half_q;
+  logic         [        15:0]       cons_row_q;
+  logic         [         4:0]       cons_row_off_q;
+  logic         [NSTRIP_W-1:0]       cons_strip_q;
+  logic         [         7:0]       cons_slice_q;
+  logic         [   BLK_W-1:0]       cons_index_q;  // strip * slices + slice
+  logic         [         4:0]       cons_k_q;
+  logic                              cons_last_strip;
+  logic                              cons_last_slice;
+  logic                              cons_last_row;
+  logic                              cons_chunk_end;
+  logic                              cons_fire;
+  logic         [         5:0]       read_addr;
+  segment_t                          read_seg;
+  logic                              cons_done_q;
+  logic                              out_valid_q;
+  segment_t                          out_seg_q;
+  logic         [        15:0]       out_row_q;
 
   function automatic logic [5:0] half_base(logic half);
     return half ? 6'(HALF) : 6'd0;
@@ -188,20 +193,24 @@ module cmb_dma_ptr
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      state_q       <= S_IDLE;
-      job_q         <= '0;
-      use_left_q    <= 1'b0;
-      use_right_q   <= 1'b0;
-      strip_lo_q    <= '0;
-      strip_end_q   <= '0;
-      nrows_q       <= '0;
-      nstrip_q      <= '0;
-      slice_rows_q  <= '0;
-      first_block_q <= '0;
-      nblock_q      <= '0;
-      base_q        <= '0;
-      grouped_q     <= 1'b0;
-      chunk_log2_q  <= '0;
+      state_q          <= S_IDLE;
+      job_q            <= '0;
+      use_left_q       <= 1'b0;
+      use_right_q      <= 1'b0;
+      strip_lo_q       <= '0;
+      strip_end_q      <= '0;
+      nrows_q          <= '0;
+      nstrip_q         <= '0;
+      slice_rows_q     <= '0;
+      first_block_q    <= '0;
+      nblock_q         <= '0;
+      base_q           <= '0;
+      nibble_product_q <= '0;
+      base_low_q       <= '0;
+      base_high_q      <= '0;
+      rows_q           <= '0;
+      grouped_q        <= 1'b0;
+      chunk_log2_q     <= '0;
     end else begin
       case (state_q)
         S_IDLE: begin
@@ -219,6 +228,7 @@ module cmb_dma_ptr
           nrows_q      <= ((job_q.rows == '0) || (job_q.row_first > row_hi)) ? '0
                           : row_hi - job_q.row_first + 1'b1;
           slice_rows_q <= 24'(job_q.slices) * 24'(job_q.rows);
+          rows_q <= job_q.rows;
         end
         S_BASE: begin
           state_q    <= S_SIZE;
@@ -236,14 +246,25 @@ module cmb_dma_ptr
           nstrip_q      <= (strip_end_q > strip_lo_q) ? NSTRIP_W'(strip_end_q - strip_lo_q) : '0;
           first_block_q <= 24'(strip_lo_q) * 24'(job_q.slices);
         end
+        // The entry product is taken a nibble of rows at a time from a copy of the rows that
+        // has no other load, and its parts are summed over the next two states. The table
+        // address is added there too, so that every run address is a plain register.
         S_BLOCKS: begin
-          state_q  <= S_ENTRY;
+          state_q  <= S_PRODUCT;
           nblock_q <= BLK_W'(nstrip_q) * BLK_W'(job_q.slices);
-          base_q   <= ENTRY_W'(first_block_q * job_q.rows);
+          for (int k = 0; k < 4; k++) begin
+            nibble_product_q[k] <= 28'(first_block_q) * 28'(rows_q[4*k+:4]);
+          end
+        end
+        S_PRODUCT: begin
+          state_q     <= S_ENTRY;
+          base_low_q  <= 32'(nibble_product_q[0]) + (32'(nibble_product_q[1]) << 4);
+          base_high_q <= 32'(nibble_product_q[2]) + (32'(nibble_product_q[3]) << 4);
         end
         S_ENTRY: begin
           state_q <= S_PLAN;
-          base_q  <= base_q + ENTRY_W'(job_q.row_first) + 1'b1;
+          base_q  <= ENTRY_W'(base_low_q) + (ENTRY_W'(base_high_q) << 8) + ENTRY_W'(job_q.row_first)
+                     + job_q.addr[AXI_AW-1:4] + 1'b1;
         end
         S_PLAN: begin
           state_q      <= S_RUN;
@@ -287,7 +308,7 @@ module cmb_dma_ptr
 
   assign run_valid = prod_active_q && rec_in_ready && !stop
                      && (!claimed_q[prod_half_q] || (grouped_q ? (prod_k_q != '0) : (prod_block_q != '0)));
-  assign run_beat = job_q.addr[AXI_AW-1:4] + prod_entry_q;
+  assign run_beat = prod_entry_q;
   assign prod_fire = run_valid && run_ready;
 
   assign rec_in = '{

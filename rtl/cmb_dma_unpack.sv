@@ -59,6 +59,13 @@ module cmb_dma_unpack
   } slot_t;
 
   typedef struct packed {
+    logic                   valid;
+    logic [31:0]            data;
+    header_t                header;
+    logic [BYTES-1:0][31:0] pick;    // mask bit of each value byte, one-hot
+  } ranked_t;
+
+  typedef struct packed {
     logic                  valid;
     logic [EV_VALUE_W-1:0] value;
     logic [4:0]            pos;    // mask bit of the value
@@ -90,6 +97,14 @@ module cmb_dma_unpack
   logic       [ EV_ROW_W-1:0]              s1_row_q;
   logic                                    s1_row_ok_q;
   slot_t      [    WORDS-1:0]              s1_slots_q;
+
+  // RANK
+  ranked_t    [    WORDS-1:0]              ranked;
+  logic                                    rank_valid_q;
+  logic                                    rank_end_q;
+  logic       [ EV_ROW_W-1:0]              rank_row_q;
+  logic                                    rank_row_ok_q;
+  ranked_t    [    WORDS-1:0]              rank_slots_q;
 
   // SELECT
   lane_t      [LANES_OUT-1:0]              lanes;
@@ -276,34 +291,61 @@ module cmb_dma_unpack
     end
   end
 
-  // SELECT MASK BITS
+  // RANK MASK BITS
   // Byte b of value word v is the value of the mask bit whose rank (set bits
-  // below it) is 4v + b.
+  // below it) is 4v + b. The picks are registered before the select, because the
+  // prefix count and the compare fill most of a cycle.
+  always_comb begin
+    ranked = '0;
+    for (int w = 0; w < WORDS; w++) begin
+      logic [31:0][5:0] rank;
+      rank             = mask_ranks(s1_slots_q[w].mask);
+      ranked[w].valid  = s1_slots_q[w].valid;
+      ranked[w].data   = s1_slots_q[w].data;
+      ranked[w].header = s1_slots_q[w].header;
+      for (int b = 0; b < BYTES; b++) begin
+        for (int i = 0; i < 32; i++) begin
+          ranked[w].pick[b][i] = s1_slots_q[w].mask[i]
+                                 && (rank[i] == {1'b0, s1_slots_q[w].index, 2'(b)});
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      rank_valid_q  <= 1'b0;
+      rank_end_q    <= 1'b0;
+      rank_row_q    <= '0;
+      rank_row_ok_q <= 1'b0;
+      rank_slots_q  <= '0;
+    end else if (pipe_en) begin
+      rank_valid_q  <= s1_valid_q;
+      rank_end_q    <= s1_end_q;
+      rank_row_q    <= s1_row_q;
+      rank_row_ok_q <= s1_row_ok_q;
+      rank_slots_q  <= ranked;
+    end
+  end
+
+  // SELECT MASK BITS
   always_comb begin
     lanes = '0;
     for (int w = 0; w < WORDS; w++) begin
-      logic [31:0][5:0] rank;
-      logic [31:0]      hit;
-      rank = mask_ranks(s1_slots_q[w].mask);
-      for (int i = 0; i < 32; i++) begin
-        hit[i] = s1_slots_q[w].mask[i] && (rank[i][5:2] == {1'b0, s1_slots_q[w].index});
-      end
       for (int b = 0; b < BYTES; b++) begin
         logic [4:0] pos;
-        logic       found;
         logic [7:0] value;
         pos   = '0;
-        found = 1'b0;
-        value = s1_slots_q[w].data[8*b+:8];
+        value = rank_slots_q[w].data[8*b+:8];
         for (int i = 0; i < 32; i++) begin
-          if (hit[i] && (rank[i][1:0] == 2'(b))) begin
-            pos   = pos | 5'(i);
-            found = 1'b1;
+          if (rank_slots_q[w].pick[b][i]) begin
+            pos = pos | 5'(i);
           end
         end
-        lanes[BYTES*w+b].valid = s1_slots_q[w].valid && found && s1_row_ok_q && (value != '0);
+        lanes[BYTES*w+b].valid = rank_slots_q[w].valid && (rank_slots_q[w].pick[b] != '0)
+                                 && rank_row_ok_q && (value != '0);
         lanes[BYTES*w+b].value = value;
-        lanes[BYTES*w+b].pos   = pos;
+        lanes[BYTES*w+b].pos = pos;
       end
     end
   end
@@ -317,13 +359,13 @@ module cmb_dma_unpack
       s2_chan_q  <= '0;
       s2_col_q   <= '0;
     end else if (pipe_en) begin
-      s2_valid_q <= s1_valid_q;
-      s2_end_q   <= s1_end_q;
-      s2_row_q   <= s1_row_q;
+      s2_valid_q <= rank_valid_q;
+      s2_end_q   <= rank_end_q;
+      s2_row_q   <= rank_row_q;
       s2_lanes_q <= lanes;
       for (int w = 0; w < WORDS; w++) begin
-        s2_chan_q[w] <= s1_slots_q[w].header.chan;
-        s2_col_q[w]  <= {5'b0, s1_slots_q[w].header.col} - 17'(signed'(frame_col));
+        s2_chan_q[w] <= rank_slots_q[w].header.chan;
+        s2_col_q[w]  <= {5'b0, rank_slots_q[w].header.col} - 17'(signed'(frame_col));
       end
     end
   end
