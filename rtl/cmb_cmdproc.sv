@@ -1,26 +1,27 @@
-// Command processor: registers, command ring, descriptor checks and layer sequencing.
+// Command processor: registers, command ring, descriptor checks, layer sequencing, merge hook.
 module cmb_cmdproc
   import cmb_pkg::cmb_desc_t, cmb_pkg::cmb_geom_t;
 #(
     parameter int NUM_PE = cmb_pkg::NUM_PE
 ) (
-    input  logic              clk,
-    input  logic              rst_n,
-           cmb_apb_if.sub     apb,
-           cmb_dma_ctl_if.cmd dma,
-           cmb_tile_if.seq    tile,
-           cmb_fire_if.seq    fire,
-    output cmb_desc_t         desc,
-    output cmb_geom_t         geom,
-    output logic              flush,
-    output logic              irq
+    input  logic                    clk,
+    input  logic                    rst_n,
+           cmb_apb_if.sub           apb,
+           cmb_dma_ctl_if.cmd       dma,
+           cmb_tile_if.seq          tile,
+           cmb_fire_if.seq          fire,
+           cmb_merge_if.seq         merge,
+    input  logic              [8:0] stage_macs,  // FC entries the weight stager applied
+    output cmb_desc_t               desc,
+    output cmb_geom_t               geom,
+    output logic                    flush,
+    output logic                    irq
 );
 
   import cmb_pkg::*;
 
   localparam logic [7:0] CMD_BEATS = 8'd1;
   localparam logic [7:0] LAYER_BEATS = 8'(DESC_BEATS);
-  localparam logic [7:0] MERGE_BEATS = 8'(DESC_BEATS / 2);
 
   typedef enum logic [3:0] {
     CP_IDLE,
@@ -31,6 +32,7 @@ module cmb_cmdproc
     CP_DESC_WAIT,
     CP_CHECK,
     CP_RUN,
+    CP_MERGE,
     CP_COMPLETE,
     CP_DRAIN,
     CP_HALTED
@@ -109,7 +111,6 @@ module cmb_cmdproc
   );
 
   // DESCRIPTOR CHECK
-  logic      merge_q;
   logic      check_start;
   logic      check_done;
   cmb_err_e  check_err;
@@ -120,7 +121,6 @@ module cmb_cmdproc
       .rst_n(rst_n),
       .flush(flush),
       .start(check_start),
-      .merge(merge_q),
       .desc (desc_q),
       .done (check_done),
       .err  (check_err),
@@ -130,7 +130,7 @@ module cmb_cmdproc
   // SEQUENCER
   logic         seq_start;
   logic         seq_stop;
-  logic         seq_last_store;
+  logic         seq_finish;
   logic         seq_layer_done;
   logic         seq_fire_error;
   logic         seq_job_valid;
@@ -146,7 +146,7 @@ module cmb_cmdproc
       .geom      (geom),
       .start     (seq_start),
       .stop      (seq_stop),
-      .last_store(seq_last_store),
+      .finish    (seq_finish),
       .layer_done(seq_layer_done),
       .fire_error(seq_fire_error),
       .job_valid (seq_job_valid),
@@ -158,30 +158,73 @@ module cmb_cmdproc
       .fire      (fire)
   );
 
+  // MERGE SEQUENCER
+  logic                      merge_start;
+  logic                      merge_done;
+  logic                      merge_error;
+  cmb_err_e                  merge_error_code;
+  logic                      merge_job_valid;
+  cmb_dma_job_t              merge_job;
+  logic         [       4:0] merge_stat_events;
+  logic         [      15:0] merge_stat_macs;
+  logic                      merge_stall_input;
+  logic                      merge_stall_output;
+  logic         [AXI_AW-1:0] desc_addr;
+
+  cmb_cmdproc_merge u_merge (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush),
+      .stop             (seq_stop),
+      .start            (merge_start),
+      .desc_addr        (desc_addr),
+      .done             (merge_done),
+      .error            (merge_error),
+      .error_code       (merge_error_code),
+      .job_valid        (merge_job_valid),
+      .job_ready        (dma.job_ready),
+      .job              (merge_job),
+      .done_valid       (dma.done_valid),
+      .dma_done         (dma.done),
+      .fetch_valid      (dma.fetch_valid),
+      .fetch_data       (dma.fetch_data),
+      .fetch_last       (dma.fetch_last),
+      .merge            (merge),
+      .stat_events      (merge_stat_events),
+      .stat_macs        (merge_stat_macs),
+      .stat_stall_input (merge_stall_input),
+      .stat_stall_output(merge_stall_output)
+  );
+
   // COUNTERS
   logic fetch_taken;
   logic layer_complete;
 
   cmb_cmdproc_count u_count (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .start            (fetch_taken && (state_q == CP_CMD)),
-      .stop             (seq_last_store),
-      .latch            (layer_complete),
-      .stat_events      (tile.stat_events),
-      .stat_macs        (tile.stat_macs),
-      .stat_stall_hazard(tile.stat_stall_hazard),
-      .stat_stall_input (tile.stat_stall_input),
-      .stat_stall_output(fire.stat_stall_output),
-      .stat_stall_weight(tile.stat_stall_weight),
-      .cnt_cycles       (cnt_cycles),
-      .cnt_events       (cnt_events),
-      .cnt_macs         (cnt_macs),
-      .cnt_stall_hazard (cnt_stall_hazard),
-      .cnt_stall_input  (cnt_stall_input),
-      .cnt_stall_output (cnt_stall_output),
-      .cnt_stall_weight (cnt_stall_weight),
-      .cnt_layers       (cnt_layers)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (fetch_taken && (state_q == CP_CMD)),
+      .stop              (seq_finish || merge_done),
+      .latch             (layer_complete),
+      .stat_events       (tile.stat_events),
+      .stat_macs         (tile.stat_macs),
+      .stat_stall_hazard (tile.stat_stall_hazard),
+      .stat_stall_input  (tile.stat_stall_input),
+      .stat_stall_output (fire.stat_stall_output),
+      .stat_stall_weight (tile.stat_stall_weight),
+      .stage_macs        (stage_macs),
+      .merge_events      (merge_stat_events),
+      .merge_macs        (merge_stat_macs),
+      .merge_stall_input (merge_stall_input),
+      .merge_stall_output(merge_stall_output),
+      .cnt_cycles        (cnt_cycles),
+      .cnt_events        (cnt_events),
+      .cnt_macs          (cnt_macs),
+      .cnt_stall_hazard  (cnt_stall_hazard),
+      .cnt_stall_input   (cnt_stall_input),
+      .cnt_stall_output  (cnt_stall_output),
+      .cnt_stall_weight  (cnt_stall_weight),
+      .cnt_layers        (cnt_layers)
   );
 
   // ERRORS
@@ -209,6 +252,8 @@ module cmb_cmdproc
       error_code = check_err;
     end else if (seq_fire_error) begin
       error_code = ERR_PARAM;
+    end else if ((state_q == CP_MERGE) && merge_error) begin
+      error_code = merge_error_code;
     end
   end
 
@@ -220,7 +265,6 @@ module cmb_cmdproc
   logic                      fetch_done;
   logic         [       2:0] beat_q;
   logic         [AXI_AW-1:0] slot_addr;
-  logic         [AXI_AW-1:0] desc_addr;
 
   assign slot_addr = ring_base + {20'd0, ring_tail, 4'd0};
   assign desc_addr = {cmd_q.addr_hi[7:0], cmd_q.addr_lo};
@@ -242,11 +286,11 @@ module cmb_cmdproc
         fetch_job_q.addr  <= slot_addr;
         fetch_job_q.beats <= CMD_BEATS;
       end else if ((state_q == CP_DECODE) && !error_now && !abort_req
-                   && ((cmd_q.opcode == OP_LAYER) || (cmd_q.opcode == OP_MERGE))) begin
+                   && (cmd_q.opcode == OP_LAYER)) begin
         fetch_valid_q     <= 1'b1;
         fetch_job_q.tag   <= fetch_job_q.tag + 4'd1;
         fetch_job_q.addr  <= desc_addr;
-        fetch_job_q.beats <= (cmd_q.opcode == OP_LAYER) ? LAYER_BEATS : MERGE_BEATS;
+        fetch_job_q.beats <= LAYER_BEATS;
       end
     end
   end
@@ -270,11 +314,15 @@ module cmb_cmdproc
   end
 
   // DMA JOB PORT
-  // One command runs at a time, so the fetch and the sequencer never offer a job together.
-  assign dma.job_valid = fetch_valid_q || seq_job_valid;
-  assign dma.job       = fetch_valid_q ? fetch_job_q : seq_job;
+  // One command runs at a time, so the fetch and the two sequencers never offer a job together.
+  assign dma.job_valid = fetch_valid_q || seq_job_valid || merge_job_valid;
+  always_comb begin
+    if (fetch_valid_q) dma.job = fetch_job_q;
+    else if (merge_job_valid) dma.job = merge_job;
+    else dma.job = seq_job;
+  end
   // Every unit stops issuing while an error or abort drains, so that the DMA can reach idle.
-  assign dma.stop      = seq_stop;
+  assign dma.stop = seq_stop;
 
   // RING CONTROL
   logic flush_q;
@@ -284,17 +332,19 @@ module cmb_cmdproc
   assign busy           = ((state_q != CP_IDLE) && (state_q != CP_HALTED))
                           || ((state_q == CP_IDLE) && enable && (ring_head != ring_tail))
                           || !dma.idle;
-  assign halted         = (state_q == CP_HALTED);
-  assign check_start    = (state_q == CP_DESC_WAIT) && fetch_done && !error_now;
-  assign seq_start      = (state_q == CP_CHECK) && check_done && !error_now && !abort_req;
-  assign seq_stop       = (state_q == CP_DRAIN);
-  assign layer_complete = (state_q == CP_COMPLETE) && (cmd_q.opcode == OP_LAYER);
+  assign halted = (state_q == CP_HALTED);
+  assign check_start = (state_q == CP_DESC_WAIT) && fetch_done && !error_now;
+  assign seq_start = (state_q == CP_CHECK) && check_done && !error_now && !abort_req;
+  assign seq_stop = (state_q == CP_DRAIN);
+  assign merge_start    = (state_q == CP_DECODE) && (cmd_q.opcode == OP_MERGE) && !error_now
+                          && !abort_req;
+  assign layer_complete = (state_q == CP_COMPLETE)
+                          && ((cmd_q.opcode == OP_LAYER) || (cmd_q.opcode == OP_MERGE));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q       <= CP_IDLE;
       aborting_q    <= 1'b0;
-      merge_q       <= 1'b0;
       flush_q       <= 1'b0;
       err_pending_q <= 1'b0;
       err_dma_q     <= 1'b0;
@@ -320,17 +370,15 @@ module cmb_cmdproc
           CP_CMD: if (fetch_taken) state_q <= CP_CMD_WAIT;
           CP_CMD_WAIT: if (fetch_done) state_q <= CP_DECODE;
           CP_DECODE: begin
-            if ((cmd_q.opcode == OP_LAYER) || (cmd_q.opcode == OP_MERGE)) begin
-              merge_q <= (cmd_q.opcode == OP_MERGE);
-              state_q <= CP_DESC;
-            end else begin
-              state_q <= CP_COMPLETE;
-            end
+            if (cmd_q.opcode == OP_LAYER) state_q <= CP_DESC;
+            else if (cmd_q.opcode == OP_MERGE) state_q <= CP_MERGE;
+            else state_q <= CP_COMPLETE;
           end
           CP_DESC: if (fetch_taken) state_q <= CP_DESC_WAIT;
           CP_DESC_WAIT: if (fetch_done) state_q <= CP_CHECK;
           CP_CHECK: if (check_done) state_q <= CP_RUN;
           CP_RUN: if (seq_layer_done) state_q <= CP_COMPLETE;
+          CP_MERGE: if (merge_done) state_q <= CP_COMPLETE;
           CP_COMPLETE: state_q <= CP_IDLE;
 
           // Nothing new is offered here, so the DMA stays idle into the flush cycle. A job

@@ -1,4 +1,4 @@
-// Layer and merge descriptor checks and the derived layer geometry.
+// Layer descriptor checks and the derived layer geometry.
 module cmb_cmdproc_check
   import cmb_pkg::cmb_desc_t, cmb_pkg::cmb_err_e, cmb_pkg::cmb_geom_t;
 (
@@ -6,7 +6,6 @@ module cmb_cmdproc_check
     input  logic      rst_n,
     input  logic      flush,
     input  logic      start,
-    input  logic      merge,  // the descriptor is a merge descriptor
     // Fields that only other units read are left alone here.
     // verilator lint_off UNUSEDSIGNAL
     input  cmb_desc_t desc,
@@ -50,13 +49,11 @@ module cmb_cmdproc_check
     F_BUFFER,
     F_ORDER,
     F_GROUPS,
-    F_MERGE,
     F_UNBUILT,
     F_COUNT
   } fail_e;
 
   check_state_e               state_q;
-  logic                       merge_q;
   logic         [F_COUNT-1:0] fail_q;
 
   // DESCRIPTOR FIELDS
@@ -70,32 +67,21 @@ module cmb_cmdproc_check
   logic                       is_fc;
   logic                       pooled;
   logic                       pool3;
-  logic         [        1:0] merge_op;
-  logic         [        1:0] merge_act;
-  logic         [       15:0] merge_width;
-  logic         [       15:0] merge_height;
-  logic         [       15:0] merge_channels;
-  logic         [       11:0] merge_strip_w;
-  logic         [        7:0] merge_slices;
+  logic                       dense;
+  logic         [        2:0] groups_e;  // E, with zero taken as one for the capacity check
 
-  assign ksize          = desc.ctrl.ksize;
-  assign pad            = desc.ctrl.pad;
-  assign stride2        = desc.ctrl.stride2;
-  assign stride         = stride2 ? 2'd2 : 2'd1;
-  assign is_conv        = (desc.ctrl.mode == MODE_CONV);
-  assign is_pw          = (desc.ctrl.mode == MODE_PW);
-  assign is_dw          = (desc.ctrl.mode == MODE_DW);
-  assign is_fc          = (desc.ctrl.mode == MODE_FC);
-  assign pooled         = (desc.ctrl.pool != POOL_NONE);
-  assign pool3          = (desc.ctrl.pool == POOL_3X3);
-  // merge descriptor words 0 to 3
-  assign merge_op       = desc[1:0];
-  assign merge_act      = desc[3:2];
-  assign merge_width    = desc[47:32];
-  assign merge_height   = desc[63:48];
-  assign merge_channels = desc[79:64];
-  assign merge_strip_w  = desc[107:96];
-  assign merge_slices   = desc[127:120];
+  assign ksize    = desc.ctrl.ksize;
+  assign pad      = desc.ctrl.pad;
+  assign stride2  = desc.ctrl.stride2;
+  assign stride   = stride2 ? 2'd2 : 2'd1;
+  assign is_conv  = (desc.ctrl.mode == MODE_CONV);
+  assign is_pw    = (desc.ctrl.mode == MODE_PW);
+  assign is_dw    = (desc.ctrl.mode == MODE_DW);
+  assign is_fc    = (desc.ctrl.mode == MODE_FC);
+  assign pooled   = (desc.ctrl.pool != POOL_NONE);
+  assign pool3    = (desc.ctrl.pool == POOL_3X3);
+  assign dense    = desc.ctrl.in_dense;
+  assign groups_e = (desc.groups_e == '0) ? 3'd1 : desc.groups_e;
 
   // BASIC STAGE
   logic       kernel_ok;
@@ -103,7 +89,8 @@ module cmb_cmdproc_check
   logic       reserved_set;
   logic       relu6_bad;
   logic       size_zero;
-  logic       merge_bad;
+  logic       fc_shape_bad;
+  logic       fc_mode_bad;
   logic [3:0] slices_table;
   logic [3:0] groups_full;
   logic [6:0] groups_raw;
@@ -117,29 +104,29 @@ module cmb_cmdproc_check
   end
 
   assign reserved_set = |{desc.ctrl.reserved, desc.reserved1, desc.reserved5, desc.reserved6,
-                          desc.reserved6b, desc.reserved7, desc.reserved8, desc.requant_fc,
-                          desc.reserved10, desc.reserved11b, desc.reserved11,
+                          desc.reserved6b, desc.reserved7, desc.reserved8, desc.reserved8b,
+                          desc.reserved9, desc.reserved10, desc.reserved11b, desc.reserved11,
                           desc.weight_hi[31:8], desc.param_hi[31:8], desc.in_ptab_hi[31:8],
                           desc.out_ptab_hi[31:8], desc.out_region_hi[31:8],
-                          desc.dense_addr_hi[31:8], desc.fc_word28[31:16], desc.fc_word30,
-                          desc.fc_word31};
+                          desc.dense_addr_hi[31:8], desc.reserved28, desc.reserved30,
+                          desc.reserved31};
 
   assign relu6_bad = (desc.ctrl.act == ACT_RELU6)
                      && ((desc.ctrl.relu6_code == 8'd0) || desc.ctrl.relu6_code[7]);
 
-  assign mode_bad = !kernel_ok || ({1'b0, pad} >= ksize) || (is_fc && stride2)
-                    || (desc.ctrl.pool == 2'd3) || (desc.ctrl.act == 2'd3)
-                    || (desc.ctrl.int4 && is_fc) || relu6_bad || reserved_set;
+  // An FC input tile is the whole event list, so it takes no stride, pooling, carry or dense input.
+  assign fc_mode_bad = is_fc && (stride2 || pooled || desc.ctrl.carry || desc.ctrl.int4 || dense);
+
+  assign mode_bad = !kernel_ok || ({1'b0, pad} >= ksize) || (desc.ctrl.pool == 2'd3)
+                    || (desc.ctrl.act == 2'd3) || fc_mode_bad || relu6_bad || reserved_set;
 
   assign size_zero = (desc.in_w == '0) || (desc.in_h == '0) || (desc.in_c == '0)
-                     || (desc.out_c == '0) || (desc.out_w == '0) || (desc.out_h == '0)
-                     || (desc.tile_w == '0) || (desc.tile_h == '0)
-                     || (desc.in_c > CH_LIMIT) || (desc.out_c > CH_LIMIT);
+                     || (desc.out_c == '0) || (desc.in_c > CH_LIMIT) || (desc.out_c > CH_LIMIT)
+                     || (!is_fc && ((desc.out_w == '0) || (desc.out_h == '0)
+                                    || (desc.tile_w == '0) || (desc.tile_h == '0)))
+                     || (is_fc && (desc.fc_inputs == '0));
 
-  assign merge_bad = (merge_op == 2'd3) || (merge_act == 2'd3) || (merge_width == '0)
-                     || (merge_height == '0) || (merge_channels == '0)
-                     || (merge_channels > CH_LIMIT) || (merge_strip_w == '0)
-                     || (merge_slices == '0);
+  assign fc_shape_bad = (desc.out_w != 16'd1) || (desc.out_h != 16'd1);
 
   // Slices of 576 channels counted against constant thresholds, so no divider is needed.
   always_comb begin
@@ -154,7 +141,11 @@ module cmb_cmdproc_check
 
   logic               mode_bad_q;
   logic               size_bad_q;
-  logic               merge_bad_q;
+  logic               fc_shape_bad_q;
+  logic               fc_tile_bad_q;
+  logic               fc_ptr_over_q;  // over 256 pointer words whatever the base
+  logic        [ 8:0] fc_ptr_words_q;  // ceil(fc_inputs / 8)
+  logic        [13:0] windows_q;  // 2x2 pooling windows of a PW tile
   logic        [ 3:0] slices_table_q;
   logic        [ 3:0] groups_q;
   logic        [10:0] pw_slice_ch_q;  // channels of a PW slice
@@ -169,7 +160,11 @@ module cmb_cmdproc_check
     if (!rst_n) begin
       mode_bad_q     <= 1'b0;
       size_bad_q     <= 1'b0;
-      merge_bad_q    <= 1'b0;
+      fc_shape_bad_q <= 1'b0;
+      fc_tile_bad_q  <= 1'b0;
+      fc_ptr_over_q  <= 1'b0;
+      fc_ptr_words_q <= '0;
+      windows_q      <= '0;
       slices_table_q <= 4'd1;
       groups_q       <= 4'd1;
       pw_slice_ch_q  <= '0;
@@ -182,7 +177,11 @@ module cmb_cmdproc_check
     end else if (state_q == CK_BASIC) begin
       mode_bad_q     <= mode_bad;
       size_bad_q     <= size_zero;
-      merge_bad_q    <= merge_bad;
+      fc_shape_bad_q <= fc_shape_bad;
+      fc_tile_bad_q  <= (desc.in_h > 16'(MAX_TILE_ROWS)) || (desc.in_w > 16'(MAX_TILE_COLS));
+      fc_ptr_over_q  <= (desc.fc_inputs > 32'(WGT_DEPTH * FC_PTRS));
+      fc_ptr_words_q <= 9'(desc.fc_inputs[11:3]) + 9'(desc.fc_inputs[2:0] != '0);
+      windows_q      <= desc.tile_h[7:1] * desc.tile_w[7:1];
       slices_table_q <= slices_table;
       groups_q       <= groups_full;
       pw_slice_ch_q  <= 11'(desc.groups_g * desc.pe_filters);
@@ -196,67 +195,59 @@ module cmb_cmdproc_check
   end
 
   // DIVISIONS
-  logic [ 2:0] div_sel_q;
-  logic        div_start_q;
-  logic        div_done;
-  logic [15:0] dividend;
-  logic [15:0] divisor;
-  logic [15:0] quotient;
-  logic [15:0] remainder;
-  logic [15:0] quotient_up;  // ceiling
-  logic        div_last;
+  // The six divisions run side by side, so the check takes one divider latency for all of them.
+  typedef enum int {
+    D_TILE_W3,
+    D_ROWS3,
+    D_STRIPS,
+    D_TILES,
+    D_IN_STRIPS,
+    D_PW_SLICES
+  } division_e;
 
-  always_comb begin
-    unique case (div_sel_q)
-      3'd0: begin
-        dividend = 16'(desc.tile_w);
-        divisor  = 16'd3;
-      end
-      3'd1: begin
-        dividend = 16'(desc.tile_h) + 16'(pool3);
-        divisor  = 16'd3;
-      end
-      3'd2: begin
-        dividend = desc.out_w;
-        divisor  = 16'(desc.tile_w);
-      end
-      3'd3: begin
-        dividend = desc.out_h;
-        divisor  = 16'(desc.tile_h);
-      end
-      3'd4: begin
-        dividend = desc.in_w;
-        divisor  = 16'(desc.in_strip_w);
-      end
-      default: begin
-        dividend = desc.out_c;
-        divisor  = 16'(pw_slice_ch_q);
-      end
-    endcase
+  logic                       div_start_q;
+  logic [DIVISIONS-1:0]       div_done;
+  logic [DIVISIONS-1:0][15:0] dividend;
+  logic [DIVISIONS-1:0][15:0] divisor;
+  logic [DIVISIONS-1:0][15:0] quotient;
+  logic [DIVISIONS-1:0][15:0] remainder;
+  logic [DIVISIONS-1:0][15:0] quotient_up;  // ceiling
+
+  assign dividend[D_TILE_W3]   = 16'(desc.tile_w) + 16'(pool3);
+  assign divisor[D_TILE_W3]    = 16'd3;
+  assign dividend[D_ROWS3]     = 16'(desc.tile_h) + 16'(pool3);
+  assign divisor[D_ROWS3]      = 16'd3;
+  assign dividend[D_STRIPS]    = desc.out_w;
+  assign divisor[D_STRIPS]     = 16'(desc.tile_w);
+  assign dividend[D_TILES]     = desc.out_h;
+  assign divisor[D_TILES]      = 16'(desc.tile_h);
+  assign dividend[D_IN_STRIPS] = desc.in_w;
+  assign divisor[D_IN_STRIPS]  = 16'(desc.in_strip_w);
+  assign dividend[D_PW_SLICES] = desc.out_c;
+  assign divisor[D_PW_SLICES]  = 16'(pw_slice_ch_q);
+
+  for (genvar d = 0; d < DIVISIONS; d++) begin : g_div
+    cmb_cmdproc_div #(
+        .WIDTH(16)
+    ) u_div (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .start    (div_start_q),
+        .dividend (dividend[d]),
+        .divisor  (divisor[d]),
+        .done     (div_done[d]),
+        .quotient (quotient[d]),
+        .remainder(remainder[d])
+    );
+
+    assign quotient_up[d] = quotient[d] + 16'(remainder[d] != '0);
   end
 
-  cmb_cmdproc_div #(
-      .WIDTH(16)
-  ) u_div (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .start    (div_start_q),
-      .dividend (dividend),
-      .divisor  (divisor),
-      .done     (div_done),
-      .quotient (quotient),
-      .remainder(remainder)
-  );
-
-  assign quotient_up = quotient + 16'(remainder != '0);
-  // The PW slice division is the last one and runs only in PW mode.
-  assign div_last    = (div_sel_q == 3'(DIVISIONS - 1))
-                        || ((div_sel_q == 3'(DIVISIONS - 2)) && !is_pw);
-
-  logic [ 6:0] tile_w3_q;  // ceil(tile_w / 3)
+  logic [ 6:0] tile_w3_q;  // ceil(C / 3), C the columns with the pooling overlap
   logic [ 6:0] rows3_q;  // ceil(R / 3)
   logic        rows_mod3_q;  // R mod 3 is nonzero
   logic [15:0] strips_q;
+  logic        strip_rest_one_q;  // the last conv strip has one column
   logic [15:0] tiles_q;
   logic [15:0] in_strips_q;
   logic [15:0] pw_slices_q;
@@ -264,25 +255,23 @@ module cmb_cmdproc_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tile_w3_q   <= '0;
-      rows3_q     <= '0;
-      rows_mod3_q <= 1'b0;
-      strips_q    <= '0;
-      tiles_q     <= '0;
-      in_strips_q <= '0;
-      pw_slices_q <= '0;
-    end else if ((state_q == CK_DIVIDE) && div_done) begin
-      unique case (div_sel_q)
-        3'd0:    tile_w3_q <= quotient_up[6:0];
-        3'd1: begin
-          rows3_q     <= quotient_up[6:0];
-          rows_mod3_q <= (remainder != '0);
-        end
-        3'd2:    strips_q <= quotient_up;
-        3'd3:    tiles_q <= quotient_up;
-        3'd4:    in_strips_q <= quotient_up;
-        default: pw_slices_q <= quotient_up;
-      endcase
+      tile_w3_q        <= '0;
+      rows3_q          <= '0;
+      rows_mod3_q      <= 1'b0;
+      strips_q         <= '0;
+      strip_rest_one_q <= 1'b0;
+      tiles_q          <= '0;
+      in_strips_q      <= '0;
+      pw_slices_q      <= '0;
+    end else if ((state_q == CK_DIVIDE) && (&div_done)) begin
+      tile_w3_q        <= quotient_up[D_TILE_W3][6:0];
+      rows3_q          <= quotient_up[D_ROWS3][6:0];
+      rows_mod3_q      <= (remainder[D_ROWS3] != '0);
+      strips_q         <= quotient_up[D_STRIPS];
+      strip_rest_one_q <= (remainder[D_STRIPS] == 16'd1);
+      tiles_q          <= quotient_up[D_TILES];
+      in_strips_q      <= quotient_up[D_IN_STRIPS];
+      pw_slices_q      <= quotient_up[D_PW_SLICES];
     end
   end
 
@@ -290,6 +279,7 @@ module cmb_cmdproc_check
   logic        [13:0] group_words_q;  // ceil(R / 3) x ceil(tile_w / 3)
   logic        [15:0] join_cols_q;  // in_join x in_strip_w
   logic        [15:0] positions_q;  // tile_h x tile_w
+  logic        [16:0] ext_positions_q;  // (tile_h + 1) x (tile_w + 1)
   logic        [ 7:0] slices_q;
   logic        [16:0] out_c_rest_q;  // channels of the last slice
   logic signed [17:0] expect_h_q;
@@ -301,12 +291,35 @@ module cmb_cmdproc_check
   logic        [ 8:0] ibuf_end_q;
   logic        [ 8:0] ring_end_q;
   logic        [ 7:0] pw_capacity_q;  // 28 E
+  logic        [ 9:0] fc_ptr_end_q;
+  logic        [ 4:0] segment_words_q;  // channel-major ring words per channel of a row
   logic        [12:0] slice_ch_q;  // channels of one output slice
   logic        [20:0] row_events_q;  // events of a full output row of one slice
 
-  logic        [10:0] halo_rows;
-  logic        [10:0] carry_rows;
-  logic        [ 3:0] carry_extra;
+  // Output strip segments. A strip narrower than two bands has its columns in the left band
+  // first, then in the right band.
+  logic        [ 7:0] out_strip_w;
+  logic        [ 7:0] left_w;
+  logic        [ 7:0] body_w;
+  logic        [ 7:0] right_w;
+
+  assign out_strip_w = is_fc ? 8'd1 : (desc.tile_w >> pooled);
+
+  always_comb begin
+    if (out_strip_w >= {5'd0, desc.out_band, 1'b0}) begin
+      left_w  = 8'(desc.out_band);
+      body_w  = out_strip_w - {5'd0, desc.out_band, 1'b0};
+      right_w = 8'(desc.out_band);
+    end else begin
+      left_w  = (out_strip_w < 8'(desc.out_band)) ? out_strip_w : 8'(desc.out_band);
+      body_w  = '0;
+      right_w = out_strip_w - left_w;
+    end
+  end
+
+  logic [10:0] halo_rows;
+  logic [10:0] carry_rows;
+  logic [ 3:0] carry_extra;
 
   assign carry_extra = right_halo_q[3] ? 4'd0 : right_halo_q;
   assign halo_rows   = ((11'(tile_h_ext_q) - 11'd1) << stride2) + 11'(ksize);
@@ -314,27 +327,31 @@ module cmb_cmdproc_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      group_words_q <= '0;
-      join_cols_q   <= '0;
-      positions_q   <= '0;
-      slices_q      <= 8'd1;
-      out_c_rest_q  <= '0;
-      expect_h_q    <= '0;
-      expect_w_q    <= '0;
-      frame_rows_q  <= '0;
-      frame_cols_q  <= '0;
-      weight_end_q  <= '0;
-      param_end_q   <= '0;
-      ibuf_end_q    <= '0;
-      ring_end_q    <= '0;
-      pw_capacity_q <= '0;
-      slice_ch_q    <= '0;
+      group_words_q   <= '0;
+      join_cols_q     <= '0;
+      positions_q     <= '0;
+      ext_positions_q <= '0;
+      slices_q        <= 8'd1;
+      out_c_rest_q    <= '0;
+      expect_h_q      <= '0;
+      expect_w_q      <= '0;
+      frame_rows_q    <= '0;
+      frame_cols_q    <= '0;
+      weight_end_q    <= '0;
+      param_end_q     <= '0;
+      ibuf_end_q      <= '0;
+      ring_end_q      <= '0;
+      pw_capacity_q   <= '0;
+      fc_ptr_end_q    <= '0;
+      segment_words_q <= '0;
+      slice_ch_q      <= '0;
     end else if (state_q == CK_PRODUCT) begin
       group_words_q <= rows3_q * tile_w3_q;
-      join_cols_q   <= 16'(desc.in_join * desc.in_strip_w);
-      positions_q   <= desc.tile_h * desc.tile_w;
+      join_cols_q <= 16'(desc.in_join * desc.in_strip_w);
+      positions_q <= desc.tile_h * desc.tile_w;
+      ext_positions_q <= tile_h_ext_q * tile_w_ext_q;
       if (is_pw) begin
-        slices_q <= pw_slices_q[7:0];
+        slices_q <= (pw_slice_ch_q == '0) ? 8'd1 : pw_slices_q[7:0];
       end else if (is_fc) begin
         slices_q <= 8'd1;
       end else begin
@@ -349,10 +366,14 @@ module cmb_cmdproc_check
       param_end_q   <= 17'(desc.param_base) + 17'(desc.param_words);
       ibuf_end_q    <= 9'(desc.ibuf_bank) + (9'd2 << desc.ibuf_banks_log2);
       ring_end_q    <= 9'(desc.ring_bank) + (9'd1 << desc.ring_banks_log2);
-      pw_capacity_q <= 8'(desc.groups_e * 5'(ACC_DEPTH));
-      if (is_pw) begin
+      pw_capacity_q <= 8'(groups_e * 5'(ACC_DEPTH));
+      fc_ptr_end_q  <= 10'(desc.fc_ptr_base) + 10'(fc_ptr_words_q);
+      segment_words_q <= 5'(left_w != '0) + 5'((body_w + 8'd7) >> 3) + 5'(right_w != '0);
+      if (is_fc) begin
+        slice_ch_q <= 13'(desc.out_c);
+      end else if (is_pw && (desc.out_c > 16'(pw_slice_ch_q))) begin
         slice_ch_q <= 13'(pw_slice_ch_q);
-      end else if (17'(desc.out_c) > 17'(SLICE_CH)) begin
+      end else if (!is_pw && (17'(desc.out_c) > 17'(SLICE_CH))) begin
         slice_ch_q <= 13'(SLICE_CH);
       end else begin
         slice_ch_q <= 13'(desc.out_c);
@@ -363,15 +384,18 @@ module cmb_cmdproc_check
   // SUMS
   logic [17:0] acc_words_q;  // groups x group words
   logic [ 3:0] groups_last_q;
+  logic [17:0] major_words_q;  // channel-major ring words of a row
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       acc_words_q   <= '0;
       groups_last_q <= 4'd1;
       row_events_q  <= '0;
+      major_words_q <= '0;
     end else if (state_q == CK_SUM) begin
-      acc_words_q <= groups_q * group_words_q;
-      row_events_q <= 21'(desc.tile_w >> pooled) * 21'(slice_ch_q);
+      acc_words_q   <= groups_q * group_words_q;
+      row_events_q  <= (is_fc ? 21'd1 : 21'(desc.tile_w >> pooled)) * 21'(slice_ch_q);
+      major_words_q <= 18'(slice_ch_q) * 18'(segment_words_q);
       if (is_conv || is_dw) begin
         groups_last_q <= 4'((out_c_rest_q + 17'(GROUP_CH - 1)) >> $clog2(GROUP_CH));
       end else begin
@@ -384,6 +408,9 @@ module cmb_cmdproc_check
   logic acc_bad;
   logic carry_bad;
   logic strip_bad;
+  logic fc_strip_bad;
+  logic [3:0] left_halo;  // pad, plus S for the 3x3 pooling column of a strip after the first
+  logic tile_bad;
   logic in_strip_narrow;
   logic out_strip_narrow;
   logic weights_overlap;
@@ -401,6 +428,11 @@ module cmb_cmdproc_check
   always_comb begin
     if (is_conv || is_dw) begin
       acc_bad = (acc_words_q > ACC_LIMIT);
+    end else if (is_pw && (desc.ctrl.pool == POOL_2X2)) begin
+      // whole windows of four are dealt to the groups
+      acc_bad = (windows_q > 14'(pw_capacity_q >> 2));
+    end else if (is_pw && pool3) begin
+      acc_bad = (ext_positions_q > 17'(ACC_DEPTH));
     end else if (is_pw) begin
       acc_bad = (positions_q > 16'(pw_capacity_q));
     end else begin
@@ -419,26 +451,46 @@ module cmb_cmdproc_check
 
   // A strip narrower than two bands keeps its right band empty, so its neighbours would miss
   // halo columns. Such strips are refused wherever a list has more than one.
-  assign in_strip_narrow  = (in_strips_q > 16'd1)
-                            && (desc.in_strip_w < {9'd0, desc.in_band, 1'b0});
+  assign in_strip_narrow = (in_strips_q > 16'd1) && (desc.in_strip_w < {9'd0, desc.in_band, 1'b0});
   assign out_strip_narrow = (strips_q > 16'd1)
                             && ((desc.tile_w >> pooled) < {5'd0, desc.out_band, 1'b0});
 
-  assign strip_bad = ((16'(desc.tile_w) << stride2) != join_cols_q)
-                     || ({2'b00, desc.in_band} < 4'(pad)) || (band_signed < right_halo_q)
-                     || in_strip_narrow || out_strip_narrow;
+  assign left_halo = 4'(pad) + ((pool3 && (strips_q > 16'd1)) ? 4'(stride) : 4'd0);
+
+  // The FC input tile takes every storage strip of the list.
+  assign fc_strip_bad = (desc.in_strip_w == '0) || (in_strips_q != 16'(desc.in_join))
+                        || in_strip_narrow;
+
+  // A dense input has no strips or bands, only the output list is checked.
+  always_comb begin
+    if (is_fc) begin
+      strip_bad = fc_strip_bad;
+    end else if (dense) begin
+      strip_bad = out_strip_narrow;
+    end else begin
+      strip_bad = ((16'(desc.tile_w) << stride2) != join_cols_q)
+                  || ({2'b00, desc.in_band} < left_halo) || (band_signed < right_halo_q)
+                  || in_strip_narrow || out_strip_narrow;
+    end
+  end
+
+  assign tile_bad = is_fc ? fc_tile_bad_q
+                          : ((frame_rows_q > ROW_LIMIT) || (frame_cols_q > COL_LIMIT));
 
   assign weights_overlap = (desc.weight_words != '0) && (desc.param_words != '0)
                            && (17'(desc.weight_base) < param_end_q)
                            && (17'(desc.param_base) < weight_end_q);
-  assign weights_bad = (weight_end_q > WGT_LIMIT) || (param_end_q > WGT_LIMIT) || weights_overlap;
+  assign weights_bad = (weight_end_q > WGT_LIMIT) || (param_end_q > WGT_LIMIT) || weights_overlap
+                       || (is_fc && (fc_ptr_over_q || (fc_ptr_end_q > 10'(WGT_DEPTH))));
 
   assign buffers_overlap = (9'(desc.ibuf_bank) < ring_end_q) && (9'(desc.ring_bank) < ibuf_end_q);
   // Fire hands a storage tile to the store only when its whole row is in the ring, so the ring
-  // must hold one full row of a slice with a spare word for each segment.
+  // must hold one full row of a slice with a spare word for each segment. In channel-major order
+  // every channel has its own words in each segment.
   assign ring_words = 14'd256 << desc.ring_banks_log2;
   assign ring_short = (desc.ring_banks_log2 > 3'd3)
-                      || (22'(ring_words) < 22'((row_events_q + 21'd7) >> 3) + 22'd3);
+                      || (22'(ring_words) < 22'((row_events_q + 21'd7) >> 3) + 22'd3)
+                      || (desc.ctrl.chan_major && (18'(ring_words) < major_words_q));
 
   assign buffer_bad = (ibuf_end_q > BANK_LIMIT) || (ring_end_q > BANK_LIMIT) || buffers_overlap
                       || ring_short
@@ -463,22 +515,24 @@ module cmb_cmdproc_check
     end else if (state_q == CK_BASIC) begin
       fail_q <= '0;
     end else if (state_q == CK_FLAGS) begin
-      fail_q[F_MODE] <= !merge_q && mode_bad_q;
-      fail_q[F_SHAPE] <= !merge_q && (size_bad_q || (expect_h_q != out_h_signed)
-                                      || (expect_w_q != out_w_signed));
-      fail_q[F_ACC] <= !merge_q && acc_bad;
-      fail_q[F_TILE] <= !merge_q && ((frame_rows_q > ROW_LIMIT) || (frame_cols_q > COL_LIMIT));
-      fail_q[F_CARRY] <= !merge_q && carry_bad;
-      fail_q[F_STRIP] <= !merge_q && strip_bad;
-      fail_q[F_WEIGHTS] <= !merge_q && weights_bad;
-      fail_q[F_BUFFER] <= !merge_q && buffer_bad;
-      fail_q[F_ORDER] <= !merge_q && order_bad;
-      fail_q[F_GROUPS] <= !merge_q && groups_bad;
-      fail_q[F_MERGE] <= merge_q && merge_bad_q;
-      // Only CONV layers on event input with resident weights are built. The other modes, dense
-      // input, streamed weights and merges pass the checks above and then halt as an unsupported
-      // mode, so that none of them hangs.
-      fail_q[F_UNBUILT] <= merge_q || !is_conv || desc.ctrl.in_dense || (desc.blocks != '0);
+      fail_q[F_MODE] <= mode_bad_q;
+      if (is_fc) begin
+        fail_q[F_SHAPE] <= size_bad_q || fc_shape_bad_q;
+      end else begin
+        fail_q[F_SHAPE] <= size_bad_q || (expect_h_q != out_h_signed)
+                           || (expect_w_q != out_w_signed);
+      end
+      fail_q[F_ACC] <= acc_bad;
+      fail_q[F_TILE] <= tile_bad;
+      fail_q[F_CARRY] <= carry_bad;
+      fail_q[F_STRIP] <= strip_bad;
+      fail_q[F_WEIGHTS] <= weights_bad;
+      fail_q[F_BUFFER] <= buffer_bad;
+      fail_q[F_ORDER] <= order_bad;
+      fail_q[F_GROUPS] <= groups_bad;
+      // Depthwise layers and streamed weights are not built. They pass the checks above and then
+      // halt as an unsupported mode, so that neither runs wrongly.
+      fail_q[F_UNBUILT] <= is_dw || (desc.blocks != '0);
     end
   end
 
@@ -497,7 +551,6 @@ module cmb_cmdproc_check
     else if (fail_q[F_BUFFER]) first_fail = ERR_DESC_BUFFER;
     else if (fail_q[F_ORDER]) first_fail = ERR_DESC_ORDER;
     else if (fail_q[F_GROUPS]) first_fail = ERR_DESC_GROUPS;
-    else if (fail_q[F_MERGE]) first_fail = ERR_DESC_MERGE;
     else if (fail_q[F_UNBUILT]) first_fail = ERR_DESC_MODE;
     else first_fail = ERR_NONE;
   end
@@ -506,8 +559,6 @@ module cmb_cmdproc_check
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       state_q     <= CK_IDLE;
-      merge_q     <= 1'b0;
-      div_sel_q   <= '0;
       div_start_q <= 1'b0;
       done        <= 1'b0;
       err_q       <= ERR_NONE;
@@ -516,26 +567,13 @@ module cmb_cmdproc_check
       done        <= 1'b0;
       unique case (state_q)
         CK_IDLE: begin
-          if (start) begin
-            merge_q <= merge;
-            state_q <= CK_BASIC;
-          end
+          if (start) state_q <= CK_BASIC;
         end
         CK_BASIC: begin
-          div_sel_q   <= '0;
-          div_start_q <= !merge_q;
-          state_q     <= merge_q ? CK_FLAGS : CK_DIVIDE;
+          div_start_q <= 1'b1;
+          state_q     <= CK_DIVIDE;
         end
-        CK_DIVIDE: begin
-          if (div_done) begin
-            if (div_last) begin
-              state_q <= CK_PRODUCT;
-            end else begin
-              div_sel_q   <= div_sel_q + 3'd1;
-              div_start_q <= 1'b1;
-            end
-          end
-        end
+        CK_DIVIDE:  if (&div_done) state_q <= CK_PRODUCT;
         CK_PRODUCT: state_q <= CK_SUM;
         CK_SUM:     state_q <= CK_FLAGS;
         CK_FLAGS:   state_q <= CK_RESULT;
@@ -573,8 +611,12 @@ module cmb_cmdproc_check
     geom.groups_last = groups_last_q;
     geom.tile_w3     = tile_w3_q[5:0];
     geom.group_words = group_words_q[ACC_AW-1:0];
-    geom.strips      = strips_q;
-    geom.tiles       = tiles_q;
+    geom.strips      = is_fc ? 16'd1 : strips_q;
+    // A last conv strip of one column has no 2x2 pooling window, so no storage strip.
+    if (is_fc) geom.out_strips = 16'd1;
+    else if ((desc.ctrl.pool == POOL_2X2) && strip_rest_one_q) geom.out_strips = strips_q - 16'd1;
+    else geom.out_strips = strips_q;
+    geom.tiles = is_fc ? 16'd1 : tiles_q;
     unique case (desc.ctrl.pool)
       POOL_2X2: begin
         geom.pooled_h = desc.out_h >> 1;

@@ -1,16 +1,21 @@
-// Per-layer performance counters, latched together when a layer completes.
+// Per-command performance counters, latched together when a layer or merge completes.
 module cmb_cmdproc_count (
     input  logic        clk,
     input  logic        rst_n,
-    input  logic        start,              // command fetch accepted
-    input  logic        stop,               // last store of the layer acknowledged
-    input  logic        latch,              // layer completed
-    input  logic [4:0]  stat_events,
+    input  logic        start,               // command fetch accepted
+    input  logic        stop,                // layer or merge finished
+    input  logic        latch,               // layer or merge completed
+    input  logic [ 4:0] stat_events,
     input  logic [15:0] stat_macs,
     input  logic        stat_stall_hazard,
     input  logic        stat_stall_input,
     input  logic        stat_stall_output,
     input  logic        stat_stall_weight,
+    input  logic [ 8:0] stage_macs,          // FC products, counted when the stager applies them
+    input  logic [ 4:0] merge_events,
+    input  logic [15:0] merge_macs,
+    input  logic        merge_stall_input,
+    input  logic        merge_stall_output,
     output logic [31:0] cnt_cycles,
     output logic [31:0] cnt_events,
     output logic [63:0] cnt_macs,
@@ -22,8 +27,14 @@ module cmb_cmdproc_count (
 );
 
   // INPUT REGISTERS
-  logic [4:0]  event_q;
-  logic [15:0] macs_q;
+  // The merge pulses come from logic in the merge unit, so they take one more register stage.
+  // A layer and a merge never run together, so their pulses simply add.
+  logic [ 4:0] merge_events_q;
+  logic [15:0] merge_macs_q;
+  logic        merge_input_q;
+  logic        merge_output_q;
+  logic [ 5:0] event_q;
+  logic [16:0] macs_q;  // at most 576 + 288 + the merge's
   logic        hazard_q;
   logic        input_q;
   logic        output_q;
@@ -31,19 +42,28 @@ module cmb_cmdproc_count (
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      event_q  <= '0;
-      macs_q   <= '0;
-      hazard_q <= 1'b0;
-      input_q  <= 1'b0;
-      output_q <= 1'b0;
-      weight_q <= 1'b0;
+      merge_events_q <= '0;
+      merge_macs_q   <= '0;
+      merge_input_q  <= 1'b0;
+      merge_output_q <= 1'b0;
+      event_q        <= '0;
+      macs_q         <= '0;
+      hazard_q       <= 1'b0;
+      input_q        <= 1'b0;
+      output_q       <= 1'b0;
+      weight_q       <= 1'b0;
     end else begin
-      event_q  <= stat_events;
-      macs_q   <= (stat_events != '0) ? stat_macs : '0;
-      hazard_q <= stat_stall_hazard;
-      input_q  <= stat_stall_input;
-      output_q <= stat_stall_output;
-      weight_q <= stat_stall_weight;
+      merge_events_q <= merge_events;
+      merge_macs_q   <= merge_macs;
+      merge_input_q  <= merge_stall_input;
+      merge_output_q <= merge_stall_output;
+      event_q        <= 6'(stat_events) + 6'(merge_events_q);
+      macs_q         <= ((stat_events != '0) ? 17'(stat_macs) : '0) + 17'(stage_macs)
+                        + 17'(merge_macs_q);
+      hazard_q       <= stat_stall_hazard;
+      input_q        <= stat_stall_input || merge_input_q;
+      output_q       <= stat_stall_output || merge_output_q;
+      weight_q       <= stat_stall_weight;
     end
   end
 

@@ -15,7 +15,7 @@ module cmb_cmdproc_seq
     // verilator lint_on UNUSEDSIGNAL
     input  logic      start,
     input  logic      stop,        // issue nothing more and wait for the flush
-    output logic      last_store,  // the layer's last store is acknowledged in this cycle
+    output logic      finish,      // the layer's last store and last fire are done in this cycle
     output logic      layer_done,
     output logic      fire_error,
 
@@ -84,11 +84,14 @@ module cmb_cmdproc_seq
   logic                     stride2;
   logic                     carry;
   logic                     pool3;
+  logic                     is_fc;
+  logic                     dense;
   logic        [       3:0] right_halo;  // K - 1 - pad - (S - 1), signed
   logic        [AXI_AW-1:0] weight_addr;
   logic        [AXI_AW-1:0] param_addr;
   logic        [AXI_AW-1:0] in_ptab_addr;
   logic        [AXI_AW-1:0] out_region_addr;
+  logic        [AXI_AW-1:0] dense_addr;
   logic        [       4:0] image_pes;
   logic        [       2:0] copies;
 
@@ -97,11 +100,14 @@ module cmb_cmdproc_seq
   assign stride2         = desc.ctrl.stride2;
   assign carry           = desc.ctrl.carry;
   assign pool3           = (desc.ctrl.pool == POOL_3X3);
+  assign is_fc           = (desc.ctrl.mode == MODE_FC);
+  assign dense           = desc.ctrl.in_dense;
   assign right_halo      = 4'(ksize) - 4'(pad) - (stride2 ? 4'd2 : 4'd1);
   assign weight_addr     = {desc.weight_hi[7:0], desc.weight_lo};
   assign param_addr      = {desc.param_hi[7:0], desc.param_lo};
   assign in_ptab_addr    = {desc.in_ptab_hi[7:0], desc.in_ptab_lo};
   assign out_region_addr = {desc.out_region_hi[7:0], desc.out_region_lo};
+  assign dense_addr      = {desc.dense_addr_hi[7:0], desc.dense_addr_lo};
   assign image_pes       = (desc.ctrl.mode == MODE_PW) ? desc.groups_g : 5'(NUM_PE);
   assign copies          = (desc.ctrl.mode == MODE_PW) ? desc.groups_e : 3'd1;
 
@@ -146,6 +152,7 @@ module cmb_cmdproc_seq
   logic        [          15:0] out_row_q;
   logic        [          15:0] out_col_q;
   logic        [          15:0] end_row_q;  // last conv row of the tile
+  logic        [          15:0] end_col_q;  // last conv column of the strip
   logic        [           7:0] body_rows_q;  // rows without the overlap
   logic        [           7:0] body_cols_q;
   logic        [           7:0] rows_q;
@@ -154,8 +161,11 @@ module cmb_cmdproc_seq
   logic signed [          17:0] bottom_q;  // last input row before clipping
   logic signed [          15:0] frame_row_q;  // job frames are 16-bit signed
   logic signed [          15:0] frame_col_q;
+  logic signed [          17:0] right_q;  // last input column before clipping
   logic        [          15:0] row_first_q;
   logic        [          15:0] row_last_q;
+  logic        [          15:0] col_first_q;
+  logic        [          15:0] col_last_q;
   logic        [           7:0] records_q;
 
   assign extend_row = pool3 && (tile_q != '0);
@@ -169,27 +179,32 @@ module cmb_cmdproc_seq
   logic signed [17:0] carry_offset;  // K - S - pad
   logic signed [17:0] halo_offset;  // K - 1 - pad
   logic signed [17:0] last_row;
+  logic signed [17:0] last_col;
 
   assign carry_offset = 18'($signed(right_halo));
   assign halo_offset  = 18'(ksize) - 18'(pad) - 18'sd1;
   assign last_row     = $signed({2'b00, desc.in_h}) - 18'sd1;
+  assign last_col     = $signed({2'b00, desc.in_w}) - 18'sd1;
 
   // Rows and columns times the stride
   logic signed [17:0] row_scaled;
   logic signed [17:0] col_scaled;
   logic signed [17:0] next_scaled;
   logic signed [17:0] end_scaled;
+  logic signed [17:0] end_col_scaled;
 
-  assign row_scaled  = {2'b00, out_row_q} << stride2;
-  assign col_scaled  = {2'b00, out_col_q} << stride2;
-  assign next_scaled = {2'b00, next_row_q} << stride2;
-  assign end_scaled  = {2'b00, end_row_q} << stride2;
+  assign row_scaled     = {2'b00, out_row_q} << stride2;
+  assign col_scaled     = {2'b00, out_col_q} << stride2;
+  assign next_scaled    = {2'b00, next_row_q} << stride2;
+  assign end_scaled     = {2'b00, end_row_q} << stride2;
+  assign end_col_scaled = {2'b00, end_col_q} << stride2;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       out_row_q   <= '0;
       out_col_q   <= '0;
       end_row_q   <= '0;
+      end_col_q   <= '0;
       body_rows_q <= '0;
       body_cols_q <= '0;
       rows_q      <= '0;
@@ -198,8 +213,11 @@ module cmb_cmdproc_seq
       bottom_q    <= '0;
       frame_row_q <= '0;
       frame_col_q <= '0;
+      right_q     <= '0;
       row_first_q <= '0;
       row_last_q  <= '0;
+      col_first_q <= '0;
+      col_last_q  <= '0;
       records_q   <= '0;
     end else begin
       unique case (load_state_q)
@@ -210,13 +228,25 @@ module cmb_cmdproc_seq
           body_rows_q <= (next_row_q > desc.out_h) ? 8'(desc.out_h - tile_row_q) : desc.tile_h;
           body_cols_q <= (next_col_q > desc.out_w) ? 8'(desc.out_w - strip_col_q) : desc.tile_w;
           end_row_q   <= ((next_row_q > desc.out_h) ? desc.out_h : next_row_q) - 16'd1;
+          end_col_q   <= ((next_col_q > desc.out_w) ? desc.out_w : next_col_q) - 16'd1;
+          // An FC layer is one unit of one output position, whatever its tile fields hold.
+          if (is_fc) begin
+            body_rows_q <= 8'd1;
+            body_cols_q <= 8'd1;
+            end_row_q   <= '0;
+            end_col_q   <= '0;
+          end
         end
         // input rows the tile reads, before clipping
         LD_SPAN: begin
           rows_q      <= body_rows_q + 8'(extend_row);
           cols_q      <= body_cols_q + 8'(extend_col);
           frame_col_q <= 16'(col_scaled - 18'(pad));
-          if (carry) begin
+          right_q     <= end_col_scaled + halo_offset;
+          if (is_fc) begin
+            top_q    <= 18'sd0;
+            bottom_q <= last_row;
+          end else if (carry) begin
             top_q    <= (tile_q == '0) ? 18'sd0 : row_scaled + carry_offset;
             bottom_q <= last_tile ? last_row : next_scaled + carry_offset - 18'sd1;
           end else begin
@@ -224,7 +254,8 @@ module cmb_cmdproc_seq
             bottom_q <= end_scaled + halo_offset;
           end
           unique case (desc.ctrl.pool)
-            POOL_2X2: records_q <= body_rows_q >> 1;
+            // A strip of one column under 2x2 pooling has no output strip.
+            POOL_2X2: records_q <= (body_cols_q < 8'd2) ? '0 : body_rows_q >> 1;
             POOL_3X3: records_q <= 8'((9'(body_rows_q) + 9'd1) >> 1);
             default:  records_q <= body_rows_q;
           endcase
@@ -234,6 +265,8 @@ module cmb_cmdproc_seq
           frame_row_q <= top_q[15:0];
           row_first_q <= top_q[17] ? '0 : (top_q[16] ? '1 : top_q[15:0]);
           row_last_q  <= (bottom_q > last_row) ? last_row[15:0] : bottom_q[15:0];
+          col_first_q <= frame_col_q[15] ? '0 : frame_col_q;
+          col_last_q  <= (right_q > last_col) ? last_col[15:0] : right_q[15:0];
         end
         default: ;
       endcase
@@ -271,10 +304,22 @@ module cmb_cmdproc_seq
   logic eload_done;
   logic store_done;
 
-  assign wload_done = done_valid && (done.kind == JOB_WLOAD);
-  assign eload_done = done_valid && (done.kind == JOB_ELOAD);
-  assign store_done = done_valid && (done.kind == JOB_ESTORE);
+  // Dones count only while a layer runs, because the merge sequencer's jobs complete on the
+  // same port.
+  logic layer_done_valid;
+
+  assign layer_done_valid = done_valid && (state_q != SQ_IDLE);
+  assign wload_done       = layer_done_valid && (done.kind == JOB_WLOAD);
+  assign eload_done       = layer_done_valid
+                            && ((done.kind == JOB_ELOAD) || (done.kind == JOB_DLOAD));
+  assign store_done       = layer_done_valid && (done.kind == JOB_ESTORE);
+  // The layer also waits for its last fire done, which can come after the last store is written.
+  logic last_store;
+  logic stored_all_q;
+
   assign last_store = store_done && final_store_q && (stores_q == 2'd1);
+  assign finish     = (state_q == SQ_RUN) && (last_store || stored_all_q)
+                      && (!fire_busy_q || fire.done);
 
   // ISSUE
   // Weights go first, then stores ahead of loads, because fire's records wait for their store
@@ -300,9 +345,16 @@ module cmb_cmdproc_seq
   assign issue_store = port_free && want_store;
   assign issue_load = port_free && want_load && !issue_weights && !issue_params && !want_store;
 
-  assign issue_tile = !stop && (state_q == SQ_RUN) && !units_given_q && !dispatch_busy_q
+  // Only fire reads the parameters, so dispatch starts once the weights are in and the
+  // parameter load overlaps the first work units.
+  logic weights_in;
+  logic params_in;
+
+  assign weights_in = (state_q == SQ_PARAMS) || (state_q == SQ_PARAMS_WAIT) || (state_q == SQ_RUN);
+  assign params_in  = (state_q == SQ_RUN);
+  assign issue_tile = !stop && weights_in && !units_given_q && !dispatch_busy_q
                       && buffer_loaded_q[dispatch_buffer_q] && !half_busy_q[dispatch_half_q];
-  assign issue_fire = !stop && !fire_busy_q && half_dispatched_q[fire_half_q]
+  assign issue_fire = !stop && params_in && !fire_busy_q && half_dispatched_q[fire_half_q]
                       && !half_firing_q[fire_half_q];
 
   // JOBS
@@ -345,6 +397,17 @@ module cmb_cmdproc_seq
       next_job.addr           = out_region_addr;
       next_job.records        = store_records;
       next_job.first_of_layer = store_first;
+    end else if (dense) begin
+      next_job.kind           = JOB_DLOAD;
+      next_job.addr           = dense_addr;
+      next_job.row_first      = row_first_q;
+      next_job.row_last       = row_last_q;
+      next_job.col_first      = col_first_q;
+      next_job.col_last       = col_last_q;
+      next_job.frame_row      = frame_row_q;
+      next_job.frame_col      = frame_col_q;
+      next_job.buf_bank       = load_bank;
+      next_job.buf_banks_log2 = desc.ibuf_banks_log2;
     end else begin
       next_job.kind           = JOB_ELOAD;
       next_job.addr           = in_ptab_addr;
@@ -357,7 +420,7 @@ module cmb_cmdproc_seq
       next_job.rows           = desc.in_h;
       next_job.frame_row      = frame_row_q;
       next_job.frame_col      = frame_col_q;
-      next_job.left_band      = (pad != '0);
+      next_job.left_band      = (pad != '0) || pool3;
       next_job.right_band     = !right_halo[3] && (right_halo != '0);
       next_job.buf_bank       = load_bank;
       next_job.buf_banks_log2 = desc.ibuf_banks_log2;
@@ -485,7 +548,7 @@ module cmb_cmdproc_seq
     end else begin
       // weight sub-banks
       if ((state_q == SQ_WEIGHTS) && !stop) wsub_busy_q[desc.weight_sub] <= 1'b1;
-      if (last_store) wsub_busy_q <= '0;
+      if (finish) wsub_busy_q <= '0;
 
       // input buffers
       if (issue_load) begin
@@ -560,6 +623,7 @@ module cmb_cmdproc_seq
       fire_half_q       <= 1'b0;
       store_half_q      <= 1'b0;
       final_store_q     <= 1'b0;
+      stored_all_q      <= 1'b0;
       layer_done        <= 1'b0;
     end else begin
       layer_done <= 1'b0;
@@ -584,6 +648,7 @@ module cmb_cmdproc_seq
             fire_half_q       <= 1'b0;
             store_half_q      <= 1'b0;
             final_store_q     <= 1'b0;
+            stored_all_q      <= 1'b0;
             load_state_q      <= LD_ROWS;
             state_q           <= SQ_WEIGHTS;
           end
@@ -599,7 +664,8 @@ module cmb_cmdproc_seq
         end
         SQ_PARAMS_WAIT: if (wload_done) state_q <= SQ_RUN;
         SQ_RUN: begin
-          if (last_store) begin
+          if (last_store) stored_all_q <= 1'b1;
+          if (finish) begin
             layer_done <= 1'b1;
             state_q    <= SQ_IDLE;
           end

@@ -40,6 +40,9 @@ module cmb_cmdproc_chk
     input logic          [       2:0] irq_status,
     input logic          [       2:0] irq_enable,
     input logic                       layer_running,
+    input logic                       merge_running,
+    input logic                       merge_done,
+    input logic          [       2:0] job_sources,     // command fetch, layer and merge sequencers
     input logic                       layer_complete,
     input logic                       busy,
     input logic                       halted,
@@ -88,6 +91,19 @@ module cmb_cmdproc_chk
   a_job_known :
   assert property (job_valid |-> !$isunknown(job));
 
+  a_one_job_source :
+  assert property ($onehot0(job_sources));
+
+  // MERGE
+  a_merge_jobs_in_merge :
+  assert property (job_sources[2] |-> merge_running || dma_stop);
+
+  a_merge_done_in_merge :
+  assert property (merge_done |-> merge_running);
+
+  a_no_layer_jobs_in_merge :
+  assert property (merge_running |-> !tile_valid && !fire_valid && !job_sources[1]);
+
   // FLUSH
   a_flush_when_idle :
   assert property (flush |-> dma_idle);
@@ -131,12 +147,14 @@ module cmb_cmdproc_chk
   a_two_stores :
   assert property (job_take && (job.kind == JOB_ESTORE) |-> dma_open_q[JOB_ESTORE] < 2'd2);
 
-  // A load or store is offered only when its engine has room, so that it never blocks the port.
+  // The layer sequencer offers a load or store only when its engine has room, so that it never
+  // blocks the port for the other jobs of the layer.
   a_load_offer :
-  assert property (job_valid && (job.kind == JOB_ELOAD) |-> dma_open_q[JOB_ELOAD] == '0);
+  assert property (job_sources[1] && (job.kind inside {JOB_ELOAD, JOB_DLOAD})
+                   |-> (dma_open_q[JOB_ELOAD] == '0) && (dma_open_q[JOB_DLOAD] == '0));
 
   a_store_offer :
-  assert property (job_valid && (job.kind == JOB_ESTORE) |-> dma_open_q[JOB_ESTORE] < 2'd2);
+  assert property (job_sources[1] && (job.kind == JOB_ESTORE) |-> dma_open_q[JOB_ESTORE] < 2'd2);
 
   a_done_of_open_job :
   assert property (done_valid |-> dma_open_q[done_kind] != '0);
@@ -170,9 +188,14 @@ module cmb_cmdproc_chk
   logic       tile_last_slice_q;
   logic       job_buffer;
   logic       tile_buffer;
+  logic       load_take;
+  logic       load_done;
 
   assign job_buffer  = (job.buf_bank != desc.ibuf_bank);
   assign tile_buffer = (tile_job.buf_bank != desc.ibuf_bank);
+  // The merge sequencer loads into its own buffers, so only layer loads are followed.
+  assign load_take   = job_take && job_sources[1] && (job.kind inside {JOB_ELOAD, JOB_DLOAD});
+  assign load_done   = done_valid && !merge_running && (done_kind inside {JOB_ELOAD, JOB_DLOAD});
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -182,11 +205,11 @@ module cmb_cmdproc_chk
       tile_buffer_q     <= 1'b0;
       tile_last_slice_q <= 1'b0;
     end else begin
-      if (job_take && (job.kind == JOB_ELOAD)) begin
+      if (load_take) begin
         buffer_busy_q[job_buffer] <= 1'b1;
         eload_buffer_q            <= job_buffer;
       end
-      if (done_valid && (done_kind == JOB_ELOAD)) buffer_loaded_q[eload_buffer_q] <= 1'b1;
+      if (load_done) buffer_loaded_q[eload_buffer_q] <= 1'b1;
       if (tile_take) begin
         tile_buffer_q     <= tile_buffer;
         tile_last_slice_q <= (16'(tile_job.slice) + 16'd1 == 16'(geom.slices));
@@ -199,10 +222,21 @@ module cmb_cmdproc_chk
   end
 
   a_load_into_free_buffer :
-  assert property (job_take && (job.kind == JOB_ELOAD) |-> !buffer_busy_q[job_buffer]);
+  assert property (load_take |-> !buffer_busy_q[job_buffer]);
 
+  // The job carries the event count of the load, so it is offered only after the load's done.
   a_dispatch_loaded_buffer :
-  assert property (tile_take |-> buffer_loaded_q[tile_buffer]);
+  assert property (tile_valid |-> buffer_loaded_q[tile_buffer]);
+
+  logic [1:0] loaded_before_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) loaded_before_q <= '0;
+    else loaded_before_q <= buffer_loaded_q;
+  end
+
+  a_offer_after_load_done :
+  assert property ($rose(tile_valid) |-> loaded_before_q[tile_buffer]);
 
   // ACCUMULATOR HALVES, FIRE AND STORE ORDER
   // A half is held from its unit's tile job to that unit's fire done. Units alternate halves
@@ -212,6 +246,9 @@ module cmb_cmdproc_chk
   logic       tile_half_q;  // half of the next tile job
   logic       fire_half_q;  // half of the next fire job
   logic [1:0] fire_lead_q;  // fire jobs taken ahead of their stores
+  logic       layer_store_take;
+
+  assign layer_store_take = job_take && job_sources[1] && (job.kind == JOB_ESTORE);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -232,7 +269,7 @@ module cmb_cmdproc_chk
         half_held_q[fire_job.half]       <= 1'b0;
         half_dispatched_q[fire_job.half] <= 1'b0;
       end
-      fire_lead_q <= fire_lead_q + 2'(fire_take) - 2'(job_take && (job.kind == JOB_ESTORE));
+      fire_lead_q <= fire_lead_q + 2'(fire_take) - 2'(layer_store_take);
     end
   end
 
@@ -249,7 +286,7 @@ module cmb_cmdproc_chk
   assert property (fire_take |-> half_dispatched_q[fire_job.half]);
 
   a_store_after_fire_job :
-  assert property (job_take && (job.kind == JOB_ESTORE) |-> fire_lead_q != '0);
+  assert property (layer_store_take |-> fire_lead_q != '0);
 
   a_fire_lead :
   assert property (fire_lead_q <= 2'd2);
@@ -321,6 +358,9 @@ bind cmb_cmdproc cmb_cmdproc_chk u_cmb_cmdproc_chk (
     .irq_status    (u_regs.irq_status_q),
     .irq_enable    (u_regs.irq_enable_q),
     .layer_running (state_q == CP_RUN),
+    .merge_running (state_q == CP_MERGE),
+    .merge_done    (merge_done),
+    .job_sources   ({merge_job_valid, seq_job_valid, fetch_valid_q}),
     .layer_complete(layer_complete),
     .busy          (busy),
     .halted        (halted),

@@ -1,13 +1,15 @@
 // Dispatcher model: takes tile jobs, issues their events as counter pulses and reports done.
+// Several events may issue in one cycle, as in PW mode.
 // The model keeps its state in variables updated in order within the clocked process.
 /* verilator lint_off BLKSEQ */
 module cmdproc_disp_model
   import cmb_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
-    input logic            flush,
-          cmb_tile_if.disp tile
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  flush,
+           cmb_tile_if.disp       tile,
+    output logic            [8:0] stage_macs  // stands in for the stager's FC entry count
 );
 
   typedef struct {
@@ -19,9 +21,10 @@ module cmdproc_disp_model
   // SETTINGS
   int unsigned ready_percent = 60;
   int unsigned max_delay = 10;
+  int unsigned max_per_cycle = 4;  // event issues in one cycle
 
   // LOG AND TOTALS
-  tile_entry_t log_q              [$];
+  tile_entry_t log_q                                           [$];
   longint      cycle;
   longint      sum_events;
   longint      sum_macs;
@@ -37,20 +40,26 @@ module cmdproc_disp_model
     sum_weight = 0;
   endfunction
 
+  function automatic int imin(input int a, input int b);
+    return (a < b) ? a : b;
+  endfunction
+
   logic        busy;
   int          events_left;
   int          delay;
   logic        ready_q;
   logic        done_q;
-  logic        event_q;
+  logic [ 4:0] event_q;
   logic [15:0] macs_q;
+  logic [ 8:0] stage_q;
   logic        hazard_q;
   logic        input_q;
   logic        weight_q;
 
   assign tile.job_ready         = ready_q;
   assign tile.done              = done_q;
-  assign tile.stat_events       = 5'(event_q);
+  assign tile.stat_events       = event_q;
+  assign stage_macs             = stage_q;
   assign tile.stat_macs         = macs_q;
   assign tile.stat_stall_hazard = hazard_q;
   assign tile.stat_stall_input  = input_q;
@@ -58,16 +67,18 @@ module cmdproc_disp_model
 
   always @(posedge clk) begin
     logic        done_next;
-    logic        event_next;
+    logic [ 4:0] event_next;
     logic [15:0] macs_next;
+    logic [ 8:0] stage_next;
     logic        hazard_next;
     logic        input_next;
     logic        weight_next;
 
     cycle++;
     done_next   = 1'b0;
-    event_next  = 1'b0;
+    event_next  = '0;
     macs_next   = '0;
+    stage_next  = '0;
     hazard_next = 1'b0;
     input_next  = 1'b0;
     weight_next = 1'b0;
@@ -85,10 +96,12 @@ module cmdproc_disp_model
         hazard_next = ($urandom_range(9) == 0);
         input_next  = ($urandom_range(9) == 0);
         weight_next = ($urandom_range(9) == 0);
+        // entry counts come on their own, in cycles with or without an issue
+        if ($urandom_range(3) == 0) stage_next = 9'($urandom_range(0, 288));
         if (events_left > 0) begin
-          event_next = 1'b1;
+          event_next = 5'(imin($urandom_range(1, max_per_cycle), events_left));
           macs_next  = 16'($urandom_range(0, 576));
-          events_left--;
+          events_left -= int'(event_next);
         end else if (delay > 0) begin
           delay--;
         end else begin
@@ -97,7 +110,7 @@ module cmdproc_disp_model
           if (log_q.size() > 0) log_q[$].done_cycle = cycle + 1;
         end
         sum_events += longint'(event_next);
-        sum_macs += longint'(macs_next);
+        sum_macs += longint'(macs_next) + longint'(stage_next);
         sum_hazard += longint'(hazard_next);
         sum_input += longint'(input_next);
         sum_weight += longint'(weight_next);
@@ -108,6 +121,7 @@ module cmdproc_disp_model
     done_q   <= done_next;
     event_q  <= event_next;
     macs_q   <= macs_next;
+    stage_q  <= stage_next;
     hazard_q <= hazard_next;
     input_q  <= input_next;
     weight_q <= weight_next;

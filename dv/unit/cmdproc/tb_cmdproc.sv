@@ -110,39 +110,45 @@ module tb_cmdproc;
   cmb_dma_ctl_if dma ();
   cmb_tile_if tile ();
   cmb_fire_if fire ();
-  cmb_desc_t desc;
-  cmb_geom_t geom;
-  logic      flush;
-  logic      irq;
-  logic      store_active;
+  cmb_merge_if merge ();
+  cmb_desc_t       desc;
+  cmb_geom_t       geom;
+  logic            flush;
+  logic            irq;
+  logic            store_active;
+  logic            fire_records;
+  logic      [8:0] stage_macs;
 
   cmb_cmdproc dut (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .apb  (apb),
-      .dma  (dma),
-      .tile (tile),
-      .fire (fire),
-      .desc (desc),
-      .geom (geom),
-      .flush(flush),
-      .irq  (irq)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .apb       (apb),
+      .dma       (dma),
+      .tile      (tile),
+      .fire      (fire),
+      .merge     (merge),
+      .stage_macs(stage_macs),
+      .desc      (desc),
+      .geom      (geom),
+      .flush     (flush),
+      .irq       (irq)
   );
 
   cmdproc_dma_model u_dma (
       .clk          (clk),
       .rst_n        (rst_n),
       .flush        (flush),
-      .store_release(fire.done),
+      .store_release(fire_records),
       .store_active (store_active),
       .dma          (dma)
   );
 
   cmdproc_disp_model u_disp (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .flush(flush),
-      .tile (tile)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .flush     (flush),
+      .tile      (tile),
+      .stage_macs(stage_macs)
   );
 
   cmdproc_fire_model u_fire (
@@ -150,6 +156,7 @@ module tb_cmdproc;
       .rst_n       (rst_n),
       .flush       (flush),
       .store_active(store_active),
+      .records_out (fire_records),
       .fire        (fire)
   );
 
@@ -272,6 +279,7 @@ module tb_cmdproc;
     u_dma.flushes_busy = 0;
     u_disp.log_q.delete();
     u_fire.log_q.delete();
+    dut.u_merge.clear_totals();
     @(negedge clk);
   endtask
 
@@ -288,6 +296,7 @@ module tb_cmdproc;
     int          pool_avg;
     int          chan_major;
     int          in_dense;
+    int          in_chan_major;
     int          relu6;
     int          in_w;
     int          in_h;
@@ -314,6 +323,12 @@ module tb_cmdproc;
     int          param_base;
     int          weight_words;
     int          param_words;
+    int          blocks;
+    int          block_channels;
+    int          fc_ptr_base;
+    int          fc_entry_base;
+    longint      fc_inputs;
+    logic [39:0] dense_addr;
     logic [39:0] weight_addr;
     logic [39:0] param_addr;
     logic [39:0] in_ptab;
@@ -338,6 +353,7 @@ module tb_cmdproc;
     l.pool_avg = 0;
     l.chan_major = 0;
     l.in_dense = 0;
+    l.in_chan_major = 0;
     l.relu6 = 0;
     l.in_w = 12;
     l.in_h = 10;
@@ -364,6 +380,12 @@ module tb_cmdproc;
     l.param_base = 128;
     l.weight_words = 16;
     l.param_words = 1;
+    l.blocks = 0;
+    l.block_channels = 0;
+    l.fc_ptr_base = 0;
+    l.fc_entry_base = 0;
+    l.fc_inputs = 0;
+    l.dense_addr = 40'h07_0000_0000;
     l.weight_addr = 40'h03_0000_0000;
     l.param_addr = 40'h03_0001_0000;
     l.in_ptab = 40'h04_0000_0000;
@@ -375,6 +397,53 @@ module tb_cmdproc;
     return l;
   endfunction
 
+  // A 12x10 1x1 layer of 160 channels in three groups of five PEs, two strips of 6x4 tiles
+  function automatic layer_t pw_layer();
+    layer_t l;
+    l          = base_layer();
+    l.mode     = 1;
+    l.k        = 1;
+    l.pad      = 0;
+    l.carry    = 0;
+    l.out_c    = 160;
+    l.tile_w   = 6;
+    l.tile_h   = 4;
+    l.ge       = 3;
+    l.gg       = 5;
+    l.pf       = 32;
+    l.in_band  = 0;
+    l.out_band = 0;
+    return l;
+  endfunction
+
+  // An FC layer of 100 neurons on an 8x4 input in two storage strips
+  function automatic layer_t fc_layer();
+    layer_t l;
+    l               = base_layer();
+    l.mode          = 3;
+    l.k             = 1;
+    l.pad           = 0;
+    l.carry         = 0;
+    l.in_w          = 8;
+    l.in_h          = 4;
+    l.out_c         = 100;
+    l.out_w         = 1;
+    l.out_h         = 1;
+    l.tile_w        = 0;
+    l.tile_h        = 0;
+    l.in_strip_w    = 4;
+    l.in_join       = 2;
+    l.in_band       = 1;
+    l.out_band      = 0;
+    l.fc_inputs     = 400;
+    l.fc_ptr_base   = 0;
+    l.fc_entry_base = 50;
+    l.weight_words  = 120;
+    l.param_base    = 128;
+    l.param_words   = 9;
+    return l;
+  endfunction
+
   typedef logic [31:0] words_t[32];
 
   function automatic words_t pack_layer(input layer_t l);
@@ -383,7 +452,7 @@ module tb_cmdproc;
     w[0]  = 32'(l.mode) | (32'(l.k) << 2) | (32'(l.s2) << 5) | (32'(l.pad) << 6)
             | (32'(l.carry) << 8) | (32'(l.int4) << 9) | (32'(l.act) << 10) | (32'(l.pool) << 12)
             | (32'(l.pool_avg) << 14) | (32'(l.chan_major) << 15) | (32'(l.in_dense) << 16)
-            | (32'(l.relu6) << 24);
+            | (32'(l.in_chan_major) << 17) | (32'(l.relu6) << 24);
     w[2] = 32'(l.in_w) | (32'(l.in_h) << 16);
     w[3] = 32'(l.in_c) | (32'(l.out_c) << 16);
     w[4] = 32'(l.out_w) | (32'(l.out_h) << 16);
@@ -392,6 +461,7 @@ module tb_cmdproc;
     w[6]  = 32'(l.in_strip_w) | (32'(l.in_band) << 12) | (32'(l.in_join) << 16)
             | (32'(l.in_slices) << 24);
     w[7] = 32'(l.out_band);
+    w[8] = 32'(l.block_channels) | (32'(l.blocks) << 16);
     w[10] = 32'(l.ibuf_bank) | (32'(l.ibuf_log2) << 5) | (32'(l.ring_bank) << 8)
             | (32'(l.ring_log2) << 13);
     w[11] = 32'(l.weight_sub) | (32'(l.weight_base) << 8) | (32'(l.param_base) << 16);
@@ -407,6 +477,10 @@ module tb_cmdproc;
     w[21] = l.out_region[31:0];
     w[22] = 32'(l.out_region[39:32]);
     w[23] = l.out_region_bytes;
+    w[24] = l.dense_addr[31:0];
+    w[25] = 32'(l.dense_addr[39:32]);
+    w[28] = 32'(l.fc_ptr_base) | (32'(l.fc_entry_base) << 8);
+    w[29] = 32'(l.fc_inputs);
     if (l.poke_word >= 0) w[l.poke_word] = w[l.poke_word] | l.poke_value;
     return w;
   endfunction
@@ -495,25 +569,48 @@ module tb_cmdproc;
     return (a > b) ? a : b;
   endfunction
 
+  function automatic longint imax64(input longint a, input longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Output-channel slices of a layer
+  function automatic int layer_slices(input layer_t l);
+    if (l.mode == 3) return 1;
+    if (l.mode == 1) return cdiv(l.out_c, l.gg * l.pf);
+    return cdiv(l.out_c, 576);
+  endfunction
+
+  // Filter groups of a slice's tile jobs
+  function automatic int slice_groups(input layer_t l, input int slice);
+    if (l.mode == 1 || l.mode == 3) return 1;
+    return cdiv(imin(576, l.out_c - 576 * slice), 64);
+  endfunction
+
   function automatic cmb_geom_t expect_geom(input layer_t l);
     cmb_geom_t g;
     int        rows;
+    int        cols;
     int        slices;
     g             = '0;
     g.passes      = (l.k == 5) ? 4 : (l.k == 7) ? 9 : 1;
     g.passes_x    = (l.k == 5) ? 2 : (l.k == 7) ? 3 : 1;
-    slices        = cdiv(l.out_c, 576);
+    slices        = layer_slices(l);
     g.slices      = 8'(slices);
-    g.groups      = 4'(imin(9, cdiv(l.out_c, 64)));
-    g.groups_last = 4'(cdiv(l.out_c - 576 * (slices - 1), 64));
-    g.tile_w3     = 6'(cdiv(l.tile_w, 3));
+    g.groups      = 4'((l.mode == 0 || l.mode == 2) ? imin(9, cdiv(l.out_c, 64)) : 1);
+    g.groups_last = 4'(slice_groups(l, slices - 1));
     rows          = l.tile_h + ((l.pool == 2) ? 1 : 0);
-    g.group_words = 5'(cdiv(rows, 3) * cdiv(l.tile_w, 3));
-    g.strips      = 16'(cdiv(l.out_w, l.tile_w));
-    g.tiles       = 16'(cdiv(l.out_h, l.tile_h));
+    cols          = l.tile_w + ((l.pool == 2) ? 1 : 0);
+    g.tile_w3     = 6'(cdiv(cols, 3));
+    g.group_words = 5'(cdiv(rows, 3) * cdiv(cols, 3));
+    g.strips      = 16'((l.mode == 3) ? 1 : cdiv(l.out_w, l.tile_w));
+    g.tiles       = 16'((l.mode == 3) ? 1 : cdiv(l.out_h, l.tile_h));
     g.pooled_h    = 16'((l.pool == 1) ? l.out_h / 2 : (l.pool == 2) ? cdiv(l.out_h, 2) : l.out_h);
     g.pooled_w    = 16'((l.pool == 1) ? l.out_w / 2 : (l.pool == 2) ? cdiv(l.out_w, 2) : l.out_w);
     g.in_strips   = 16'(cdiv(l.in_w, l.in_strip_w));
+    // storage strips of the output list, ceil(pooled width / output strip width)
+    if (l.mode == 3) g.out_strips = 16'd1;
+    else if (l.pool == 0) g.out_strips = g.strips;
+    else g.out_strips = 16'(cdiv(int'(g.pooled_w), l.tile_w / 2));
     return g;
   endfunction
 
@@ -544,6 +641,8 @@ module tb_cmdproc;
   endfunction
 
   typedef struct {
+    logic [7:0]    param_base;
+    logic [15:0]   param_words;
     cmb_dma_job_t  dma_q[$];
     int            unit_tile[$];  // input tile index of each work unit
     cmb_tile_job_t tile_q[$];
@@ -559,17 +658,15 @@ module tb_cmdproc;
     int strips;
     int tiles;
     int slices;
-    int g9;
-    int glast;
     int unit;
     int itile;
     int right_halo;
+    bit fc;
+    fc         = (l.mode == 3);
     s          = l.s2 ? 2 : 1;
-    strips     = cdiv(l.out_w, l.tile_w);
-    tiles      = cdiv(l.out_h, l.tile_h);
-    slices     = cdiv(l.out_c, 576);
-    g9         = imin(9, cdiv(l.out_c, 64));
-    glast      = cdiv(l.out_c - 576 * (slices - 1), 64);
+    strips     = fc ? 1 : cdiv(l.out_w, l.tile_w);
+    tiles      = fc ? 1 : cdiv(l.out_h, l.tile_h);
+    slices     = layer_slices(l);
     right_halo = l.k - 1 - l.pad - (s - 1);
 
     j          = '0;
@@ -586,8 +683,8 @@ module tb_cmdproc;
     j.kind = JOB_WLOAD;
     j.addr = l.weight_addr;
     j.words = 16'(l.weight_words);
-    j.image_pes = 5'd16;
-    j.copies = 3'd1;
+    j.image_pes = 5'((l.mode == 1) ? l.gg : 16);
+    j.copies = 3'((l.mode == 1) ? l.ge : 1);
     j.sub = l.weight_sub[0];
     j.dst_addr = 8'(l.weight_base);
     e.dma_q.push_back(j);
@@ -595,6 +692,8 @@ module tb_cmdproc;
     j.words = 16'(l.param_words);
     j.dst_addr = 8'(l.param_base);
     e.dma_q.push_back(j);
+    e.param_base  = 8'(l.param_base);
+    e.param_words = 16'(l.param_words);
 
     unit  = 0;
     itile = 0;
@@ -617,13 +716,18 @@ module tb_cmdproc;
         // verilator lint_on UNUSEDSIGNAL
         ext_r   = (l.pool == 2 && t > 0) ? 1 : 0;
         ext_c   = (l.pool == 2 && sj > 0) ? 1 : 0;
-        body_r  = imin(l.tile_h, l.out_h - t * l.tile_h);
-        body_c  = imin(l.tile_w, l.out_w - sj * l.tile_w);
-        out_row = t * l.tile_h - ext_r;
-        out_col = sj * l.tile_w - ext_c;
+        body_r  = fc ? 1 : imin(l.tile_h, l.out_h - t * l.tile_h);
+        body_c  = fc ? 1 : imin(l.tile_w, l.out_w - sj * l.tile_w);
+        out_row = fc ? 0 : t * l.tile_h - ext_r;
+        out_col = fc ? 0 : sj * l.tile_w - ext_c;
         rows    = body_r + ext_r;
         cols    = body_c + ext_c;
-        if (l.carry) begin
+        if (fc) begin
+          // the whole input list in one tile
+          frame_row = 0;
+          first     = 0;
+          last      = l.in_h - 1;
+        end else if (l.carry) begin
           // a tile that owns no input row gets the empty range where its rows would start
           first = -1;
           last  = -1;
@@ -639,22 +743,29 @@ module tb_cmdproc;
           first     = imax(0, frame_row);
           last      = imin(l.in_h - 1, (out_row + rows - 1) * s - l.pad + l.k - 1);
         end
-        bank             = l.ibuf_bank + ((itile % 2) ? (1 << l.ibuf_log2) : 0);
+        bank = l.ibuf_bank + ((itile % 2) ? (1 << l.ibuf_log2) : 0);
 
-        j                = '0;
-        j.kind           = JOB_ELOAD;
-        j.addr           = l.in_ptab;
+        j    = '0;
+        if (l.in_dense) begin
+          j.kind      = JOB_DLOAD;
+          j.addr      = l.dense_addr;
+          j.col_first = 16'(imax(0, out_col * s - l.pad));
+          j.col_last  = 16'(imin(l.in_w - 1, (out_col + cols - 1) * s - l.pad + l.k - 1));
+        end else begin
+          j.kind        = JOB_ELOAD;
+          j.addr        = l.in_ptab;
+          j.strip_first = 16'(sj * l.in_join);
+          j.strip_join  = 4'(l.in_join);
+          j.strips      = 16'(cdiv(l.in_w, l.in_strip_w));
+          j.slices      = 8'(l.in_slices);
+          j.rows        = 16'(l.in_h);
+          j.left_band   = (l.pad > 0) || (l.pool == 2);
+          j.right_band  = (right_halo > 0);
+        end
         j.row_first      = 16'(first);
         j.row_last       = 16'(last);
-        j.strip_first    = 16'(sj * l.in_join);
-        j.strip_join     = 4'(l.in_join);
-        j.strips         = 16'(cdiv(l.in_w, l.in_strip_w));
-        j.slices         = 8'(l.in_slices);
-        j.rows           = 16'(l.in_h);
         j.frame_row      = 16'(frame_row);
         j.frame_col      = 16'(out_col * s - l.pad);
-        j.left_band      = (l.pad > 0);
-        j.right_band     = (right_halo > 0);
         j.buf_bank       = 5'(bank);
         j.buf_banks_log2 = 3'(l.ibuf_log2);
         e.dma_q.push_back(j);
@@ -672,7 +783,7 @@ module tb_cmdproc;
           tj.rows           = 8'(rows);
           tj.cols           = 8'(cols);
           tj.slice          = 8'(sl);
-          tj.groups         = 4'((sl == slices - 1) ? glast : g9);
+          tj.groups         = 4'(slice_groups(l, sl));
           tj.spill          = l.carry && (t != tiles - 1);
           e.tile_q.push_back(tj);
           e.unit_tile.push_back(itile);
@@ -684,14 +795,16 @@ module tb_cmdproc;
           fj.rows    = 8'(rows);
           fj.cols    = 8'(cols);
           fj.slice   = 8'(sl);
-          fj.groups  = 4'((sl == slices - 1) ? glast : g9);
+          fj.groups  = 4'(slice_groups(l, sl));
           fj.strip   = 16'(sj);
           e.fire_q.push_back(fj);
 
-          j                = '0;
-          j.kind           = JOB_ESTORE;
-          j.addr           = l.out_region;
-          j.records        = 8'(pooled_rows(l, t * l.tile_h, body_r));
+          j      = '0;
+          j.kind = JOB_ESTORE;
+          j.addr = l.out_region;
+          if (fc) j.records = 8'd1;
+          else if (l.pool == 1 && body_c < 2) j.records = 8'd0;
+          else j.records = 8'(pooled_rows(l, t * l.tile_h, body_r));
           j.first_of_layer = (unit == 0);
           e.dma_q.push_back(j);
           unit++;
@@ -708,6 +821,8 @@ module tb_cmdproc;
   // Units that found their half, or a store slot, still held by the unit two back.
   int half_waits;
   int store_waits;
+  // Tile jobs given while the layer's parameters were still loading
+  int early_tiles;
 
   // Compares the logs of one layer with the model; job tags are the DUT's own choice. Jobs of
   // one kind keep their order, while jobs of different kinds overlap within these rules:
@@ -752,6 +867,29 @@ module tb_cmdproc;
         x.tag = got[i].tag;
         if (got[i] !== x) begin
           check(0, $sformatf("DMA job %0d of kind %0d: got %p, expected %p", i, k, got[i], x));
+        end
+      end
+    end
+
+    // dispatch waits for the weights only, fire for the parameters too
+    for (int i = dma_from; i < u_dma.log_q.size(); i++) begin
+      if (u_dma.log_q[i].job.kind == JOB_WLOAD) begin
+        bit params;
+        params = (u_dma.log_q[i].job.dst_addr == e.param_base) && (u_dma.log_q[i].job.words
+                                                                     == e.param_words);
+        foreach (u_disp.log_q[u]) begin
+          if (!params) begin
+            check(u_disp.log_q[u].cycle > u_dma.log_q[i].done_cycle, $sformatf(
+                  "tile job %0d before the weights were loaded", u));
+          end else if (u_disp.log_q[u].cycle < u_dma.log_q[i].done_cycle) begin
+            early_tiles++;
+          end
+        end
+        if (params) begin
+          foreach (u_fire.log_q[u]) begin
+            check(u_fire.log_q[u].cycle > u_dma.log_q[i].done_cycle, $sformatf(
+                  "fire job %0d before the parameters were loaded", u));
+          end
         end
       end
     end
@@ -862,7 +1000,9 @@ module tb_cmdproc;
     fetch_cycle = (u_dma.log_q.size() > dma_from) ? u_dma.log_q[dma_from].cycle : 0;
     expect_reg(R_LAST_TAG, 32'(tag), "LAST_TAG after the layer");
     expect_reg(R_CNT_LAYERS, layers_before + 1, "CNT_LAYERS");
-    expect_reg(R_CNT_CYCLES, 32'(u_dma.last_store_done_cycle - fetch_cycle + 1), "CNT_CYCLES");
+    // the layer completes once its last store and its last fire are done
+    expect_reg(R_CNT_CYCLES, 32'(imax64(u_dma.last_store_done_cycle, u_fire.last_done_cycle)
+                                 - fetch_cycle + 1), "CNT_CYCLES");
     expect_reg(R_CNT_EVENTS, 32'(u_disp.sum_events), "CNT_EVENTS");
     expect_reg(R_CNT_MACS_LO, u_disp.sum_macs[31:0], "CNT_MACS_LO");
     rd(R_CNT_MACS_HI, macs_hi);
@@ -1202,6 +1342,8 @@ module tb_cmdproc;
 
   function automatic void desc_cases(ref desc_case_t cases[$]);
     layer_t b;
+    layer_t p;
+    layer_t f;
     layer_t l;
     b   = base_layer();
     // mode, kernel, stride, padding, pooling, activation and reserved fields
@@ -1436,19 +1578,167 @@ module tb_cmdproc;
     l.in_strip_w = 5;
     l.in_slices = 0;
     add_case(cases, "order and groups", l, ERR_DESC_ORDER);
-    // modes that pass the checks but are not built
-    l = b;
-    l.mode = 1;
-    l.k = 1;
-    l.pad = 0;
-    l.carry = 0;
+    // PW limits
+    p   = pw_layer();
+    l   = p;
+    l.k = 3;
+    add_case(cases, "PW kernel 3", l, ERR_DESC_MODE);
+    l = p;
+    l.pad = 1;
+    add_case(cases, "PW padding 1", l, ERR_DESC_MODE);
+    l = p;
+    l.s2 = 1;
+    add_case(cases, "PW stride 2 with the stride-1 size", l, ERR_DESC_SHAPE);
+    l = p;
+    l.ge = 1;
+    l.tile_w = 6;
+    l.tile_h = 5;
+    add_case(cases, "PW tile of 30 positions for one group", l, ERR_DESC_ACC);
+    l = p;
+    l.ge = 1;
+    l.tile_w = 6;
+    l.tile_h = 6;
+    l.pool = 1;
+    add_case(cases, "PW 9 pooling windows for one group", l, ERR_DESC_ACC);
+    l = p;
+    l.ge = 1;
+    l.gg = 8;
+    l.tile_w = 6;
+    l.tile_h = 4;
+    l.pool = 2;
+    add_case(cases, "PW 3x3 pooling tile of 5 x 7 positions", l, ERR_DESC_ACC);
+    l = p;
+    l.s2 = 1;
+    l.in_w = 130;
+    l.out_w = 65;
+    l.out_h = 5;
+    l.tile_w = 65;
+    l.tile_h = 1;
+    l.in_strip_w = 130;
+    l.ge = 4;
+    l.gg = 4;
+    l.pf = 8;
+    add_case(cases, "PW stride-2 tile of 129 columns", l, ERR_DESC_TILE);
+    l = p;
+    l.in_strip_w = 12;
+    add_case(cases, "PW strip width", l, ERR_DESC_STRIP);
+    l = p;
     l.ge = 1;
     l.gg = 16;
-    l.pf = 4;
-    l.in_band = 0;
-    l.out_w = 12;
-    l.out_h = 10;
-    add_case(cases, "PW layer", l, ERR_DESC_MODE);
+    l.pf = 36;
+    l.out_c = 576;
+    l.tile_h = 4;
+    l.tile_w = 6;
+    l.ring_log2 = 0;
+    add_case(cases, "PW ring shorter than a row of 576 channels", l, ERR_DESC_BUFFER);
+    l = p;
+    l.chan_major = 1;
+    add_case(cases, "PW channel-major with three groups", l, ERR_DESC_ORDER);
+    l = p;
+    l.ge = 0;
+    add_case(cases, "PW E of zero", l, ERR_DESC_GROUPS);
+    l = p;
+    l.ge = 5;
+    l.gg = 2;
+    add_case(cases, "PW E of 5", l, ERR_DESC_GROUPS);
+    l = p;
+    l.gg = 0;
+    add_case(cases, "PW G of zero", l, ERR_DESC_GROUPS);
+    l = p;
+    l.pf = 0;
+    add_case(cases, "PW F of zero", l, ERR_DESC_GROUPS);
+    l = p;
+    l.ge = 1;
+    l.pf = 37;
+    add_case(cases, "PW F of 37", l, ERR_DESC_GROUPS);
+    l = p;
+    l.gg = 1;
+    l.pf = 1;
+    l.ge = 1;
+    l.out_c = 300;
+    add_case(cases, "PW 300 slices", l, ERR_DESC_GROUPS);
+    l = p;
+    l.pad = 1;
+    l.out_w = 11;
+    add_case(cases, "PW mode and shape", l, ERR_DESC_MODE);
+    l = p;
+    l.ge = 1;
+    l.tile_h = 5;
+    l.in_strip_w = 12;
+    add_case(cases, "PW capacity and strip", l, ERR_DESC_ACC);
+    // FC limits
+    f = fc_layer();
+    l = f;
+    l.s2 = 1;
+    add_case(cases, "FC stride 2", l, ERR_DESC_MODE);
+    l = f;
+    l.pool = 1;
+    add_case(cases, "FC with pooling", l, ERR_DESC_MODE);
+    l = f;
+    l.carry = 1;
+    add_case(cases, "FC with carry", l, ERR_DESC_MODE);
+    l = f;
+    l.in_dense = 1;
+    add_case(cases, "FC on dense input", l, ERR_DESC_MODE);
+    l = f;
+    l.pad = 1;
+    add_case(cases, "FC padding 1", l, ERR_DESC_MODE);
+    l = f;
+    l.out_w = 2;
+    add_case(cases, "FC out_w of 2", l, ERR_DESC_SHAPE);
+    l = f;
+    l.out_h = 0;
+    add_case(cases, "FC out_h of 0", l, ERR_DESC_SHAPE);
+    l = f;
+    l.fc_inputs = 0;
+    add_case(cases, "FC no inputs", l, ERR_DESC_SHAPE);
+    l = f;
+    l.in_h = 33;
+    add_case(cases, "FC input of 33 rows", l, ERR_DESC_TILE);
+    l = f;
+    l.in_w = 129;
+    l.in_strip_w = 65;
+    add_case(cases, "FC input of 129 columns", l, ERR_DESC_TILE);
+    l = f;
+    l.in_join = 3;
+    add_case(cases, "FC join past the list", l, ERR_DESC_STRIP);
+    l = f;
+    l.in_strip_w = 3;
+    add_case(cases, "FC join short of the width", l, ERR_DESC_STRIP);
+    l = f;
+    l.in_strip_w = 0;
+    add_case(cases, "FC strip width zero", l, ERR_DESC_STRIP);
+    l = f;
+    l.in_band = 3;
+    add_case(cases, "FC strips narrower than two bands", l, ERR_DESC_STRIP);
+    l = f;
+    l.fc_ptr_base = 250;
+    l.fc_inputs = 49;
+    add_case(cases, "FC pointer words past word 255", l, ERR_DESC_WEIGHTS);
+    l = f;
+    l.fc_inputs = 64'h1_0000;
+    add_case(cases, "FC 65536 inputs", l, ERR_DESC_WEIGHTS);
+    l = f;
+    l.out_c = 4096;
+    l.ring_log2 = 1;
+    add_case(cases, "FC ring shorter than 4096 neurons", l, ERR_DESC_BUFFER);
+    l = f;
+    l.in_slices = 0;
+    add_case(cases, "FC in_slices zero", l, ERR_DESC_GROUPS);
+    l = f;
+    l.in_h = 33;
+    l.in_join = 3;
+    add_case(cases, "FC frame and strip", l, ERR_DESC_TILE);
+    l = f;
+    l.fc_inputs = 0;
+    l.in_w = 129;
+    add_case(cases, "FC shape and frame", l, ERR_DESC_SHAPE);
+    // reserved bits that were missed once
+    l = b;
+    l.poke_word = 8;
+    l.poke_value = 32'h0000_8000;
+    add_case(cases, "reserved bits of word 8", l, ERR_DESC_MODE);
+    // modes and features that pass the checks but are not built
     l = b;
     l.mode = 2;
     l.carry = 0;
@@ -1456,26 +1746,35 @@ module tb_cmdproc;
     l.ring_bank = 20;
     add_case(cases, "DW layer", l, ERR_DESC_MODE);
     l = b;
-    l.in_dense = 1;
-    add_case(cases, "dense input", l, ERR_DESC_MODE);
-    l = b;
-    l.poke_word = 8;
-    l.poke_value = 32'h0001_0010;
+    l.blocks = 2;
+    l.block_channels = 8;
     add_case(cases, "streamed weights", l, ERR_DESC_MODE);
+    // A channel-major row takes 128 x (1 + 1 + 1) words, over a one-bank ring of 256. The
+    // row-major rule asks for only ceil(6 x 128 / 8) + 3 = 99 words.
     l = b;
-    l.mode = 1;
-    l.k = 1;
-    l.pad = 0;
-    l.carry = 0;
+    l.chan_major = 1;
+    l.out_c = 128;
+    l.ring_log2 = 0;
+    add_case(cases, "channel-major row over the ring", l, ERR_DESC_BUFFER);
+    l = p;
     l.ge = 2;
     l.gg = 8;
     l.pf = 4;
     l.pool = 2;
     l.tile_h = 2;
-    l.in_band = 0;
-    l.out_w = 12;
-    l.out_h = 10;
+    l.in_band = 1;
     add_case(cases, "PW with 3x3 pooling and two groups", l, ERR_DESC_ORDER);
+    // 3x3 pooling moves the input tile of a later strip S columns left
+    l = p;
+    l.ge = 1;
+    l.pool = 2;
+    l.tile_h = 2;
+    add_case(cases, "PW 3x3 pooling in two strips without a band", l, ERR_DESC_STRIP);
+    l = b;
+    l.carry = 0;
+    l.tile_h = 4;
+    l.pool = 2;
+    add_case(cases, "3x3 pooling in two strips with a band of pad", l, ERR_DESC_STRIP);
   endfunction
 
   task automatic t_desc_errors();
@@ -1483,7 +1782,6 @@ module tb_cmdproc;
     int                slot;
     int                dma_from;
     logic       [39:0] addr;
-    words_t            w;
     begin_test("desc_errors");
     do_reset();
     ring_init(RING_ADDR, 16);
@@ -1505,22 +1803,6 @@ module tb_cmdproc;
     check_eq(u_dma.flushes, cases.size(), "one flush per descriptor error");
     check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
 
-    // merge descriptors: a bad op is refused, a good one is not built
-    foreach (w[i]) w[i] = '0;
-    w[0] = 32'h3;
-    w[1] = 32'h0008_0008;
-    w[2] = 32'd64;
-    w[3] = 32'h0100_0008;
-    place_words(DESC_AREA, w, 4);
-    push_cmd(OP_MERGE, 16'h0E01, DESC_AREA, slot);
-    expect_halt(slot, ERR_DESC_MERGE, CHAN_NONE, '0, "merge with op 3");
-    check_eq(u_dma.log_q[u_dma.log_q.size()-1].job.beats, 4, "merge descriptor beats");
-    clear_error(slot, "merge with op 3");
-    w[0] = 32'h0;
-    place_words(DESC_AREA + 40'h80, w, 4);
-    push_cmd(OP_MERGE, 16'h0E02, DESC_AREA + 40'h80, slot);
-    expect_halt(slot, ERR_DESC_MODE, CHAN_NONE, '0, "merge not built");
-    clear_error(slot, "merge not built");
     push_cmd(OP_BARRIER, 16'h0E03, '0, slot);
     wait_tail(ring_head, 2000);
     expect_reg(R_LAST_TAG, 32'h0E03, "a clean command after the errors");
@@ -1536,6 +1818,7 @@ module tb_cmdproc;
     early_dispatches = 0;
     half_waits       = 0;
     store_waits      = 0;
+    early_tiles      = 0;
     ring_init(RING_ADDR, 8);
     wr(R_CTRL, CTRL_ENABLE);
 
@@ -1555,7 +1838,7 @@ module tb_cmdproc;
     l.weight_sub = 1;
     run_layer(l, 16'h1002, DESC_AREA + 40'h100);
 
-    // halo tiles, two slices, 2x2 pooling, two storage strips per consumer strip
+    // halo tiles, two slices, two storage strips per consumer strip, 2x2 pooling
     l = base_layer();
     l.carry = 0;
     l.in_w = 8;
@@ -1574,20 +1857,127 @@ module tb_cmdproc;
     l.in_slices = 3;
     run_layer(l, 16'h1003, DESC_AREA + 40'h200);
 
+    // PW: three slices of 160 channels, weights multicast to three groups, INT4 weights
+    l = pw_layer();
+    l.out_c = 400;
+    l.int4 = 1;
+    run_layer(l, 16'h1011, DESC_AREA + 40'h500);
+
+    // PW at stride 2 in three strips, two groups of eight PEs, slices of 32 channels
+    l = pw_layer();
+    l.s2 = 1;
+    l.in_w = 18;
+    l.in_h = 9;
+    l.out_w = 9;
+    l.out_h = 5;
+    l.tile_w = 3;
+    l.tile_h = 2;
+    l.in_strip_w = 6;
+    l.ge = 2;
+    l.gg = 8;
+    l.pf = 4;
+    l.out_c = 70;
+    l.weight_sub = 1;
+    run_layer(l, 16'h1012, DESC_AREA + 40'h600);
+
+    // PW with carry tiles, one group of sixteen PEs
+    l = pw_layer();
+    l.carry = 1;
+    l.tile_h = 3;
+    l.tile_w = 6;
+    l.ge = 1;
+    l.gg = 16;
+    l.pf = 36;
+    l.out_c = 500;
+    l.ring_log2 = 3;
+    l.ring_bank = 16;
+    run_layer(l, 16'h1013, DESC_AREA + 40'h700);
+
+    // FC on a list of two storage strips and two slices
+    l = fc_layer();
+    l.in_slices = 2;
+    run_layer(l, 16'h1014, DESC_AREA + 40'h800);
+
+    // FC on one strip of one row, with tile fields that are not read
+    l = fc_layer();
+    l.in_w = 20;
+    l.in_h = 1;
+    l.in_strip_w = 20;
+    l.in_join = 1;
+    l.tile_w = 7;
+    l.tile_h = 5;
+    l.out_c = 4096;
+    l.ring_log2 = 3;
+    l.ring_bank = 16;
+    l.weight_sub = 1;
+    run_layer(l, 16'h1015, DESC_AREA + 40'h900);
+
+    // INT4 CONV weights
+    l = base_layer();
+    l.int4 = 1;
+    run_layer(l, 16'h1016, DESC_AREA + 40'hA00);
+
+    // dense input, clipped at the left and right edges
+    l = base_layer();
+    l.in_dense = 1;
+    l.in_strip_w = 5;
+    l.in_band = 0;
+    run_layer(l, 16'h1017, DESC_AREA + 40'hB00);
+
+    // channel-major output of a CONV layer in two slices, an FC layer and a PW layer
+    l = base_layer();
+    l.carry = 0;
+    l.chan_major = 1;
+    l.out_c = 640;
+    l.ring_log2 = 3;
+    l.ring_bank = 16;
+    run_layer(l, 16'h1018, DESC_AREA + 40'hC00);
+    l = fc_layer();
+    l.chan_major = 1;
+    run_layer(l, 16'h101C, DESC_AREA + 40'h1000);
+    l = pw_layer();
+    l.ge = 1;
+    l.chan_major = 1;
+    run_layer(l, 16'h101D, DESC_AREA + 40'h1100);
+
+    // 2x2 pooling with a last strip of one column, which stores nothing
+    l = base_layer();
+    l.carry = 0;
+    l.in_w = 9;
+    l.out_w = 9;
+    l.tile_w = 4;
+    l.tile_h = 2;
+    l.in_strip_w = 4;
+    l.pool = 1;
+    run_layer(l, 16'h101B, DESC_AREA + 40'hF00);
+
+    // PW with 2x2 pooling dealt by windows, and with 3x3 pooling in one group
+    l = pw_layer();
+    l.pool = 1;
+    l.tile_h = 2;
+    run_layer(l, 16'h1019, DESC_AREA + 40'hD00);
+    l = pw_layer();
+    l.pool = 2;
+    l.ge = 1;
+    l.tile_h = 2;
+    l.tile_w = 6;
+    l.in_band = 1;
+    run_layer(l, 16'h101A, DESC_AREA + 40'hE00);
+
     // 5x5 halo tiles with 3x3 pooling, whose tiles overlap by a row and a column
     l = base_layer();
     l.carry = 0;
     l.k = 5;
     l.pad = 2;
-    l.in_w = 10;
+    l.in_w = 16;
     l.in_h = 11;
-    l.out_w = 10;
+    l.out_w = 16;
     l.out_h = 11;
-    l.tile_w = 4;
+    l.tile_w = 6;
     l.tile_h = 4;
     l.pool = 2;
-    l.in_strip_w = 4;
-    l.in_band = 2;
+    l.in_strip_w = 6;
+    l.in_band = 3;
     l.weight_words = 64;
     l.ibuf_bank = 4;
     l.ibuf_log2 = 0;
@@ -1623,6 +2013,7 @@ module tb_cmdproc;
     // the layers above overlap loads with dispatch, and dispatch with fire
     check(prefetched_loads > 0, "no input load was issued ahead of the previous tile's dispatch");
     check(early_dispatches > 0, "no tile job was given ahead of the previous unit's fire");
+    check(early_tiles > 0, "no tile job was given while the parameters were loading");
 
     // counters hold their values across a command that is not a layer
     for (int i = 0; i < NUM_REGS; i++) begin
@@ -1876,6 +2267,242 @@ module tb_cmdproc;
     end_test();
   endtask
 
+  // MERGE
+  localparam logic [39:0] MERGE_AREA = 40'h08_0000_0000;
+
+  // Descriptor words read by the merge sequencer model: op, number of loads, events per load
+  function automatic words_t merge_words(input int op, input int loads, input int events);
+    words_t w;
+    foreach (w[i]) w[i] = '0;
+    w[0] = 32'(op);
+    w[1] = 32'(loads);
+    w[2] = 32'(events);
+    return w;
+  endfunction
+
+  // Runs a merge to its completion and checks its jobs, its retirement and the counters.
+  task automatic run_merge(input int loads, input int events, input logic [15:0] tag,
+                           input logic [39:0] addr);
+    int            slot;
+    int            dma_from;
+    longint        fetch_cycle;
+    logic   [31:0] layers_before;
+    logic   [31:0] macs_hi;
+    place_words(addr, merge_words(0, loads, events), 4);
+    rd(R_CNT_LAYERS, layers_before);
+    u_disp.log_q.delete();
+    u_fire.log_q.delete();
+    u_disp.clear_totals();
+    u_fire.sum_output = 0;
+    dut.u_merge.clear_totals();
+    dma_from   = u_dma.log_q.size();
+    push_cmd(OP_MERGE, tag, addr, slot);
+    wait_tail((slot + 1) % ring_size, 200000);
+
+    // the command fetch, then the merge's own jobs in order: descriptor, loads, store
+    check_eq(u_dma.log_q.size() - dma_from, 3 + loads, "DMA jobs of the merge");
+    if (u_dma.log_q.size() - dma_from == 3 + loads) begin
+      check(
+          u_dma.log_q[dma_from].job.kind == JOB_FETCH
+            && u_dma.log_q[dma_from].job.addr == slot_addr(
+          slot), "command fetch of the merge");
+      check(
+          u_dma.log_q[dma_from+1].job.kind == JOB_FETCH
+            && u_dma.log_q[dma_from+1].job.addr == addr
+            && u_dma.log_q[dma_from+1].job.beats == 8'd4,
+          "merge descriptor fetch");
+      for (int i = 0; i < loads; i++) begin
+        check(u_dma.log_q[dma_from+2+i].job.kind == JOB_ELOAD, $sformatf("merge load %0d", i));
+      end
+      check(u_dma.log_q[dma_from+2+loads].job.kind == JOB_DSTORE, "merge store");
+      check_eq(dut.u_merge.jobs_q.size(), 2 + loads, "jobs the merge sequencer saw taken");
+      foreach (dut.u_merge.jobs_q[i]) begin
+        check(dut.u_merge.jobs_q[i] === u_dma.log_q[dma_from+1+i].job, $sformatf(
+              "merge job %0d reached the DMA changed", i));
+      end
+    end
+    check_eq(u_disp.log_q.size() + u_fire.log_q.size(), 0, "tile or fire jobs in a merge");
+
+    fetch_cycle = u_dma.log_q[dma_from].cycle;
+    expect_reg(R_LAST_TAG, 32'(tag), "LAST_TAG after the merge");
+    expect_reg(R_CNT_LAYERS, layers_before + 1, "CNT_LAYERS after the merge");
+    expect_reg(R_CNT_CYCLES, 32'(dut.u_merge.done_cycle - fetch_cycle + 1), "merge CNT_CYCLES");
+    expect_reg(R_CNT_EVENTS, 32'(dut.u_merge.sum_events), "merge CNT_EVENTS");
+    expect_reg(R_CNT_MACS_LO, 32'(dut.u_merge.sum_macs), "merge CNT_MACS_LO");
+    rd(R_CNT_MACS_HI, macs_hi);
+    check_eq(macs_hi, 0, "merge CNT_MACS_HI");
+    expect_reg(R_CNT_STALL_INPUT, 32'(dut.u_merge.sum_input), "merge CNT_STALL_INPUT");
+    expect_reg(R_CNT_STALL_OUTPUT, 32'(dut.u_merge.sum_output), "merge CNT_STALL_OUTPUT");
+    expect_reg(R_CNT_STALL_HAZARD, 0, "merge CNT_STALL_HAZARD");
+    expect_reg(R_CNT_STALL_WEIGHT, 0, "merge CNT_STALL_WEIGHT");
+    if (loads > 0 && events > 0) check(dut.u_merge.sum_events > 0, "the merge issued no events");
+  endtask
+
+  task automatic t_merge();
+    int          slot;
+    int          taken;
+    int          loads;
+    logic [31:0] data;
+    logic [31:0] counters[NUM_REGS];
+    begin_test("merge");
+    do_reset();
+    ring_init(RING_ADDR, 8);
+    wr(R_CTRL, CTRL_ENABLE);
+
+    // merges around a layer, in either order, with no barrier between them
+    run_merge(3, 40, 16'h7001, MERGE_AREA);
+    run_layer(pw_layer(), 16'h7002, DESC_AREA);
+    run_merge(1, 200, 16'h7003, MERGE_AREA + 40'h100);
+    run_merge(0, 0, 16'h7004, MERGE_AREA + 40'h200);
+    check_eq(dut.u_merge.starts, 3, "merge starts");
+
+    // counters hold across a BARRIER after a merge
+    run_merge(2, 30, 16'h7005, MERGE_AREA);
+    for (int i = 0; i < NUM_REGS; i++) begin
+      if (REG_ADDR[i] >= R_CNT_CYCLES) rd(REG_ADDR[i], counters[i]);
+    end
+    push_cmd(OP_BARRIER, 16'h7006, '0, slot);
+    wait_tail(ring_head, 2000);
+    for (int i = 0; i < NUM_REGS; i++) begin
+      if (REG_ADDR[i] >= R_CNT_CYCLES)
+        expect_reg(REG_ADDR[i], counters[i], "counter after a BARRIER that follows a merge");
+    end
+
+    // a descriptor the merge sequencer refuses halts the ring with its code
+    place_words(MERGE_AREA + 40'h300, merge_words(3, 2, 10), 4);
+    push_cmd(OP_MERGE, 16'h7007, MERGE_AREA + 40'h300, slot);
+    expect_halt(slot, ERR_DESC_MERGE, CHAN_NONE, '0, "merge descriptor refused");
+    expect_reg(R_LAST_TAG, 32'h7006, "LAST_TAG after a refused merge");
+    check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
+    clear_error(slot, "merge descriptor refused");
+
+    // an AXI error in the second load of a merge
+    u_dma.arm_error(JOB_ELOAD, 1, ERR_AXI_DECERR, CHAN_EVT_RD, 40'h12_3456_7890);
+    place_words(MERGE_AREA + 40'h400, merge_words(0, 4, 10), 4);
+    push_cmd(OP_MERGE, 16'h7008, MERGE_AREA + 40'h400, slot);
+    expect_halt(slot, ERR_AXI_DECERR, CHAN_EVT_RD, 40'h12_3456_7890, "merge load DECERR");
+    check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
+    clear_error(slot, "merge load DECERR");
+
+    // abort in the middle of a merge drops it and the commands behind it
+    place_words(MERGE_AREA + 40'h500, merge_words(0, 15, 400), 4);
+    void'(put_cmd(OP_MERGE, 16'h7009, MERGE_AREA + 40'h500));
+    void'(put_cmd(OP_INTERRUPT, 16'h700A, '0));
+    dut.u_merge.clear_totals();
+    wr(R_RING_HEAD, 32'(ring_head));
+    for (int i = 0; i < 20000 && dut.u_merge.jobs_q.size() < 3; i++) @(negedge clk);
+    check(dut.u_merge.jobs_q.size() >= 3, "the merge never reached its loads");
+    wr(R_CTRL, CTRL_ENABLE | CTRL_ABORT);
+    wait_status(ST_BUSY | ST_ABORTING, 0, 2000);
+    taken = dut.u_merge.jobs_q.size();
+    expect_reg(R_RING_TAIL, 32'(ring_head), "RING_TAIL after a merge abort");
+    rd(R_IRQ_STATUS, data);
+    check_eq(data & (IRQ_ABORTED | IRQ_CMD), IRQ_ABORTED,
+             "IRQ_STATUS after a merge abort, with the INTERRUPT behind it dropped");
+    expect_reg(R_LAST_TAG, 32'h7006, "LAST_TAG after a merge abort");
+    check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
+    repeat (100) @(negedge clk);
+    check_eq(dut.u_merge.jobs_q.size(), taken, "merge jobs after the abort");
+    loads = 0;
+    foreach (dut.u_merge.jobs_q[i]) if (dut.u_merge.jobs_q[i].kind == JOB_ELOAD) loads++;
+    check(loads < 15, "the aborted merge ran all its loads");
+
+    // the ring runs clean after re-enabling
+    wr(R_IRQ_STATUS, 32'h7);
+    wr(R_CTRL, CTRL_ENABLE);
+    run_merge(2, 20, 16'h700B, MERGE_AREA);
+    run_layer(fc_layer(), 16'h700C, DESC_AREA + 40'h100);
+    end_test();
+  endtask
+
+  // Errors and aborts in PW, FC and dense-input layers
+  task automatic t_mode_errors();
+    layer_t l;
+    int     slot;
+    int     tiles;
+    begin_test("mode_errors");
+    do_reset();
+    ring_init(RING_ADDR, 8);
+    wr(R_CTRL, CTRL_ENABLE);
+
+    // the only input load of an FC layer fails
+    l = fc_layer();
+    place_words(DESC_AREA, pack_layer(l), 8);
+    u_dma.arm_error(JOB_ELOAD, 0, ERR_AXI_SLVERR, CHAN_PTR_RD, 40'h00_0000_4440);
+    push_cmd(OP_LAYER, 16'h8001, DESC_AREA, slot);
+    expect_halt(slot, ERR_AXI_SLVERR, CHAN_PTR_RD, 40'h00_0000_4440, "FC load SLVERR");
+    check_eq(u_disp.log_q.size(), 0, "FC tile job after its failed load");
+    check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
+    clear_error(slot, "FC load SLVERR");
+
+    // fire finds a bad multiplier in the FC unit
+    u_fire.arm_error(0);
+    push_cmd(OP_LAYER, 16'h8002, DESC_AREA, slot);
+    expect_halt(slot, ERR_PARAM, CHAN_NONE, '0, "FC parameter error");
+    clear_error(slot, "FC parameter error");
+
+    // the second dense load of a CONV layer fails
+    l = base_layer();
+    l.in_dense = 1;
+    l.in_strip_w = 5;
+    l.in_band = 0;
+    place_words(DESC_AREA + 40'h300, pack_layer(l), 8);
+    u_disp.log_q.delete();
+    u_dma.arm_error(JOB_DLOAD, 1, ERR_AXI_SLVERR, CHAN_DENSE_RD, 40'h07_0000_0100);
+    push_cmd(OP_LAYER, 16'h8008, DESC_AREA + 40'h300, slot);
+    expect_halt(slot, ERR_AXI_SLVERR, CHAN_DENSE_RD, 40'h07_0000_0100, "dense load SLVERR");
+    check(u_disp.log_q.size() <= 1, "a tile job for the tile whose dense load failed");
+    check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
+    clear_error(slot, "dense load SLVERR");
+
+    // the weight load of a PW layer fails
+    u_disp.log_q.delete();
+    u_fire.log_q.delete();
+    l = pw_layer();
+    place_words(DESC_AREA + 40'h100, pack_layer(l), 8);
+    u_dma.arm_error(JOB_WLOAD, 0, ERR_AXI_DECERR, CHAN_WEIGHT, 40'h03_0000_0000);
+    push_cmd(OP_LAYER, 16'h8003, DESC_AREA + 40'h100, slot);
+    expect_halt(slot, ERR_AXI_DECERR, CHAN_WEIGHT, 40'h03_0000_0000, "PW weight DECERR");
+    check_eq(u_disp.log_q.size(), 0, "PW tile job after its failed weight load");
+    clear_error(slot, "PW weight DECERR");
+
+    // abort a PW layer of three slices after its first units
+    l.out_c = 400;
+    place_words(DESC_AREA + 40'h200, pack_layer(l), 8);
+    void'(put_cmd(OP_LAYER, 16'h8004, DESC_AREA + 40'h200));
+    wr(R_RING_HEAD, 32'(ring_head));
+    for (int i = 0; i < 20000 && u_disp.log_q.size() < 3; i++) @(negedge clk);
+    check(u_disp.log_q.size() >= 3, "the PW layer never reached its third unit");
+    wr(R_CTRL, CTRL_ENABLE | CTRL_ABORT);
+    wait_status(ST_BUSY | ST_ABORTING, 0, 2000);
+    tiles = u_disp.log_q.size();
+    expect_reg(R_RING_TAIL, 32'(ring_head), "RING_TAIL after a PW abort");
+    check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
+    repeat (100) @(negedge clk);
+    check_eq(u_disp.log_q.size(), tiles, "tile jobs after the abort");
+
+    // an abort while the FC unit is in fire, then the ring runs clean
+    wr(R_IRQ_STATUS, 32'h7);
+    wr(R_CTRL, CTRL_ENABLE);
+    u_fire.max_delay = 400;
+    u_fire.log_q.delete();
+    void'(put_cmd(OP_LAYER, 16'h8005, DESC_AREA));
+    wr(R_RING_HEAD, 32'(ring_head));
+    for (int i = 0; i < 20000 && u_fire.log_q.size() < 1; i++) @(negedge clk);
+    check(u_fire.log_q.size() == 1, "the FC unit never reached fire");
+    wr(R_CTRL, CTRL_ENABLE | CTRL_ABORT);
+    wait_status(ST_BUSY | ST_ABORTING, 0, 2000);
+    expect_reg(R_RING_TAIL, 32'(ring_head), "RING_TAIL after an FC abort");
+    u_fire.max_delay = 10;
+    wr(R_IRQ_STATUS, 32'h7);
+    wr(R_CTRL, CTRL_ENABLE);
+    u_disp.log_q.delete();
+    u_fire.log_q.delete();
+    run_layer(pw_layer(), 16'h8006, DESC_AREA + 40'h100);
+    run_layer(fc_layer(), 16'h8007, DESC_AREA);
+    end_test();
+  endtask
+
   // MAIN
   string only;
   string skip;
@@ -1906,6 +2533,8 @@ module tb_cmdproc;
     if (selected("disable")) t_disable();
     if (selected("w1c_collision")) t_w1c_collision();
     if (selected("fire_error")) t_fire_error();
+    if (selected("merge")) t_merge();
+    if (selected("mode_errors")) t_mode_errors();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "cmdproc unit tests failed");
