@@ -76,6 +76,7 @@ CHAN_DENSE_RD = 4
 CHAN_EVT_WR = 8
 CHAN_PTR_WR = 9
 CHAN_DENSE_WR = 10
+CHAN_NONE = 0xF
 
 RESP_SLVERR = 2
 RESP_DECERR = 3
@@ -441,6 +442,28 @@ def read_list(memory, layout, table):
     return codes
 
 
+def dense_image(codes, row_stride, pixel_bytes, background=None):
+    """HWC bytes of a dense tensor, written over a background that fills the unused bytes."""
+    height, width, channels = codes.shape
+    image = bytearray(background if background is not None else bytes(height * row_stride))
+    for y in range(height):
+        for x in range(width):
+            offset = y * row_stride + x * pixel_bytes
+            image[offset:offset + channels] = bytes(int(v) & 0xFF for v in codes[y, x])
+    return bytes(image)
+
+
+def read_dense(memory, desc):
+    """The input tensor of a dense-input layer. Bytes of channels at or above in_c are ignored."""
+    codes = np.zeros((desc.in_h, desc.in_w, desc.in_c), dtype=np.int64)
+    for y in range(desc.in_h):
+        row = memory.read(desc.dense_addr + y * desc.dense_row_stride, desc.in_w * desc.dense_pixel_bytes)
+        for x in range(desc.in_w):
+            pixel = row[x * desc.dense_pixel_bytes:x * desc.dense_pixel_bytes + desc.in_c]
+            codes[y, x, :] = [v - 256 if v >= 128 else v for v in pixel]
+    return codes
+
+
 # DRAM IMAGE
 class Memory:
     """Sparse byte image of DRAM, kept as 16-byte lines."""
@@ -598,10 +621,14 @@ class LayerDesc:
 
     @property
     def strips(self):
+        if self.mode == MODE_FC:
+            return 1
         return ceil_div(self.out_w, self.tile_w)
 
     @property
     def tiles(self):
+        if self.mode == MODE_FC:
+            return 1
         return ceil_div(self.out_h, self.tile_h)
 
     @property
@@ -652,6 +679,8 @@ class LayerDesc:
 
     def input_rows(self, tile):
         """Absolute input rows of a tile, before clipping to the layer."""
+        if self.mode == MODE_FC:
+            return 0, self.in_h - 1
         k, s, p = self.ksize, self.stride, self.pad
         first_out = tile * self.tile_h
         rows_out = min(self.tile_h, self.out_h - first_out)
@@ -666,12 +695,46 @@ class LayerDesc:
         return owners[0], owners[-1]
 
     def input_cols(self, strip):
+        if self.mode == MODE_FC:
+            return 0, self.in_join * self.in_strip_w - 1
         first_out = strip * self.tile_w
         cols_out = min(self.tile_w, self.out_w - first_out)
         left = first_out * self.stride - self.pad
         if self.pool == POOL_3X3 and first_out > 0:
             left -= self.stride
         return left, (first_out + cols_out - 1) * self.stride - self.pad + self.ksize - 1
+
+    def output_rows(self, tile):
+        """Conv output rows whose sums a tile's issues update, as a half-open range."""
+        first_out = tile * self.tile_h
+        if self.carry:
+            return first_out, min(first_out + 2 * self.tile_h, self.out_h)
+        top = first_out - 1 if self.pool == POOL_3X3 and first_out > 0 else first_out
+        return top, min(first_out + self.tile_h, self.out_h)
+
+    def output_cols(self, strip):
+        first_out = strip * self.tile_w
+        left = first_out - 1 if self.pool == POOL_3X3 and first_out > 0 else first_out
+        return left, min(first_out + self.tile_w, self.out_w)
+
+    def owned_rows(self, tile):
+        """Input rows a tile loads, clipped to the layer."""
+        top, bottom = self.input_rows(tile)
+        return max(top, 0), min(bottom, self.in_h - 1) + 1
+
+    def pass_taps(self, index):
+        """Kernel rows (or columns) of 3x3 pass row index."""
+        if self.mode != MODE_CONV:
+            return list(range(self.ksize))
+        return [3 * index + m for m in range(3) if 3 * index + m < self.ksize]
+
+    def issue_groups(self):
+        """Issues per event and pass, and the filters they hold in all."""
+        if self.mode == MODE_CONV:
+            return sum(self.groups_in_slice(s) for s in range(self.slices)), self.out_c
+        if self.mode == MODE_PW:
+            return self.slices, self.out_c
+        return 1, 1
 
     # PACKING
     def words(self):
@@ -724,7 +787,7 @@ class LayerDesc:
 
     def reserved_clear(self):
         words = self.words()
-        masks = {0: 0x00FE0000, 1: 0xFFFFFFFF, 5: 0xC0000000, 6: 0x00F0C000, 7: 0xFFFFFFFC,
+        masks = {0: 0x00FC0000, 1: 0xFFFFFFFF, 5: 0xC0000000, 6: 0x00F0C000, 7: 0xFFFFFFFC,
                  8: 0xFF00F000, 9: 0xFFFFFFFF, 10: 0xFFFF0000, 11: 0xFF0000FE, 14: 0xFFFFFF00,
                  16: 0xFFFFFF00, 18: 0xFFFFFF00, 20: 0xFFFFFF00, 22: 0xFFFFFF00, 25: 0xFFFFFF00,
                  28: 0xFFFF0000, 30: 0xFFFFFFFF, 31: 0xFFFFFFFF}
@@ -736,7 +799,9 @@ class LayerDesc:
             return False
         if self.act not in (ACT_NONE, ACT_RELU, ACT_RELU6) or self.pool not in (POOL_NONE, POOL_2X2, POOL_3X3):
             return False
-        if self.int4 and self.mode == MODE_FC:
+        if self.mode == MODE_FC and (self.int4 or self.stride2 or self.pool or self.carry or self.in_dense):
+            return False
+        if self.mode == MODE_DW and (self.int4 or self.in_dense):
             return False
         if self.act == ACT_RELU6 and self.relu6_code == 0:
             return False
@@ -745,10 +810,15 @@ class LayerDesc:
         return self.reserved_clear()
 
     def check_shape(self):
+        if self.in_c > 4096 or self.out_c > 4096:
+            return False
         if self.mode == MODE_FC:
-            return self.out_c > 0 and self.fc_inputs > 0
+            sizes = (self.in_w, self.in_h, self.in_c, self.out_c, self.fc_inputs)
+            return min(sizes) > 0 and self.out_w == 1 and self.out_h == 1
         sizes = (self.in_w, self.in_h, self.in_c, self.out_c, self.out_w, self.out_h, self.tile_w, self.tile_h)
         if min(sizes) == 0:
+            return False
+        if self.mode == MODE_DW and self.out_c != self.in_c:
             return False
         k, s, p = self.ksize, self.stride, self.pad
         if self.in_h + 2 * p < k or self.in_w + 2 * p < k:
@@ -757,16 +827,16 @@ class LayerDesc:
                 and self.out_w == (self.in_w + 2 * p - k) // s + 1)
 
     def accumulator_words(self):
+        extra = 1 if self.pool == POOL_3X3 else 0
         if self.mode in (MODE_CONV, MODE_DW):
-            rows = self.tile_h + (1 if self.pool == POOL_3X3 else 0)
-            per_group = ceil_div(rows, 3) * ceil_div(self.tile_w, 3)
+            per_group = ceil_div(self.tile_h + extra, 3) * ceil_div(self.tile_w + extra, 3)
             return self.full_groups * per_group
         if self.mode == MODE_PW:
             e = max(self.groups_e, 1)
             if self.pool == POOL_2X2:
                 windows = (self.tile_h // 2) * (self.tile_w // 2)
                 return 4 * ceil_div(windows, e)
-            return ceil_div(self.tile_h * self.tile_w, e)
+            return ceil_div((self.tile_h + extra) * (self.tile_w + extra), e)
         return 0
 
     def check_acc(self):
@@ -782,7 +852,7 @@ class LayerDesc:
 
     def check_tile(self):
         if self.mode == MODE_FC:
-            return True
+            return self.in_h <= MAX_TILE_ROWS and self.in_w <= MAX_TILE_COLS
         for size in self.tile_frames():
             if size > MAX_TILE_ROWS or -size > MAX_TILE_COLS:
                 return False
@@ -795,21 +865,32 @@ class LayerDesc:
                 and self.tile_h % self.pool_stride == 0 and self.pool != POOL_3X3)
 
     def check_strip(self):
-        if self.mode == MODE_FC or self.in_dense:
+        if self.mode == MODE_FC:
+            # The input tile is every strip of the list.
+            strips = ceil_div(self.in_w, self.in_strip_w) if self.in_strip_w else 0
+            return strips == self.in_join and (strips == 1 or self.in_strip_w >= 2 * self.in_band)
+        if self.strips > 1 and self.tile_w // self.pool_stride < 2 * self.out_band:
+            return False
+        # Dense input has no list, so only the output list is checked.
+        if self.in_dense:
             return True
         if self.tile_w * self.stride != self.in_join * self.in_strip_w:
             return False
         # A list of several strips needs strips at least two bands wide.
         if ceil_div(self.in_w, self.in_strip_w) > 1 and self.in_strip_w < 2 * self.in_band:
             return False
-        if self.strips > 1 and self.tile_w // self.pool_stride < 2 * self.out_band:
-            return False
-        return self.in_band >= max(self.halo())
+        left, right = self.halo()
+        # Under 3x3 pooling a strip's conv region starts one conv column left of the strip.
+        if self.pool == POOL_3X3 and self.strips > 1:
+            left += self.stride
+        return self.in_band >= max(left, right)
 
     def check_weights(self):
         weight_end = self.weight_base + self.weight_words
         param_end = self.param_base + self.param_words
         if weight_end > SUB_BANK_WORDS or param_end > SUB_BANK_WORDS:
+            return False
+        if self.mode == MODE_FC and self.fc_ptr_base + ceil_div(self.fc_inputs, 8) > SUB_BANK_WORDS:
             return False
         return weight_end <= self.param_base or param_end <= self.weight_base
 
@@ -825,10 +906,13 @@ class LayerDesc:
         # The ring must hold one full output row of a slice, plus a word per segment.
         if self.ring_banks_log2 > 3:
             return False
-        row_events = (self.tile_w // self.pool_stride) * min(self.out_c, self.slice_channels)
+        width = 1 if self.mode == MODE_FC else self.tile_w // self.pool_stride
+        row_events = width * min(self.out_c, self.slice_channels)
         return 256 << self.ring_banks_log2 >= ceil_div(row_events, 8) + 3
 
     def check_order(self):
+        if self.mode == MODE_FC:
+            return True
         e = self.groups_e if self.mode == MODE_PW else 1
         if self.chan_major and e > 1:
             return False
@@ -839,7 +923,12 @@ class LayerDesc:
         return True
 
     def check_groups(self):
-        if self.mode == MODE_PW and (self.groups_e * self.groups_g > NUM_PE or self.pe_filters > 36):
+        if self.mode == MODE_PW:
+            if min(self.groups_e, self.groups_g, self.pe_filters) == 0 or self.groups_e > 4:
+                return False
+            if self.groups_e * self.groups_g > NUM_PE or self.pe_filters > 36:
+                return False
+        if self.slices > 255:
             return False
         return self.in_slices != 0
 
@@ -1040,13 +1129,13 @@ def fc_weight_image(desc, weights):
     for pe in range(NUM_PE):
         entry_words = []
         pointers = []
+        neurons = [n for n in range(outputs) if fc_neuron_place(n)[0] == pe]
         for i in range(inputs):
             pending = [[] for _ in range(MULTS)]
-            for n in range(outputs):
+            for n in neurons:
                 weight = int(weights[n, i])
-                place = fc_neuron_place(n)
-                if weight and place[0] == pe:
-                    _, lane, bank, word = place
+                if weight:
+                    _, lane, bank, word = fc_neuron_place(n)
                     pending[bank].append((weight & 0xFF) | lane << 8 | word << 10 | 1 << 15)
             first = len(entry_words)
             while any(pending):
@@ -1062,6 +1151,8 @@ def fc_weight_image(desc, weights):
                                     pending[k].pop(position)
                                     break
                 entry_words.append(value)
+            if first >= 512 or len(entry_words) - first >= 512:
+                raise ValueError("FC entry list past the pointer fields")
             pointers.append((first, len(entry_words) - first))
         words = []
         for k in range(pointer_words):
@@ -1072,21 +1163,36 @@ def fc_weight_image(desc, weights):
                     value |= (first | number << 9) << (36 * slot)
             words.append(value)
         per_pe.append((words, entry_words))
-    count = max(desc.fc_entry_base + len(entries) for _, entries in per_pe)
-    count = max(count, desc.fc_ptr_base + pointer_words)
+    # The bases are sub-bank words and image word i lands at weight_base + i.
+    pointer_at = desc.fc_ptr_base - desc.weight_base
+    entry_at = desc.fc_entry_base - desc.weight_base
+    if min(pointer_at, entry_at) < 0:
+        raise ValueError("FC pointer or entry words below weight_base")
+    count = max(entry_at + len(entries) for _, entries in per_pe)
+    count = max(count, pointer_at + pointer_words)
     image = bytearray()
     for words, entries in per_pe:
         block = [0] * count
         for k, value in enumerate(words):
-            block[desc.fc_ptr_base + k] = value
+            block[pointer_at + k] = value
         for k, value in enumerate(entries):
-            block[desc.fc_entry_base + k] = value
+            block[entry_at + k] = value
         for value in block:
             image += value.to_bytes(WORD_BYTES, "little")
     return bytes(image), count
 
 
 # LAYERS
+def reach(coordinates, taps, stride, pad, low, high):
+    """Outputs in [low, high) that each input coordinate reaches through the given kernel taps."""
+    counts = np.zeros(len(coordinates), dtype=np.int64)
+    for tap in taps:
+        offset = coordinates + pad - tap
+        output = offset // stride
+        counts += (offset % stride == 0) & (offset >= 0) & (output >= low) & (output < high)
+    return counts
+
+
 @dataclass
 class Layer:
     desc: LayerDesc
@@ -1100,9 +1206,15 @@ class Layer:
         if d.mode == MODE_DW:
             return depthwise_sums(codes, self.weights, d.stride, d.pad)
         if d.mode == MODE_FC:
-            vector = codes.reshape(-1)
-            return fc_sums(vector, self.weights).reshape(1, 1, -1)
+            return fc_sums(self.fc_vector(codes), self.weights).reshape(1, 1, -1)
         return conv_sums(codes, self.weights, d.stride, d.pad)
+
+    def fc_vector(self, codes):
+        """Input vector of an FC layer. Indices at or above fc_inputs are dropped."""
+        vector = np.zeros(self.desc.fc_inputs, dtype=np.int64)
+        flat = codes.reshape(-1)[:self.desc.fc_inputs]
+        vector[:len(flat)] = flat
+        return vector
 
     def evaluate(self, codes):
         d = self.desc
@@ -1110,16 +1222,34 @@ class Layer:
                     d.pool, bool(d.pool_avg))
 
     def effectual_macs(self, codes):
-        """Products of nonzero inputs whose output lies in the layer, times existing filters."""
+        return self.issue_counts(codes)[1]
+
+    def issue_counts(self, codes):
+        """CNT_EVENTS and CNT_MACS of the layer: issues that reach an output of their work unit."""
         d = self.desc
-        mask = (codes != 0).astype(np.int64)
         if d.mode == MODE_FC:
-            return int((self.weights[:, codes.reshape(-1) != 0] != 0).sum())
-        if d.mode == MODE_DW:
-            ones = np.ones((d.in_c, d.ksize, d.ksize), dtype=np.int64)
-            return int(depthwise_sums(mask, ones, d.stride, d.pad).sum())
-        ones = np.ones((1, d.in_c, d.ksize, d.ksize), dtype=np.int64)
-        return int(conv_sums(mask, ones, d.stride, d.pad).sum()) * d.out_c
+            vector = self.fc_vector(codes)
+            return int(np.count_nonzero(vector)), int(np.count_nonzero(self.weights[:, vector != 0]))
+        per_position = np.count_nonzero(codes, axis=2).astype(np.int64)
+        issues_per_event, filters = d.issue_groups()
+        events = 0
+        products = 0
+        for strip in range(d.strips):
+            left, right = d.input_cols(strip)
+            left, right = max(left, 0), min(right, d.in_w - 1) + 1
+            col_lo, col_hi = d.output_cols(strip)
+            for tile in range(d.tiles):
+                top, bottom = d.owned_rows(tile)
+                row_lo, row_hi = d.output_rows(tile)
+                block = per_position[top:bottom, left:right]
+                for pass_y in range(d.passes_x):
+                    rows = reach(np.arange(top, bottom), d.pass_taps(pass_y), d.stride, d.pad, row_lo, row_hi)
+                    for pass_x in range(d.passes_x):
+                        cols = reach(np.arange(left, right), d.pass_taps(pass_x), d.stride, d.pad, col_lo, col_hi)
+                        events += int(((rows[:, None] > 0) & (cols[None, :] > 0)).astype(np.int64).ravel()
+                                      @ block.ravel())
+                        products += int((rows[:, None] * cols[None, :]).ravel() @ block.ravel())
+        return events * issues_per_event, products * filters
 
     def weight_image(self):
         d = self.desc
@@ -1143,8 +1273,120 @@ class Layer:
             for tile in range(d.tiles):
                 top, bottom = d.input_rows(tile)
                 block = codes[max(top, 0):max(bottom + 1, 0), max(left, 0):max(right + 1, 0), :]
-                largest = max(largest, int(np.count_nonzero(block)))
+                if d.mode == MODE_DW:
+                    # Each PE has its own bank, so the limit applies per bank.
+                    for pe in range(NUM_PE):
+                        largest = max(largest, int(np.count_nonzero(block[:, :, pe::NUM_PE])))
+                else:
+                    largest = max(largest, int(np.count_nonzero(block)))
         return largest
+
+
+# MERGE DESCRIPTOR
+MERGE_ADD = 0
+MERGE_GAP_EVENTS = 1
+MERGE_GAP_DENSE = 2
+MAX_CHANNELS = 4096
+
+
+@dataclass
+class MergeDesc:
+    op: int = MERGE_ADD
+    act: int = ACT_NONE
+    chan_major: int = 0
+    relu6_code: int = 0
+    width: int = 0
+    height: int = 0
+    channels: int = 0
+    strip_w: int = 0
+    band: int = 0
+    slices: int = 1
+    a_ptab: int = 0
+    b_ptab: int = 0
+    out_ptab: int = 0
+    out_region: int = 0
+    out_region_bytes: int = 0
+    mult_a: int = 0
+    mult_b: int = 0
+    shift: int = 0
+    reserved: dict = field(default_factory=dict)     # word -> bits forced on, for error tests
+
+    def words(self):
+        w = [0] * 16
+        w[0] = self.op | self.act << 2 | self.chan_major << 4 | self.relu6_code << 24
+        w[1] = self.width | self.height << 16
+        w[2] = self.channels
+        w[3] = self.strip_w | self.band << 12 | self.slices << 24
+        for index, value in ((4, self.a_ptab), (6, self.b_ptab), (8, self.out_ptab), (10, self.out_region)):
+            w[index] = value & 0xFFFFFFFF
+            w[index + 1] = value >> 32
+        w[12] = self.out_region_bytes
+        w[13] = self.mult_a & 0xFFFFFFFF
+        w[14] = self.mult_b & 0xFFFFFFFF
+        w[15] = self.shift
+        for index, bits in self.reserved.items():
+            w[index] |= bits
+        return w
+
+    def pack(self):
+        return b"".join((word & 0xFFFFFFFF).to_bytes(4, "little") for word in self.words())
+
+    def check(self):
+        """ERR_DESC_MERGE for a bad op, activation, size, storage, alignment or reserved bit."""
+        words = self.words()
+        masks = {0: 0x00FFFFE0, 2: 0xFFFF0000, 3: 0x00FFC000, 5: 0xFFFFFF00, 7: 0xFFFFFF00, 9: 0xFFFFFF00,
+                 11: 0xFFFFFF00, 15: 0xFFFFFFC0}
+        if any(words[index] & mask for index, mask in masks.items()):
+            return ERR_DESC_MERGE
+        if self.op not in (MERGE_ADD, MERGE_GAP_EVENTS, MERGE_GAP_DENSE):
+            return ERR_DESC_MERGE
+        if self.act not in (ACT_NONE, ACT_RELU, ACT_RELU6):
+            return ERR_DESC_MERGE
+        if self.act == ACT_RELU6 and not 1 <= self.relu6_code <= 127:
+            return ERR_DESC_MERGE
+        if min(self.width, self.height, self.channels, self.strip_w, self.slices, self.shift) == 0:
+            return ERR_DESC_MERGE
+        # A storage strip is loaded into one input frame.
+        if self.channels > MAX_CHANNELS or self.strip_w > MAX_TILE_COLS:
+            return ERR_DESC_MERGE
+        if ceil_div(self.width, self.strip_w) > 1 and self.strip_w < 2 * self.band:
+            return ERR_DESC_MERGE
+        addresses = [self.a_ptab, self.out_ptab, self.out_region] + ([self.b_ptab] if self.op == MERGE_ADD else [])
+        if any(address & 15 for address in addresses):
+            return ERR_DESC_MERGE
+        return ERR_NONE
+
+    @property
+    def order(self):
+        return "chan" if self.chan_major else "row"
+
+    def output_layout(self, input_layout):
+        if self.op == MERGE_ADD:
+            return input_layout
+        return ListLayout(1, 1, self.channels, 1, 0, [(0, self.channels)], self.order)
+
+
+@dataclass
+class Merge:
+    desc: MergeDesc
+    inputs: ListLayout             # storage of both inputs, slice bounds included
+
+    @property
+    def layout(self):
+        return self.desc.output_layout(self.inputs)
+
+    def evaluate(self, a_codes, b_codes=None):
+        d = self.desc
+        code = d.relu6_code or 127
+        if d.op == MERGE_ADD:
+            return residual_add(a_codes, b_codes, d.mult_a, d.mult_b, d.shift, d.act, code).astype(np.int64)
+        pooled = global_average(a_codes, d.mult_a, d.shift, d.act, code).astype(np.int64)
+        return pooled.reshape(1, 1, -1)
+
+    def fire_order(self):
+        layout = self.layout
+        return [(strip, slice_index, row) for strip in range(layout.strips)
+                for slice_index in range(layout.slices) for row in range(layout.rows)]
 
 
 # COMMAND RING
@@ -1179,6 +1421,7 @@ class Outcome:
     stored: object = None
     macs: int = 0
     events: int = 0
+    layers: int = 0              # CNT_LAYERS once it completes
 
 
 class Block:
@@ -1187,6 +1430,7 @@ class Block:
     def __init__(self, memory):
         self.memory = memory
         self.layers = {}
+        self.merges = {}
         self.injections = []
         self.outcomes = []
         self.reset()
@@ -1255,13 +1499,17 @@ class Block:
             opcode = data[0]
             tag = int.from_bytes(data[2:4], "little")
             address = int.from_bytes(data[4:9], "little")
-            if opcode == OP_LAYER:
-                outcome = self.run_layer(slot, tag, address)
+            if opcode in (OP_LAYER, OP_MERGE):
+                if opcode == OP_LAYER:
+                    outcome = self.run_layer(slot, tag, address)
+                else:
+                    outcome = self.run_merge(slot, tag, address)
                 self.outcomes.append(outcome)
                 if outcome.error:
                     self.fail(outcome.error, slot, outcome.channel, outcome.err_low, outcome.err_high)
                     return "error"
                 self.layers_done += 1
+                outcome.layers = self.layers_done & 0xFFFFFFFF
             elif opcode in (OP_BARRIER, OP_INTERRUPT):
                 pass
             else:
@@ -1276,8 +1524,10 @@ class Block:
 
     def fail(self, cause, slot, channel=0, low=0, high=0):
         self.halted = True
-        self.err_cause = cause | channel << 8 | slot << 16
         self.err_channel_known = cause in (ERR_AXI_SLVERR, ERR_AXI_DECERR)
+        if not self.err_channel_known:
+            channel, low, high = CHAN_NONE, 0, 0
+        self.err_cause = cause | channel << 8 | slot << 16
         self.err_low = low
         self.err_high = high
         self.irq_status |= IRQ_ERROR
@@ -1293,7 +1543,10 @@ class Block:
         if outcome.error:
             return outcome
 
-        inputs = read_list(self.memory, desc.input_layout(), desc.in_ptab)
+        if desc.in_dense:
+            inputs = read_dense(self.memory, desc)
+        else:
+            inputs = read_list(self.memory, desc.input_layout(), desc.in_ptab)
         reads = self.read_footprint(desc)
         for injection in self.injections:
             if not injection.is_write:
@@ -1324,8 +1577,65 @@ class Block:
         self.memory.write_fast(desc.out_region, stored.region_bytes)
         self.memory.write_fast(desc.out_ptab, stored.table_bytes)
         outcome.stored = stored
-        outcome.macs = layer.effectual_macs(inputs)
-        outcome.events = int(np.count_nonzero(inputs))
+        outcome.events, outcome.macs = layer.issue_counts(inputs)
+        return outcome
+
+    # MERGE
+    def run_merge(self, slot, tag, address):
+        merge = self.merges[address]
+        desc = merge.desc
+        outcome = Outcome(slot, tag, merge)
+        if self.memory.read(address, 64) != desc.pack():
+            raise ValueError(f"merge descriptor at {address:x} differs from its merge")
+        outcome.error = desc.check()
+        if outcome.error:
+            return outcome
+
+        layout = merge.inputs
+        tables = [desc.a_ptab] + ([desc.b_ptab] if desc.op == MERGE_ADD else [])
+        reads = []
+        for table in tables:
+            reads.append((CHAN_PTR_RD, table, table + 16 * layout.table_entries()))
+            for index in range(1, layout.table_entries() - 1):
+                entry = self.memory.read(table + 16 * index, 16)
+                words = (int.from_bytes(entry[8:10], "little") + int.from_bytes(entry[10:14], "little")
+                         + int.from_bytes(entry[14:16], "little"))
+                start = int.from_bytes(entry[0:8], "little")
+                if words:
+                    reads.append((CHAN_EVT_RD, start, start + 4 * words))
+        for injection in self.injections:
+            if not injection.is_write:
+                for channel, low, high in reads:
+                    if low <= injection.high and high > injection.low:
+                        return self.axi_error(outcome, injection, channel)
+
+        inputs = [read_list(self.memory, layout, table) for table in tables]
+        codes = merge.evaluate(*inputs)
+        outcome.events = sum(int(np.count_nonzero(codes_in)) for codes_in in inputs)
+        outcome.macs = outcome.events if desc.op == MERGE_ADD else desc.channels
+        if desc.op == MERGE_GAP_DENSE:
+            vector = bytes(int(v) & 0xFF for v in codes.reshape(-1))
+            writes = [(CHAN_DENSE_WR, desc.out_ptab, desc.out_ptab + len(vector))]
+        else:
+            stored = store_list(codes, desc.output_layout(layout), desc.out_region, desc.out_ptab,
+                                merge.fire_order(), desc.out_region_bytes)
+            if stored.overflow:
+                outcome.error = ERR_OUT_OVERFLOW
+                return outcome
+            writes = [(CHAN_EVT_WR, desc.out_region, desc.out_region + len(stored.region_bytes)),
+                      (CHAN_PTR_WR, desc.out_ptab, desc.out_ptab + len(stored.table_bytes))]
+        for injection in self.injections:
+            if injection.is_write:
+                for channel, low, high in writes:
+                    if low <= injection.high and high > injection.low:
+                        return self.axi_error(outcome, injection, channel)
+
+        if desc.op == MERGE_GAP_DENSE:
+            self.memory.write_fast(desc.out_ptab, vector)
+        else:
+            self.memory.write_fast(desc.out_region, stored.region_bytes)
+            self.memory.write_fast(desc.out_ptab, stored.table_bytes)
+            outcome.stored = stored
         return outcome
 
     def axi_error(self, outcome, injection, channel):
@@ -1343,11 +1653,19 @@ class Block:
         """Byte ranges a layer must read, by channel."""
         ranges = [(CHAN_WEIGHT, desc.weight_addr, desc.weight_addr + NUM_PE * desc.weight_words * WORD_BYTES),
                   (CHAN_WEIGHT, desc.param_addr, desc.param_addr + NUM_PE * desc.param_words * WORD_BYTES)]
-        layout = desc.input_layout()
         used_rows = set()
         for tile in range(desc.tiles):
             top, bottom = desc.input_rows(tile)
             used_rows.update(range(max(top, 0), min(bottom + 1, desc.in_h)))
+        if desc.in_dense:
+            for row in sorted(used_rows):
+                for strip in range(desc.strips):
+                    left, right = desc.input_cols(strip)
+                    left, right = max(left, 0), min(right, desc.in_w - 1)
+                    start = desc.dense_addr + row * desc.dense_row_stride + left * desc.dense_pixel_bytes
+                    ranges.append((CHAN_DENSE_RD, start, start + (right - left + 1) * desc.dense_pixel_bytes))
+            return ranges
+        layout = desc.input_layout()
         for strip in range(layout.strips):
             for slice_index in range(layout.slices):
                 for row in sorted(used_rows):

@@ -9,11 +9,12 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from cmb_model import (  # noqa: E402
     ACT_NONE, ACT_RELU, ACT_RELU6, CHAN_EVT_RD, CHAN_EVT_WR, CTRL_ABORT, CTRL_CLEAR, CTRL_ENABLE, ERR_NONE,
-    ID_VALUE, IRQ_ABORTED, IRQ_CMD, IRQ_ERROR, MODE_CONV, MULTIPLIERS, OP_BARRIER, OP_INTERRUPT, OP_LAYER,
-    POOL_NONE, REG_CNT_LAYERS, REG_CTRL, REG_ERR_ADDR_HI, REG_ERR_ADDR_LO, REG_ERR_CAUSE, REG_ID, REG_IRQ_ENABLE,
-    REG_IRQ_STATUS, REG_LAST_TAG, REG_RING_BASE_HI, REG_RING_BASE_LO, REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL,
-    REG_STATUS, RESP_DECERR, RESP_SLVERR, STATUS_BUSY, STATUS_HALTED, Allocator, Block, Injection, Layer,
-    LayerDesc, Memory, align16, ceil_div, command, conv_sums, hex_lines, store_list,
+    ID_VALUE, IRQ_ABORTED, IRQ_CMD, IRQ_ERROR, MAX_TILE_ROWS, MODE_CONV, MODE_FC, MODE_PW, MULTIPLIERS, NUM_PE,
+    OP_BARRIER, OP_INTERRUPT, OP_LAYER, POOL_NONE, REG_CNT_LAYERS, REG_CTRL, REG_ERR_ADDR_HI, REG_ERR_ADDR_LO,
+    REG_ERR_CAUSE, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_LAST_TAG, REG_RING_BASE_HI, REG_RING_BASE_LO,
+    REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL, REG_STATUS, RESP_DECERR, RESP_SLVERR, STATUS_BUSY, STATUS_HALTED,
+    Allocator, Block, Injection, Layer, LayerDesc, Memory, align16, ceil_div, command, conv_sums, fc_neuron_place,
+    fc_weight_image, hex_lines, param_words, store_list,
 )
 
 BASE = 0x12_3400_0000
@@ -33,6 +34,50 @@ def conv_desc(*, in_w, in_h, in_c, out_c, tile_w, tile_h, ksize=3, stride=1, pad
     desc.in_strip_w = in_strip_w if in_strip_w is not None else tile_w * stride // in_join
     desc.in_band = in_band if in_band is not None else max(desc.halo())
     return desc
+
+
+def pw_desc(*, in_w, in_h, in_c, out_c, tile_w, tile_h, groups_e, groups_g, pe_filters, stride=1, carry=False,
+            act=ACT_RELU, relu6_code=0, in_strip_w=None, in_band=0, in_join=1, in_slices=1, out_band=0,
+            ibuf_banks_log2=1, pool=POOL_NONE, pool_avg=0, int4=0):
+    desc = LayerDesc(mode=MODE_PW, ksize=1, stride2=int(stride == 2), pad=0, carry=int(carry), int4=int4,
+                     act=act, relu6_code=relu6_code, pool=pool, pool_avg=pool_avg,
+                     in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c,
+                     out_w=(in_w - 1) // stride + 1, out_h=(in_h - 1) // stride + 1,
+                     tile_w=tile_w, tile_h=tile_h, groups_e=groups_e, groups_g=groups_g, pe_filters=pe_filters,
+                     in_band=in_band, in_join=in_join, in_slices=in_slices, out_band=out_band,
+                     ibuf_bank=0, ibuf_banks_log2=ibuf_banks_log2, ring_bank=16, ring_banks_log2=3)
+    desc.in_strip_w = in_strip_w if in_strip_w is not None else tile_w * stride // in_join
+    return desc
+
+
+def fc_desc(*, in_w, in_h, in_c, out_c, fc_inputs=None, in_strip_w=None, in_join=1, in_band=0, in_slices=1,
+            act=ACT_RELU, relu6_code=0, ibuf_banks_log2=1):
+    inputs = fc_inputs if fc_inputs is not None else in_w * in_h * in_c
+    desc = LayerDesc(mode=MODE_FC, ksize=1, pad=0, act=act, relu6_code=relu6_code, in_w=in_w, in_h=in_h,
+                     in_c=in_c, out_c=out_c, out_w=1, out_h=1, in_join=in_join, in_band=in_band,
+                     in_slices=in_slices, ibuf_bank=0, ibuf_banks_log2=ibuf_banks_log2, ring_bank=16,
+                     ring_banks_log2=3, fc_inputs=inputs, fc_ptr_base=0, fc_entry_base=ceil_div(inputs, 8))
+    desc.in_strip_w = in_strip_w if in_strip_w is not None else ceil_div(in_w, in_join)
+    return desc
+
+
+def sparse_weights(rng, shape, density, low=-128, high=128):
+    """Unstructured INT8 weights with no zero among the kept ones."""
+    values = rng.integers(low, high - 1, size=shape)
+    values = np.where(values >= 0, values + 1, values)
+    return np.where(rng.random(shape) < density, values, 0).astype(np.int64)
+
+
+def fc_params(rng, weights, inputs, fc_inputs, spread=40):
+    """Per-neuron parameters scaled to the magnitude of each neuron's sum."""
+    vector = np.zeros(fc_inputs, dtype=np.int64)
+    flat = inputs.reshape(-1)[:fc_inputs]
+    vector[:len(flat)] = flat
+    deviation = np.sqrt((weights.astype(np.float64) ** 2) @ (vector.astype(np.float64) ** 2)) / 2 + 1.0
+    shift = rng.integers(18, 27, size=weights.shape[0])
+    mult = np.clip(np.round(np.ldexp(spread / deviation, shift)), 1, (1 << 31) - 1).astype(np.int64)
+    bias = np.round(rng.normal(0, deviation / 4)).astype(np.int64)
+    return bias, mult, shift.astype(np.int64)
 
 
 def random_codes(rng, shape, density):
@@ -106,11 +151,49 @@ class Case:
              act=ACT_RELU, relu6_code=0, in_strip_w=None, in_band=None, in_join=1, in_slices=1,
              out_band=0, density=0.3, inputs=None, input_list=None, weights=None, params=None,
              ibuf_banks_log2=1, pool=POOL_NONE, pool_avg=0, region_bytes=None, region_slack=256,
-             check=True, **overrides):
+             check=True, int4=0, **overrides):
         desc = conv_desc(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, tile_w=tile_w, tile_h=tile_h,
                          ksize=ksize, stride=stride, pad=pad, carry=carry, act=act, relu6_code=relu6_code,
                          in_strip_w=in_strip_w, in_band=in_band, in_join=in_join, in_slices=in_slices,
                          out_band=out_band, ibuf_banks_log2=ibuf_banks_log2, pool=pool, pool_avg=pool_avg)
+        desc.int4 = int4
+        return self.place(desc, density=density, inputs=inputs, input_list=input_list, weights=weights,
+                          params=params, region_bytes=region_bytes, region_slack=region_slack, check=check,
+                          overrides=overrides)
+
+    def pw(self, *, in_w, in_h, in_c, out_c, tile_w, tile_h, groups_e, groups_g, pe_filters, stride=1,
+           carry=False, act=ACT_RELU, relu6_code=0, in_strip_w=None, in_band=0, in_join=1, in_slices=1,
+           out_band=0, density=0.3, inputs=None, input_list=None, weights=None, params=None, ibuf_banks_log2=1,
+           pool=POOL_NONE, pool_avg=0, int4=0, region_bytes=None, region_slack=256, check=True, **overrides):
+        desc = pw_desc(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, tile_w=tile_w, tile_h=tile_h,
+                       groups_e=groups_e, groups_g=groups_g, pe_filters=pe_filters, stride=stride, carry=carry,
+                       act=act, relu6_code=relu6_code, in_strip_w=in_strip_w, in_band=in_band, in_join=in_join,
+                       in_slices=in_slices, out_band=out_band, ibuf_banks_log2=ibuf_banks_log2, pool=pool,
+                       pool_avg=pool_avg, int4=int4)
+        return self.place(desc, density=density, inputs=inputs, input_list=input_list, weights=weights,
+                          params=params, region_bytes=region_bytes, region_slack=region_slack, check=check,
+                          overrides=overrides)
+
+    def fc(self, *, in_w, in_h, in_c, out_c, weights, fc_inputs=None, in_strip_w=None, in_join=1, in_band=0,
+           in_slices=1, act=ACT_RELU, relu6_code=0, density=0.3, inputs=None, input_list=None, params=None,
+           ibuf_banks_log2=1, params_first=False, region_slack=256, check=True, **overrides):
+        desc = fc_desc(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, fc_inputs=fc_inputs, in_strip_w=in_strip_w,
+                       in_join=in_join, in_band=in_band, in_slices=in_slices, act=act, relu6_code=relu6_code,
+                       ibuf_banks_log2=ibuf_banks_log2)
+        if params_first:
+            # Parameters at word 0 and the pointer words right after them.
+            desc.param_base = 0
+            desc.weight_base = param_words(desc)
+            desc.fc_ptr_base = desc.weight_base
+            desc.fc_entry_base = desc.weight_base + ceil_div(desc.fc_inputs, 8)
+        return self.place(desc, density=density, inputs=inputs, input_list=input_list, weights=weights,
+                          params=params, region_bytes=None, region_slack=region_slack, check=check,
+                          overrides=overrides)
+
+    def place(self, desc, *, density, inputs, input_list, weights, params, region_bytes, region_slack, check,
+              overrides):
+        """Puts a layer's input list, weights, parameters, output region and descriptor in DRAM."""
+        in_h, in_w, in_c, out_c = desc.in_h, desc.in_w, desc.in_c, desc.out_c
 
         # inputs
         if input_list is not None:
@@ -128,16 +211,21 @@ class Case:
 
         # weights and parameters
         if weights is None:
-            weights = self.rng.integers(-128, 128, size=(out_c, in_c, ksize, ksize)).astype(np.int64)
-        sums = conv_sums(inputs, weights, stride, pad)
+            low, high = (-8, 8) if desc.int4 else (-128, 128)
+            shape = (out_c, in_c, desc.ksize, desc.ksize)
+            weights = self.rng.integers(low, high, size=shape).astype(np.int64)
         if params is None:
-            params = scaled_params(self.rng, sums)
+            if desc.mode == MODE_FC:
+                params = fc_params(self.rng, weights, inputs, desc.fc_inputs)
+            else:
+                params = scaled_params(self.rng, conv_sums(inputs, weights, desc.stride, desc.pad))
         bias, mult, shift = (np.asarray(p, dtype=np.int64) for p in params)
         layer = Layer(desc, weights, bias, mult, shift)
         weight_image, desc.weight_words = layer.weight_image()
         param_image, desc.param_words = layer.param_image()
-        desc.weight_base = 0
-        desc.param_base = desc.weight_words
+        if desc.mode != MODE_FC or desc.param_base == 0 and desc.weight_base == 0:
+            desc.weight_base = 0
+            desc.param_base = desc.weight_words
         desc.weight_addr = self.take(len(weight_image))
         self.put(desc.weight_addr, weight_image)
         desc.param_addr = self.take(len(param_image))
@@ -225,13 +313,11 @@ class Case:
         self.expect(REG_LAST_TAG, b.last_tag, 0xFFFF, f"{label}.LAST_TAG")
         self.expect(REG_IRQ_STATUS, b.irq_status, 0x7, f"{label}.IRQ_STATUS")
         self.expect(REG_STATUS, b.status(), STATUS_HALTED, f"{label}.STATUS.HALTED")
-        # Channel and address are defined for AXI errors only.
-        cause_mask = 0xFFFFFFFF if b.err_channel_known or b.err_cause == 0 else 0xFFFF00FF
-        self.expect(REG_ERR_CAUSE, b.err_cause, cause_mask, f"{label}.ERR_CAUSE")
-        if b.err_cause == 0:
+        self.expect(REG_ERR_CAUSE, b.err_cause, label=f"{label}.ERR_CAUSE")
+        if b.err_cause == 0 or not b.err_channel_known:
             self.expect(REG_ERR_ADDR_LO, 0, label=f"{label}.ERR_ADDR_LO")
             self.expect(REG_ERR_ADDR_HI, 0, 0xFF, f"{label}.ERR_ADDR_HI")
-        elif b.err_channel_known:
+        else:
             self.script.append(f"expect_range {REG_ERR_ADDR_LO:03x} {b.err_low & 0xFFFFFFFF:x} "
                                f"{b.err_high & 0xFFFFFFFF:x} {label}.ERR_ADDR_LO")
             self.expect(REG_ERR_ADDR_HI, b.err_high >> 32, 0xFF, f"{label}.ERR_ADDR_HI")
@@ -270,7 +356,16 @@ class Case:
         self.block.injections.append(Injection(low, high, is_write, resp, channel))
 
     def counters(self, label, outcome):
-        self.script.append(f"counters {label} {outcome.macs} {outcome.events}")
+        """Counter checks of the last completed layer or merge, with the windows its writes land in."""
+        desc = outcome.layer.desc
+        slot = self.ring_base + 16 * outcome.slot
+        if outcome.stored is not None:
+            table = (outcome.stored.table, outcome.stored.table + len(outcome.stored.table_bytes))
+        else:
+            table = (desc.out_ptab, desc.out_ptab + 16 * ceil_div(desc.channels, 16))
+        region = (desc.out_region, desc.out_region + desc.out_region_bytes)
+        windows = " ".join(f"{low:x} {high:x}" for low, high in (region, table))
+        self.script.append(f"counters {label} {outcome.macs} {outcome.events} {outcome.layers} {slot:x} {windows}")
 
     def utilization(self, label, outcome, target):
         self.script.append(f"utilization {label} {outcome.macs} {target}")
@@ -905,6 +1000,359 @@ def case_random_conv(case):
     single_layer(case, layer)
 
 
+# PW LAYERS
+def pw_case(case, **settings):
+    layer = case.pw(**settings)
+    single_layer(case, layer)
+
+
+def case_pw_s1(case):
+    pw_case(case, in_w=16, in_h=12, in_c=24, out_c=48, tile_w=8, tile_h=6, groups_e=2, groups_g=8, pe_filters=6)
+
+
+def case_pw_s2(case):
+    # Odd rows and columns reach no output and are dropped before issue.
+    pw_case(case, in_w=17, in_h=13, in_c=16, out_c=40, tile_w=5, tile_h=4, stride=2, groups_e=2, groups_g=5,
+            pe_filters=8, act=ACT_NONE, density=0.35)
+
+
+def case_pw_e1_g16(case):
+    pw_case(case, in_w=14, in_h=8, in_c=20, out_c=48, tile_w=7, tile_h=4, groups_e=1, groups_g=16, pe_filters=3)
+
+
+def case_pw_e1_g3(case):
+    pw_case(case, in_w=10, in_h=6, in_c=32, out_c=100, tile_w=5, tile_h=5, groups_e=1, groups_g=3, pe_filters=36,
+            act=ACT_NONE)
+
+
+def case_pw_e2_g7(case):
+    pw_case(case, in_w=12, in_h=10, in_c=16, out_c=35, tile_w=6, tile_h=8, groups_e=2, groups_g=7, pe_filters=5,
+            act=ACT_RELU6, relu6_code=60)
+
+
+def case_pw_e3_g5(case):
+    pw_case(case, in_w=14, in_h=12, in_c=32, out_c=160, tile_w=14, tile_h=6, groups_e=3, groups_g=5,
+            pe_filters=32, carry=True, density=0.5)
+
+
+def case_pw_e3_g2(case):
+    pw_case(case, in_w=9, in_h=9, in_c=12, out_c=33, tile_w=9, tile_h=9, groups_e=3, groups_g=2, pe_filters=20,
+            act=ACT_NONE)
+
+
+def case_pw_e4_g4(case):
+    pw_case(case, in_w=16, in_h=7, in_c=24, out_c=64, tile_w=16, tile_h=7, groups_e=4, groups_g=4,
+            pe_filters=16, density=0.4)
+
+
+def case_pw_e4_g1(case):
+    pw_case(case, in_w=10, in_h=10, in_c=8, out_c=30, tile_w=10, tile_h=10, groups_e=4, groups_g=1,
+            pe_filters=36, density=0.5)
+
+
+def case_pw_slices(case):
+    # Slices of 30 channels, the last one holding 10, with pe_filters not a multiple of 4.
+    pw_case(case, in_w=10, in_h=8, in_c=16, out_c=100, tile_w=10, tile_h=5, groups_e=2, groups_g=3,
+            pe_filters=10, out_band=1, act=ACT_NONE)
+
+
+def case_pw_wide_1280(case):
+    pw_case(case, in_w=6, in_h=4, in_c=32, out_c=1280, tile_w=6, tile_h=4, groups_e=1, groups_g=16,
+            pe_filters=36, density=0.4)
+
+
+def case_random_pw(case):
+    """A random legal PW layer: stride, groups, filters per PE, slices, tiling, strips and INT4."""
+    rng = case.rng
+    while True:
+        stride = int(rng.choice([1, 2]))
+        groups_e = int(rng.integers(1, 5))
+        groups_g = int(rng.integers(1, NUM_PE // groups_e + 1))
+        pe_filters = int(rng.integers(1, 37))
+        slice_channels = groups_g * pe_filters
+        out_c = int(rng.integers(1, min(8 * slice_channels, 400) + 1))
+        slices = ceil_div(out_c, slice_channels)
+        int4 = int(rng.random() < 0.3)
+        widest_c = (256 // slices - 9) * (2 if int4 else 1)
+        if widest_c < 1:
+            continue
+        in_c = int(rng.integers(1, min(64, widest_c) + 1))
+        out_w = int(rng.integers(1, 25))
+        out_h = int(rng.integers(1, 17))
+        in_w = (out_w - 1) * stride + 1 + int(rng.integers(0, stride))
+        in_h = (out_h - 1) * stride + 1 + int(rng.integers(0, stride))
+        tile_w = int(rng.integers(1, min(out_w, 28 * groups_e) + 1))
+        tile_h = int(rng.integers(1, min(out_h, 28 * groups_e // tile_w, MAX_TILE_ROWS) + 1))
+        carry = slices == 1 and tile_h % 3 == 0 and bool(rng.random() < 0.5)
+        in_join = int(rng.choice([1, 2])) if tile_w * stride % 2 == 0 else 1
+        in_band = int(rng.integers(0, 2))
+        in_slices = 2 if in_c >= 2 and rng.random() < 0.3 else 1
+        out_band = int(rng.integers(0, 2))
+        act = int(rng.integers(0, 3))
+        relu6_code = int(rng.integers(1, 128)) if act == ACT_RELU6 else 0
+        settings = dict(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, tile_w=tile_w, tile_h=tile_h,
+                        groups_e=groups_e, groups_g=groups_g, pe_filters=pe_filters, stride=stride, carry=carry,
+                        act=act, relu6_code=relu6_code, in_join=in_join, in_band=in_band, in_slices=in_slices,
+                        out_band=out_band, ibuf_banks_log2=2, int4=int4)
+        desc = pw_desc(**settings)
+        desc.weight_words = slices * (ceil_div(in_c, 2) if int4 else in_c)
+        desc.param_base = desc.weight_words
+        desc.param_words = 9 * slices
+        if desc.check() == ERR_NONE:
+            break
+    density = float(rng.uniform(0.05, 0.5))
+    case.script.append(f"note PW S {stride} E {groups_e} G {groups_g} F {pe_filters} in {in_w}x{in_h}x{in_c} "
+                       f"out_c {out_c} tile {tile_w}x{tile_h} carry {int(carry)} join {in_join} band {in_band} "
+                       f"in_slices {in_slices} out_band {out_band} int4 {int4} act {act} density {density:.2f}")
+    pw_case(case, density=density, **settings)
+
+
+# FC LAYERS
+def pe_neurons(out_c, pe):
+    return [n for n in range(out_c) if fc_neuron_place(n)[0] == pe]
+
+
+def case_fc_unequal(case):
+    """PE 7 holds two entry words per input and the others almost none, so its queue drains long after the last
+    event has been dispatched."""
+    in_w, in_h, in_c, out_c = 4, 4, 6, 576
+    weights = sparse_weights(case.rng, (out_c, in_w * in_h * in_c), 0.02)
+    busy = pe_neurons(out_c, 7)
+    weights[busy, :] = sparse_weights(case.rng, (len(busy), in_w * in_h * in_c), 1.0)
+    layer = case.fc(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, weights=weights, density=0.6, act=ACT_NONE)
+    single_layer(case, layer)
+
+
+def case_fc_scales(case):
+    """Odd neurons have ten times the multiplier of even ones, so a slot read for the wrong neuron shows."""
+    in_w, in_h, in_c, out_c = 8, 2, 8, 200
+    inputs = random_codes(case.rng, (in_h, in_w, in_c), 0.4)
+    weights = sparse_weights(case.rng, (out_c, in_w * in_h * in_c), 0.3)
+    sums = weights @ inputs.reshape(-1)
+    shift = np.full(out_c, 24)
+    mult = np.full(out_c, int(round(2**24 * 12 / max(1, np.abs(sums).max()))))
+    mult[1::2] *= 10
+    bias = case.rng.integers(-200, 200, size=out_c)
+    layer = case.fc(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, weights=weights, inputs=inputs,
+                    params=(bias, mult, shift), act=ACT_NONE)
+    single_layer(case, layer)
+
+
+def case_random_fc(case):
+    """A random legal FC layer: list strips, bands and slices, fc_inputs below or above the list size."""
+    rng = case.rng
+    while True:
+        in_h = int(rng.integers(1, 7))
+        in_w = int(rng.integers(1, 25))
+        in_c = int(rng.integers(1, 13))
+        in_join = int(rng.integers(1, 4))
+        in_strip_w = ceil_div(in_w, in_join)
+        in_join = ceil_div(in_w, in_strip_w)
+        in_band = int(rng.integers(0, min(3, in_strip_w // 2) + 1)) if in_join > 1 else int(rng.integers(0, 2))
+        in_slices = 2 if in_c % 2 == 0 and rng.random() < 0.4 else 1
+        size = in_w * in_h * in_c
+        fc_inputs = int(rng.choice([size, size, max(1, size - int(rng.integers(1, 20))), size + 7]))
+        out_c = int(rng.integers(1, 700))
+        act = int(rng.integers(0, 3))
+        relu6_code = int(rng.integers(1, 128)) if act == ACT_RELU6 else 0
+        params_first = bool(rng.random() < 0.5)
+        weights = sparse_weights(rng, (out_c, fc_inputs), float(rng.uniform(0.02, 0.3)))
+        settings = dict(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, fc_inputs=fc_inputs, in_strip_w=in_strip_w,
+                        in_join=in_join, in_band=in_band, in_slices=in_slices, act=act, relu6_code=relu6_code)
+        desc = fc_desc(**settings)
+        if params_first:
+            desc.weight_base = desc.fc_ptr_base = param_words(desc)
+            desc.fc_entry_base = desc.weight_base + ceil_div(fc_inputs, 8)
+        try:
+            desc.weight_words = fc_weight_image(desc, weights)[1]
+        except ValueError:
+            continue
+        desc.param_words = param_words(desc)
+        if not params_first:
+            desc.param_base = desc.weight_words
+        if desc.check() == ERR_NONE:
+            break
+    density = float(rng.uniform(0.05, 0.6))
+    case.script.append(f"note FC in {in_w}x{in_h}x{in_c} strips {in_join} of {in_strip_w} band {in_band} "
+                       f"slices {in_slices} fc_inputs {fc_inputs} out_c {out_c} act {act} "
+                       f"params_first {int(params_first)} density {density:.2f}")
+    layer = case.fc(weights=weights, params_first=params_first, density=density, **settings)
+    single_layer(case, layer)
+
+
+# INT4 WEIGHTS
+def int4_weights(rng, shape):
+    weights = rng.integers(-8, 8, size=shape).astype(np.int64)
+    weights.reshape(-1)[::7] = -8
+    return weights
+
+
+def saturating_params(rng, sums):
+    """Scaled parameters with a third of the channels pushed into saturation both ways."""
+    bias, mult, shift = scaled_params(rng, sums)
+    mult[::3] = np.minimum(mult[::3] * 64, (1 << 31) - 1)
+    mult[1], shift[1] = (1 << 31) - 1, 0
+    return bias, mult, shift
+
+
+def case_int4_conv(case):
+    # An odd in_c leaves the upper half of the last channel word empty.
+    in_c, out_c = 7, 70
+    inputs = random_codes(case.rng, (9, 12, in_c), 0.4)
+    inputs.reshape(-1)[::11] = -128
+    weights = int4_weights(case.rng, (out_c, in_c, 3, 3))
+    params = saturating_params(case.rng, conv_sums(inputs, weights, 1, 1))
+    layer = case.conv(in_w=12, in_h=9, in_c=in_c, out_c=out_c, tile_w=12, tile_h=3, carry=True, act=ACT_NONE,
+                      int4=1, inputs=inputs, weights=weights, params=params)
+    single_layer(case, layer)
+
+
+def case_int4_pw(case):
+    in_c, out_c = 13, 48
+    inputs = random_codes(case.rng, (10, 16, in_c), 0.4)
+    inputs.reshape(-1)[::13] = -128
+    weights = int4_weights(case.rng, (out_c, in_c, 1, 1))
+    params = saturating_params(case.rng, conv_sums(inputs, weights, 1, 0))
+    layer = case.pw(in_w=16, in_h=10, in_c=in_c, out_c=out_c, tile_w=8, tile_h=5, groups_e=2, groups_g=4,
+                    pe_filters=6, act=ACT_NONE, int4=1, inputs=inputs, weights=weights, params=params)
+    single_layer(case, layer)
+
+
+def case_int4_pw_s2(case):
+    in_c, out_c = 20, 72
+    weights = int4_weights(case.rng, (out_c, in_c, 1, 1))
+    layer = case.pw(in_w=15, in_h=11, in_c=in_c, out_c=out_c, tile_w=8, tile_h=3, stride=2, groups_e=3,
+                    groups_g=3, pe_filters=24, int4=1, weights=weights, density=0.4)
+    single_layer(case, layer)
+
+
+# PW SEQUENCING AND ERRORS
+def case_pw_dma_error(case):
+    """A PW layer meets SLVERR on an input read mid-layer. After CLEAR the same layer runs clean."""
+    inputs = random_codes(case.rng, (24, 16, 32), 0.35)
+    weights = case.rng.integers(-128, 128, size=(80, 32, 1, 1)).astype(np.int64)
+    params = scaled_params(case.rng, conv_sums(inputs, weights, 1, 0))
+    settings = dict(in_w=16, in_h=24, in_c=32, out_c=80, tile_w=16, tile_h=3, groups_e=3, groups_g=5,
+                    pe_filters=16, inputs=inputs, weights=weights, params=params)
+    failing = case.pw(**settings)
+    clean = case.pw(**settings)
+    layout = failing.desc.input_layout()
+    entry = case.memory.read(failing.desc.in_ptab + 16 * layout.entry_index(0, 0, 12), 16)
+    address = int.from_bytes(entry[0:8], "little")
+    case.inject(address, address + 15, False, RESP_SLVERR, CHAN_EVT_RD)
+    case.program()
+    case.push(OP_LAYER, failing)
+    case.push(OP_LAYER, clean)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("error")
+    case.script.append("axi_idle")
+    case.clear()
+    case.wait_irq("after_clear")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(clean, "clean")
+    case.counters("clean", outcome_of(case, clean))
+
+
+def case_pw_reset_mid_traffic(case):
+    """Reset while a PW layer has reads outstanding and again while it writes, then run it to the end."""
+    layer = case.pw(in_w=32, in_h=18, in_c=32, out_c=96, tile_w=16, tile_h=3, groups_e=3, groups_g=4,
+                    pe_filters=8, density=0.4)
+    desc = layer.desc
+    case.program()
+    case.push(OP_LAYER, layer)
+    case.push(OP_INTERRUPT)
+    case.go()
+    for reads, writes in ((4, 0), (0, 2)):
+        case.script.append(f"wait_traffic {reads} {writes} {case.cycles}")
+        case.script.append("reset 4")
+        case.block.reset()
+        case.expect(REG_ID, ID_VALUE, label="after_reset.ID")
+        for offset, name in ((REG_STATUS, "STATUS"), (REG_RING_TAIL, "RING_TAIL"), (REG_CNT_LAYERS, "CNT_LAYERS")):
+            case.expect(offset, 0, label=f"after_reset.{name}")
+        case.script.append("expect_irq 0")
+        case.fill(desc.out_region, desc.out_region_bytes, now=True)
+        case.fill(desc.out_ptab, 16 * layer.layout.table_entries(), now=True)
+        case.program()
+        case.next_slot = 2
+        case.go()
+    case.wait_irq("rerun")
+    case.script.append("irq_writes_idle")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(layer, "rerun")
+    case.counters("rerun", outcome_of(case, layer))
+
+
+def case_conv_then_pw(case):
+    """CONV, then a PW layer on its output in the other weight sub-bank, then a PW layer back in the first
+    sub-bank, with no barrier between them."""
+    conv = case.conv(in_w=16, in_h=12, in_c=16, out_c=48, tile_w=16, tile_h=3, carry=True, act=ACT_RELU)
+    first = case.pw(in_w=16, in_h=12, in_c=48, out_c=64, tile_w=16, tile_h=3, groups_e=2, groups_g=8,
+                    pe_filters=4, input_list=ListRef(conv), weight_sub=1, act=ACT_NONE)
+    second = case.pw(in_w=10, in_h=8, in_c=24, out_c=40, tile_w=10, tile_h=4, groups_e=4, groups_g=4,
+                     pe_filters=10, weight_sub=0)
+    case.program()
+    for layer in (conv, first, second):
+        case.push(OP_LAYER, layer)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("chain.irq")
+    case.script.append("irq_writes_idle")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("chain.idle")
+    case.compare_layer(conv, "conv")
+    case.compare_layer(first, "first")
+    case.compare_layer(second, "second")
+    case.counters("second", outcome_of(case, second))
+
+
+def case_desc_error_pw_groups(case):
+    layer = case.pw(in_w=12, in_h=6, in_c=8, out_c=36, tile_w=12, tile_h=6, groups_e=3, groups_g=6, pe_filters=2,
+                    check=False)
+    descriptor_error_case(case, layer)
+
+
+def case_desc_error_pw_acc(case):
+    # 32 positions in one group against 28 words a half.
+    layer = case.pw(in_w=8, in_h=8, in_c=8, out_c=32, tile_w=8, tile_h=4, groups_e=1, groups_g=16, pe_filters=2,
+                    check=False)
+    descriptor_error_case(case, layer)
+
+
+def case_desc_error_fc_int4(case):
+    weights = sparse_weights(case.rng, (40, 48), 0.3)
+    layer = case.fc(in_w=4, in_h=2, in_c=6, out_c=40, weights=weights, check=False, int4=1)
+    descriptor_error_case(case, layer)
+
+
+def case_desc_error_fc_pointers(case):
+    # 12 pointer words from word 250 pass the end of the sub-bank.
+    weights = sparse_weights(case.rng, (40, 96), 0.2)
+    layer = case.fc(in_w=8, in_h=2, in_c=6, out_c=40, weights=weights, check=False, fc_ptr_base=250)
+    descriptor_error_case(case, layer)
+
+
+def case_target_pw_64x160(case):
+    layer = case.pw(in_w=56, in_h=56, in_c=64, out_c=160, tile_w=28, tile_h=3, groups_e=3, groups_g=5,
+                    pe_filters=32, act=ACT_RELU, density=0.5, ibuf_banks_log2=2)
+    case.axi = (150, 250, 50, 100, 5, 5, 5, 5, 5)
+    case.program()
+    case.push(OP_LAYER, layer)
+    case.push(OP_INTERRUPT)
+    case.script.append("mark")
+    case.go()
+    case.wait_irq("irq")
+    case.script.append("irq_writes_idle")
+    outcome = outcome_of(case, layer)
+    case.utilization("target_pw_64x160", outcome, 75)
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(layer, "target")
+    case.counters("target", outcome)
+
+
 CASES = {
     "conv3x3_s1_p1_relu": (101, case_conv3x3_s1_p1_relu),
     "conv3x3_s1_p0_relu6": (102, case_conv3x3_s1_p0_relu6),
@@ -942,6 +1390,39 @@ CASES = {
     "registers": (133, case_registers),
 }
 CASES.update({f"random_conv_{index}": (200 + index, case_random_conv) for index in range(1, 13)})
+CASES.update({
+    "pw_s1": (301, case_pw_s1),
+    "pw_s2": (302, case_pw_s2),
+    "pw_e1_g16": (303, case_pw_e1_g16),
+    "pw_e1_g3": (304, case_pw_e1_g3),
+    "pw_e2_g7": (305, case_pw_e2_g7),
+    "pw_e3_g5": (306, case_pw_e3_g5),
+    "pw_e3_g2": (307, case_pw_e3_g2),
+    "pw_e4_g4": (308, case_pw_e4_g4),
+    "pw_e4_g1": (309, case_pw_e4_g1),
+    "pw_slices": (310, case_pw_slices),
+    "pw_wide_1280": (311, case_pw_wide_1280),
+    "pw_dma_error": (312, case_pw_dma_error),
+    "pw_reset_mid_traffic": (313, case_pw_reset_mid_traffic),
+    "conv_then_pw": (314, case_conv_then_pw),
+    "desc_error_pw_groups": (315, case_desc_error_pw_groups),
+    "desc_error_pw_acc": (316, case_desc_error_pw_acc),
+    "fc_unequal": (321, case_fc_unequal),
+    "fc_scales": (322, case_fc_scales),
+    "desc_error_fc_int4": (323, case_desc_error_fc_int4),
+    "desc_error_fc_pointers": (324, case_desc_error_fc_pointers),
+    "int4_conv": (331, case_int4_conv),
+    "int4_pw": (332, case_int4_pw),
+    "int4_pw_s2": (333, case_int4_pw_s2),
+    "target_pw_64x160": (340, case_target_pw_64x160),
+})
+CASES.update({f"random_pw_{index}": (400 + index, case_random_pw) for index in range(1, 9)})
+CASES.update({f"random_fc_{index}": (500 + index, case_random_fc) for index in range(1, 7)})
+
+import gen_cases_more  # noqa: E402
+CASES.update(gen_cases_more.cases(sys.modules[__name__]))
+import gen_cases_dw  # noqa: E402
+CASES.update(gen_cases_dw.cases(sys.modules[__name__]))
 
 
 def build(name):

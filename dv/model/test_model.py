@@ -378,6 +378,304 @@ class ImageTest(unittest.TestCase):
         self.assertEqual(words[23], 0x12345)
 
 
+def onnx_matmul(vector, weights):
+    import onnx
+    import onnxruntime
+    from onnx import TensorProto, helper
+
+    a = np.asarray(vector, dtype=np.int8).reshape(1, -1)
+    b = np.ascontiguousarray(weights.T.astype(np.int8))
+    node = helper.make_node("MatMulInteger", ["a", "b", "a_zero", "b_zero"], ["y"])
+    graph = helper.make_graph(
+        [node], "fc",
+        [helper.make_tensor_value_info("a", TensorProto.INT8, list(a.shape)),
+         helper.make_tensor_value_info("b", TensorProto.INT8, list(b.shape))],
+        [helper.make_tensor_value_info("y", TensorProto.INT32, [1, b.shape[1]])],
+        initializer=[helper.make_tensor("a_zero", TensorProto.INT8, [], [0]),
+                     helper.make_tensor("b_zero", TensorProto.INT8, [], [0])])
+    model = helper.make_model(graph, opset_imports=[helper.make_opsetid("", 13)])
+    onnx.checker.check_model(model)
+    session = onnxruntime.InferenceSession(model.SerializeToString(), providers=["CPUExecutionProvider"])
+    return session.run(None, {"a": a, "b": b})[0][0].astype(np.int64)
+
+
+def signed_byte(value):
+    return value - 256 if value >= 128 else value
+
+
+def signed_nibble(value):
+    return value - 16 if value >= 8 else value
+
+
+def decode_pw_weights(desc, image):
+    """Weights [F, C, 1, 1] back from a PW image, read from the word table of the specification."""
+    words = len(image) // (desc.groups_g * m.WORD_BYTES)
+    weights = np.zeros((desc.out_c, desc.in_c, 1, 1), dtype=np.int64)
+    per_slice = desc.groups_g * desc.pe_filters
+    for pe in range(desc.groups_g):
+        for index in range(words):
+            word = image[(pe * words + index) * m.WORD_BYTES:(pe * words + index + 1) * m.WORD_BYTES]
+            if desc.int4:
+                row, pair = divmod(index, -(-desc.in_c // 2))
+                channels = [(2 * pair + half, half) for half in (0, 1)]
+            else:
+                row, channel = divmod(index, desc.in_c)
+                channels = [(channel, None)]
+            for c, half in channels:
+                for lane in range(m.LANES):
+                    for mult in range(m.MULTS):
+                        if half is None:
+                            value = signed_byte(word[9 * lane + mult])
+                        else:
+                            nibble = 36 * half + 9 * lane + mult
+                            value = signed_nibble(word[nibble // 2] >> (4 * (nibble % 2)) & 0xF)
+                        f = row * per_slice + desc.pe_filters * pe + 4 * mult + lane
+                        if c < desc.in_c and 4 * mult + lane < desc.pe_filters and f < desc.out_c:
+                            weights[f, c, 0, 0] = value
+                        elif value:
+                            raise ValueError(f"nonzero weight in an unused slot of word {index}")
+    return weights
+
+
+def decode_fc_weights(desc, image, inputs):
+    """Weights [N, I] back from an FC image through the pointer and entry words."""
+    words = len(image) // (m.NUM_PE * m.WORD_BYTES)
+    weights = np.zeros((desc.out_c, inputs), dtype=np.int64)
+    for pe in range(m.NUM_PE):
+        block = [int.from_bytes(image[(pe * words + k) * 36:(pe * words + k + 1) * 36], "little")
+                 for k in range(words)]
+        pointer_at = desc.fc_ptr_base - desc.weight_base
+        entry_at = desc.fc_entry_base - desc.weight_base
+        for i in range(inputs):
+            pointer = (block[pointer_at + i // 8] >> (36 * (i % 8))) & (2**36 - 1)
+            first, count = pointer & 0x1FF, (pointer >> 9) & 0x1FF
+            for word in block[entry_at + first:entry_at + first + count]:
+                seen = set()
+                for slot in range(18):
+                    entry = (word >> (16 * slot)) & 0xFFFF
+                    if not entry >> 15:
+                        continue
+                    lane, address, bank = (entry >> 8) & 3, (entry >> 10) & 0x1F, slot % 9
+                    if (lane, bank) in seen:
+                        raise ValueError("two entries of one word name one lane and bank")
+                    seen.add((lane, bank))
+                    weights[576 * address + 64 * bank + 4 * pe + lane, i] = signed_byte(entry & 0xFF)
+    return weights
+
+
+def brute_issues(layer, codes):
+    """CNT_EVENTS and CNT_MACS by walking every loaded event of every work unit through its kernel positions."""
+    d = layer.desc
+    events = 0
+    products = 0
+    for strip in range(d.strips):
+        first_col = strip * d.tile_w
+        last_col = min(first_col + d.tile_w, d.out_w)
+        if d.pool == m.POOL_3X3 and strip > 0:
+            first_col -= 1
+        left, right = d.input_cols(strip)
+        for tile in range(d.tiles):
+            first_row = tile * d.tile_h
+            last_row = min(first_row + d.tile_h, d.out_h)
+            if d.carry:
+                last_row = min(first_row + 2 * d.tile_h, d.out_h)
+            elif d.pool == m.POOL_3X3 and first_row > 0:
+                first_row -= 1
+            top, bottom = d.input_rows(tile)
+            for y in range(max(top, 0), min(bottom, d.in_h - 1) + 1):
+                for x in range(max(left, 0), min(right, d.in_w - 1) + 1):
+                    for c in range(d.in_c):
+                        if not codes[y, x, c]:
+                            continue
+                        for slice_index in range(d.slices):
+                            if d.mode == m.MODE_CONV:
+                                groups = range(d.groups_in_slice(slice_index))
+                            else:
+                                groups = [0]
+                            for group in groups:
+                                if d.mode == m.MODE_CONV:
+                                    low = m.SLICE_CH * slice_index + m.GROUP_CH * group
+                                    filters = min(m.GROUP_CH, d.out_c - low)
+                                else:
+                                    low = slice_index * d.slice_channels
+                                    filters = min(d.slice_channels, d.out_c - low)
+                                for pass_index in range(d.passes):
+                                    reached = 0
+                                    for ky in range(d.ksize):
+                                        for kx in range(d.ksize):
+                                            if d.mode == m.MODE_CONV and (ky // 3 * d.passes_x + kx // 3
+                                                                          != pass_index):
+                                                continue
+                                            oy, ry = divmod(y + d.pad - ky, d.stride)
+                                            ox, rx = divmod(x + d.pad - kx, d.stride)
+                                            if (ry == 0 and rx == 0 and first_row <= oy < last_row
+                                                    and first_col <= ox < last_col):
+                                                reached += 1
+                                    if reached:
+                                        events += 1
+                                        products += reached * filters
+    return events, products
+
+
+class LayerModesTest(unittest.TestCase):
+    def pw_layer(self, rng, *, in_w, in_h, in_c, out_c, stride, e, g, f, int4=0, tile_w=4, tile_h=3, carry=0):
+        desc = gen_cases.pw_desc(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, tile_w=tile_w, tile_h=tile_h,
+                                 groups_e=e, groups_g=g, pe_filters=f, stride=stride, int4=int4, carry=carry)
+        low, high = (-8, 8) if int4 else (-128, 128)
+        weights = rng.integers(low, high, size=(out_c, in_c, 1, 1))
+        if int4:
+            weights.reshape(-1)[::5] = -8
+        zeros = np.zeros(out_c, dtype=np.int64)
+        return m.Layer(desc, weights, zeros, zeros + 1, zeros)
+
+    def test_pw_against_onnxruntime(self):
+        rng = np.random.default_rng(11)
+        for index, (stride, int4) in enumerate([(1, 0), (2, 0), (1, 1), (2, 1)] * 3):
+            in_c = int(rng.integers(1, 40))
+            out_c = int(rng.integers(1, 200))
+            layer = self.pw_layer(rng, in_w=int(rng.integers(1, 20)), in_h=int(rng.integers(1, 12)), in_c=in_c,
+                                  out_c=out_c, stride=stride, e=2, g=int(rng.integers(1, 9)),
+                                  f=int(rng.integers(1, 37)), int4=int4)
+            codes = random_int8(rng, (layer.desc.in_h, layer.desc.in_w, in_c), 0.5)
+            codes.reshape(-1)[::9] = -128
+            with self.subTest(index=index, stride=stride, int4=int4):
+                image, words = layer.weight_image()
+                self.assertEqual(len(image), layer.desc.groups_g * words * m.WORD_BYTES)
+                decoded = decode_pw_weights(layer.desc, image)
+                np.testing.assert_array_equal(decoded, layer.weights)
+                expected = onnx_conv(codes, decoded, stride, 0)
+                np.testing.assert_array_equal(layer.sums(codes), expected)
+                self.assertEqual(layer.sums(codes).shape[:2], (layer.desc.out_h, layer.desc.out_w))
+
+    def test_int4_nibbles(self):
+        desc = gen_cases.pw_desc(in_w=4, in_h=4, in_c=3, out_c=8, tile_w=4, tile_h=4, groups_e=1, groups_g=1,
+                                 pe_filters=8, int4=1)
+        weights = np.zeros((8, 3, 1, 1), dtype=np.int64)
+        weights[5, 1, 0, 0] = -8
+        weights[2, 2, 0, 0] = 7
+        image, words = m.pw_weight_image(desc, weights)
+        self.assertEqual(words, 2)
+        # filter 5 is multiplier 1, lane 1: nibble 36 + 10 of word 0
+        self.assertEqual(image[(36 + 10) // 2], 0x08)
+        # filter 2 is multiplier 0, lane 2: nibble 18 of word 1
+        self.assertEqual(image[36 + 9], 0x07)
+        self.assertEqual(sum(1 for byte in image if byte), 2)
+
+    def test_fc_against_onnxruntime(self):
+        rng = np.random.default_rng(12)
+        for index in range(8):
+            in_h, in_w, in_c = int(rng.integers(1, 5)), int(rng.integers(1, 12)), int(rng.integers(1, 9))
+            size = in_h * in_w * in_c
+            fc_inputs = [size, max(1, size - 5), size + 9][index % 3]
+            out_c = int(rng.integers(1, 700))
+            weights = gen_cases.sparse_weights(rng, (out_c, fc_inputs), 0.2)
+            desc = gen_cases.fc_desc(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, fc_inputs=fc_inputs)
+            if index % 2:
+                desc.weight_base = desc.fc_ptr_base = 9
+                desc.fc_entry_base = 9 + -(-fc_inputs // 8)
+            zeros = np.zeros(out_c, dtype=np.int64)
+            layer = m.Layer(desc, weights, zeros, zeros + 1, zeros)
+            codes = random_int8(rng, (in_h, in_w, in_c), 0.5)
+            with self.subTest(index=index, fc_inputs=fc_inputs, size=size):
+                image, _ = layer.weight_image()
+                decoded = decode_fc_weights(desc, image, fc_inputs)
+                np.testing.assert_array_equal(decoded, weights)
+                vector = np.zeros(fc_inputs, dtype=np.int64)
+                vector[:min(size, fc_inputs)] = codes.reshape(-1)[:fc_inputs]
+                np.testing.assert_array_equal(layer.sums(codes).reshape(-1), onnx_matmul(vector, decoded))
+                events, macs = layer.issue_counts(codes)
+                self.assertEqual(events, int(np.count_nonzero(vector)))
+                self.assertEqual(macs, sum(int(np.count_nonzero(decoded[:, i])) for i in np.nonzero(vector)[0]))
+
+    def test_fc_parameter_slots(self):
+        desc = gen_cases.fc_desc(in_w=1, in_h=1, in_c=4, out_c=700)
+        bias = np.arange(700) * 3 - 1000
+        mult = np.arange(700) + 1
+        shift = np.arange(700) % 60
+        image, words = m.param_image(desc, bias, mult, shift)
+        self.assertEqual(words, 18)
+        for n in (0, 5, 63, 64, 575, 576, 699):
+            pe, lane, bank, address = m.fc_neuron_place(n)
+            offset = (pe * words + 9 * address + bank) * m.WORD_BYTES
+            word = int.from_bytes(image[offset:offset + m.WORD_BYTES], "little")
+            self.assertEqual((word >> (72 * lane)) & 0xFFFFFFFF, int(bias[n]) & 0xFFFFFFFF)
+            self.assertEqual((word >> (72 * lane + 32)) & 0xFFFFFFFF, int(mult[n]))
+            self.assertEqual((word >> (72 * lane + 64)) & 0x3F, int(shift[n]))
+
+    def test_issue_counts(self):
+        rng = np.random.default_rng(13)
+        descs = [
+            gen_cases.conv_desc(in_w=11, in_h=10, in_c=3, out_c=70, tile_w=5, tile_h=3, carry=True),
+            gen_cases.conv_desc(in_w=12, in_h=9, in_c=2, out_c=20, tile_w=4, tile_h=2, ksize=5, pad=2),
+            gen_cases.conv_desc(in_w=13, in_h=11, in_c=2, out_c=8, tile_w=3, tile_h=4, ksize=7, pad=1, stride=2),
+            gen_cases.conv_desc(in_w=14, in_h=10, in_c=2, out_c=640, tile_w=4, tile_h=2, stride=2, pad=0),
+            gen_cases.conv_desc(in_w=12, in_h=12, in_c=2, out_c=8, tile_w=4, tile_h=4, pool=m.POOL_3X3),
+            gen_cases.pw_desc(in_w=9, in_h=7, in_c=3, out_c=50, tile_w=2, tile_h=3, groups_e=2, groups_g=3,
+                              pe_filters=7, stride=2),
+            gen_cases.pw_desc(in_w=8, in_h=9, in_c=4, out_c=30, tile_w=3, tile_h=3, groups_e=1, groups_g=16,
+                              pe_filters=2, carry=True),
+        ]
+        for index, desc in enumerate(descs):
+            layer = m.Layer(desc, None, None, None, None)
+            codes = random_int8(rng, (desc.in_h, desc.in_w, desc.in_c), 0.4)
+            with self.subTest(index=index):
+                self.assertEqual(layer.issue_counts(codes), brute_issues(layer, codes))
+
+    def test_pw_and_fc_checks(self):
+        pw = dict(in_w=12, in_h=8, in_c=16, out_c=40, tile_w=6, tile_h=8, groups_e=2, groups_g=5, pe_filters=8)
+
+        def check(**changes):
+            desc = gen_cases.pw_desc(**{**pw, **{k: v for k, v in changes.items() if k in pw}})
+            desc.weight_words, desc.param_base, desc.param_words = 16, 16, 9
+            for name, value in changes.items():
+                setattr(desc, name, value)
+            return desc.check()
+
+        self.assertEqual(check(), m.ERR_NONE)
+        self.assertEqual(check(stride2=1), m.ERR_DESC_SHAPE)
+        self.assertEqual(check(pad=1), m.ERR_DESC_MODE)
+        self.assertEqual(check(ksize=3), m.ERR_DESC_MODE)
+        self.assertEqual(check(tile_h=8, tile_w=8, in_w=16, in_strip_w=8), m.ERR_DESC_ACC)
+        self.assertEqual(check(groups_e=1), m.ERR_DESC_ACC)
+        self.assertEqual(check(in_strip_w=5), m.ERR_DESC_STRIP)
+        self.assertEqual(check(chan_major=1), m.ERR_DESC_ORDER)
+        self.assertEqual(check(pool=m.POOL_3X3, tile_h=4, tile_w=6, in_band=1), m.ERR_DESC_ORDER)
+        self.assertEqual(check(pool=m.POOL_3X3, tile_h=4, tile_w=6), m.ERR_DESC_STRIP)
+        self.assertEqual(check(groups_g=9), m.ERR_DESC_GROUPS)
+        self.assertEqual(check(pe_filters=37), m.ERR_DESC_GROUPS)
+        self.assertEqual(check(groups_g=1, pe_filters=1, out_c=256), m.ERR_DESC_GROUPS)
+        self.assertEqual(check(groups_g=1, pe_filters=1, out_c=255), m.ERR_NONE)
+        self.assertEqual(check(int4=1), m.ERR_NONE)
+        # 2x2 windows are dealt whole: 12 windows of 4 words over 2 groups.
+        self.assertEqual(check(pool=m.POOL_2X2, tile_w=6, tile_h=8), m.ERR_NONE)
+        self.assertEqual(check(pool=m.POOL_2X2, tile_w=8, tile_h=8, in_w=16, in_strip_w=8), m.ERR_DESC_ACC)
+
+        def fc(**changes):
+            desc = gen_cases.fc_desc(in_w=20, in_h=3, in_c=4, out_c=100, in_strip_w=10, in_join=2, in_band=1)
+            desc.weight_words, desc.param_base, desc.param_words = 60, 60, 9
+            for name, value in changes.items():
+                setattr(desc, name, value)
+            return desc.check()
+
+        self.assertEqual(fc(), m.ERR_NONE)
+        self.assertEqual(fc(tile_w=0, tile_h=0, groups_e=7, out_band=3), m.ERR_NONE)
+        self.assertEqual(fc(int4=1), m.ERR_DESC_MODE)
+        self.assertEqual(fc(stride2=1), m.ERR_DESC_MODE)
+        self.assertEqual(fc(pool=m.POOL_2X2), m.ERR_DESC_MODE)
+        self.assertEqual(fc(out_w=2), m.ERR_DESC_SHAPE)
+        self.assertEqual(fc(fc_inputs=0), m.ERR_DESC_SHAPE)
+        self.assertEqual(fc(out_c=4097), m.ERR_DESC_SHAPE)
+        self.assertEqual(fc(in_h=33), m.ERR_DESC_TILE)
+        self.assertEqual(fc(in_w=129, in_strip_w=65), m.ERR_DESC_TILE)
+        self.assertEqual(fc(in_join=3), m.ERR_DESC_STRIP)
+        self.assertEqual(fc(in_w=10, in_strip_w=5, in_band=3), m.ERR_DESC_STRIP)
+        self.assertEqual(fc(fc_ptr_base=227), m.ERR_DESC_WEIGHTS)
+        self.assertEqual(fc(fc_ptr_base=226), m.ERR_NONE)
+        # The ring must hold ceil(out_c / 8) + 3 words.
+        self.assertEqual(fc(out_c=4072, ring_banks_log2=1), m.ERR_NONE)
+        self.assertEqual(fc(out_c=4080, ring_banks_log2=1), m.ERR_DESC_BUFFER)
+
+
 class CaseTest(unittest.TestCase):
     def test_regeneration_is_identical(self):
         first = gen_cases.build("conv3x3_s1_p1_relu")

@@ -6,6 +6,7 @@ module tb_top #(
   localparam int          ID_WIDTH    = 4;
   localparam int          MULTIPLIERS = 576;
   localparam int          MAX_BURSTS  = 16;
+  localparam int          COMPLETION_SLACK = 32;  // last B response to completion, when no irq follows
   localparam logic [11:0] REG_STATUS  = 12'h008;
   localparam logic [11:0] REG_CNT_CYCLES = 12'h040;
   localparam logic [11:0] REG_CNT_EVENTS = 12'h044;
@@ -203,7 +204,25 @@ module tb_top #(
     longint unsigned high;
   } window_t;
 
+  typedef struct {
+    longint unsigned addr;
+    longint unsigned bytes;
+    longint unsigned issued;
+    longint unsigned accepted;
+  } fetch_t;
+
+  typedef struct {
+    longint unsigned addr;
+    longint unsigned bytes;
+    longint unsigned cycle;
+  } response_t;
+
   burst_t          aw_queue[$];
+  burst_t          aw_by_id[16][$];
+  fetch_t          fetches[$];
+  response_t       responses[$];
+  longint signed   fetch_since;
+  longint unsigned irq_rises[$];
   int unsigned     w_beat;
   int unsigned     reads_open;
   int unsigned     writes_open;
@@ -242,6 +261,11 @@ module tb_top #(
 
     if (rst_n !== 1'b1) begin
       aw_queue.delete();
+      foreach (aw_by_id[id]) aw_by_id[id].delete();
+      fetches.delete();
+      responses.delete();
+      irq_rises.delete();
+      fetch_since = -1;
       w_beat      = 0;
       reads_open  = 0;
       writes_open = 0;
@@ -257,7 +281,14 @@ module tb_top #(
           fail($sformatf("AR at %h, %0d beats, ID %0d reads outside every region the case placed", m_axi_araddr,
                          m_axi_arlen + 1, m_axi_arid));
         if (m_axi_arid == 4'd0 && first_fetch < 0) first_fetch = longint'(cycle);
+        if (m_axi_arid == 4'd0) begin
+          fetches.push_back('{64'(m_axi_araddr), 16 * (64'(m_axi_arlen) + 1),
+                              fetch_since < 0 ? cycle : longint'(fetch_since), cycle});
+          fetch_since = -1;
+        end
         reads_next++;
+      end else if (m_axi_arvalid && m_axi_arid == 4'd0 && fetch_since < 0) begin
+        fetch_since = longint'(cycle);
       end
       if (m_axi_rvalid && m_axi_rready && m_axi_rlast) reads_next--;
 
@@ -266,6 +297,7 @@ module tb_top #(
           fail($sformatf("AW at %h: size %0d or address not 16-byte beats", m_axi_awaddr, m_axi_awsize));
         if (!write_id_known(m_axi_awid)) fail($sformatf("AW at %h with ID %0d", m_axi_awaddr, m_axi_awid));
         aw_queue.push_back('{64'(m_axi_awaddr), int'(m_axi_awlen), int'(m_axi_awid)});
+        aw_by_id[m_axi_awid].push_back('{64'(m_axi_awaddr), int'(m_axi_awlen), int'(m_axi_awid)});
         writes_next++;
       end
 
@@ -291,6 +323,12 @@ module tb_top #(
       if (m_axi_bvalid && m_axi_bready) begin
         writes_next--;
         last_response = cycle;
+        if (aw_by_id[m_axi_bid].size() == 0) begin
+          fail($sformatf("B response on ID %0d with no write burst open", m_axi_bid));
+        end else begin
+          burst = aw_by_id[m_axi_bid].pop_front();
+          responses.push_back('{burst.addr, 16 * (64'(burst.len) + 1), cycle});
+        end
       end
 
       if (reads_next > MAX_BURSTS) fail($sformatf("%0d read bursts outstanding", reads_next));
@@ -298,7 +336,10 @@ module tb_top #(
       reads_open  = reads_next;
       writes_open = writes_next;
 
-      if (irq === 1'b1 && !irq_seen) irq_writes_open = u_mem.writes_outstanding();
+      if (irq === 1'b1 && !irq_seen) begin
+        irq_writes_open = u_mem.writes_outstanding();
+        irq_rises.push_back(cycle);
+      end
     end
     irq_seen <= irq === 1'b1;
   end
@@ -468,13 +509,77 @@ module tb_top #(
     end
   endtask
 
-  task automatic print_counters(string label, longint unsigned model_macs, longint unsigned model_events);
+  // CNT_CYCLES runs from the fetch of the layer's ring slot to its completion.
+  // Completion follows the layer's last B response and comes before the irq
+  // of the INTERRUPT behind it, because commands complete in ring order. A
+  // layer whose last work unit writes nothing completes well after its last B.
+  task automatic check_counters(string label, longint unsigned model_macs, longint unsigned model_events,
+                                longint unsigned model_layers, longint unsigned slot, window_t outputs[2]);
     longint unsigned values[9];
+    longint unsigned macs;
+    longint unsigned last_write = 0;
+    longint unsigned earliest = 0;
+    longint unsigned latest = 0;
+    longint unsigned lower;
+    longint unsigned upper;
+    bit              written = 1'b0;
+    bit              fetched = 1'b0;
+    string           stall_names[4] = '{"CNT_STALL_HAZARD", "CNT_STALL_INPUT", "CNT_STALL_OUTPUT", "CNT_STALL_WEIGHT"};
+
     read_counters(values);
+    macs = values[3] << 32 | values[2];
     $display("COUNTERS %s: CNT_CYCLES %0d CNT_EVENTS %0d CNT_MACS %0d stalls hazard %0d input %0d output %0d weight %0d CNT_LAYERS %0d",
-             label, values[0], values[1], values[3] << 32 | values[2], values[4], values[5], values[6], values[7],
-             values[8]);
-    $display("COUNTERS %s: model input events %0d, effectual MACs %0d", label, model_events, model_macs);
+             label, values[0], values[1], macs, values[4], values[5], values[6], values[7], values[8]);
+    $display("COUNTERS %s: model issues %0d, effectual MACs %0d, layers %0d", label, model_events, model_macs,
+             model_layers);
+
+    if (values[1] != model_events)
+      fail($sformatf("%s: CNT_EVENTS %0d, the model issues %0d events", label, values[1], model_events));
+    if (macs != model_macs) fail($sformatf("%s: CNT_MACS %0d, the model counts %0d", label, macs, model_macs));
+    if (values[8] != model_layers)
+      fail($sformatf("%s: CNT_LAYERS %0d, the model completed %0d", label, values[8], model_layers));
+    for (int i = 0; i < 4; i++)
+      if (values[4+i] > values[0])
+        fail($sformatf("%s: %s %0d exceeds CNT_CYCLES %0d", label, stall_names[i], values[4+i], values[0]));
+
+    foreach (responses[i]) begin
+      foreach (outputs[j]) begin
+        if (responses[i].addr >= outputs[j].low && responses[i].addr < outputs[j].high
+            && responses[i].cycle >= last_write) begin
+          last_write = responses[i].cycle;
+          written    = 1'b1;
+        end
+      end
+    end
+    if (!written) begin
+      fail($sformatf("%s: no write response into the layer's output region or table", label));
+      return;
+    end
+    foreach (fetches[i]) begin
+      if (slot >= fetches[i].addr && slot < fetches[i].addr + fetches[i].bytes && fetches[i].accepted <= last_write)
+      begin
+        if (!fetched || fetches[i].issued < earliest) earliest = fetches[i].issued;
+        if (!fetched || fetches[i].accepted > latest) latest = fetches[i].accepted;
+        fetched = 1'b1;
+      end
+    end
+    if (!fetched) begin
+      fail($sformatf("%s: no fetch of ring slot %h before the layer's last write response", label, slot));
+      return;
+    end
+    lower = last_write - latest + 1;
+    upper = last_write + 64'(COMPLETION_SLACK) - earliest + 1;
+    foreach (irq_rises[i]) begin
+      if (irq_rises[i] > last_write) begin
+        upper = irq_rises[i] - earliest + 1;
+        break;
+      end
+    end
+    if (values[0] < lower || values[0] > upper)
+      fail($sformatf("%s: CNT_CYCLES %0d outside %0d to %0d (slot fetched from cycle %0d to %0d, last B at %0d)",
+                     label, values[0], lower, upper, earliest, latest, last_write));
+    else
+      $display("COUNTERS %s: CNT_CYCLES within %0d to %0d", label, lower, upper);
   endtask
 
   task automatic utilization(string label, longint unsigned model_macs, int unsigned target);
@@ -502,6 +607,75 @@ module tb_top #(
       $display("UTILIZATION %s misses the %0d%% target", label, target);
   endtask
 
+  // DEPTHWISE CYCLE BOUND
+  typedef struct {
+    longint unsigned low;
+    longint unsigned high;
+    longint unsigned events;
+  } tile_span_t;
+
+  tile_span_t tile_spans[$];
+
+  // A tile's cycles run from the previous tile's last write response into its
+  // storage tiles to its own. The first tile also carries the start-up, so it
+  // is reported apart from the worst tile.
+  task automatic cycle_bound(string label, longint unsigned bound, longint unsigned events);
+    longint unsigned values[9];
+    longint unsigned previous;
+    longint unsigned done;
+    longint unsigned spent;
+    real             allowed;
+    real             worst_ratio = -1.0;
+    int              worst_tile = -1;
+    longint unsigned worst_spent = 0;
+    real             worst_allowed = 0.0;
+    longint unsigned worst_events = 0;
+    longint unsigned later_spent = 0;
+    real             later_allowed = 0.0;
+    int unsigned     later = 0;
+    longint unsigned first_spent = 0;
+
+    read_counters(values);
+    previous = (first_fetch < 0) ? 0 : 64'(first_fetch);
+    foreach (tile_spans[t]) begin
+      done = 0;
+      foreach (responses[i])
+        if (responses[i].addr >= tile_spans[t].low && responses[i].addr < tile_spans[t].high
+            && responses[i].cycle > done)
+          done = responses[i].cycle;
+      if (done == 0) continue;
+      spent    = (done > previous) ? done - previous : 0;
+      previous = (done > previous) ? done : previous;
+      allowed  = 1.2 * real'(tile_spans[t].events) / 16.0 + 300.0;
+      if (t == 0) first_spent = spent;
+      if (t > 0) begin
+        later_spent   += spent;
+        later_allowed += allowed;
+        later++;
+      end
+      if ((t > 0 || tile_spans.size() == 1) && real'(spent) / allowed > worst_ratio) begin
+        worst_ratio   = real'(spent) / allowed;
+        worst_tile    = t;
+        worst_spent   = spent;
+        worst_allowed = allowed;
+        worst_events  = tile_spans[t].events;
+      end
+    end
+    $display("UTILIZATION %s CNT_CYCLES %0d bound %0d (%0d tiles, %0d events with halo, 1.2 x events / 16 + 300 per tile)",
+             label, values[0], bound, tile_spans.size(), events);
+    if (worst_tile < 0)
+      fail($sformatf("%s: no write response into any tile's storage tiles", label));
+    else
+      $display("UTILIZATION %s worst tile %0d: %0d cycles between output completions, bound %.0f (%0d events)",
+               label, worst_tile, worst_spent, worst_allowed, worst_events);
+    $display("UTILIZATION %s first tile with the start-up: %0d cycles", label, first_spent);
+    if (later != 0)
+      $display("UTILIZATION %s tiles after the first: %0d cycles each against a bound of %.0f, on average", label,
+               later_spent / later, later_allowed / real'(later));
+    if (values[0] > bound) $display("UTILIZATION %s misses the bound", label);
+    tile_spans.delete();
+  endtask
+
   // SCRIPT
   task automatic finish_case();
     if (u_mem.u_check.violations != 0) fail($sformatf("%0d AXI protocol violations", u_mem.u_check.violations));
@@ -526,6 +700,7 @@ module tb_top #(
     longint unsigned c;
     longint unsigned d;
     int unsigned     axi[9];
+    window_t         outputs[2];
     logic [31:0]     data;
     bit              slverr;
 
@@ -686,13 +861,25 @@ module tb_top #(
         end
 
         "counters": begin
-          if ($sscanf(text, "%s %s %d %d", word, label, a, b) != 4) fail($sformatf("line %0d: %s", number, text));
-          print_counters(label, a, b);
+          if ($sscanf(text, "%s %s %d %d %d %h %h %h %h %h", word, label, a, b, c, d, outputs[0].low,
+                      outputs[0].high, outputs[1].low, outputs[1].high) != 10)
+            fail($sformatf("line %0d: %s", number, text));
+          check_counters(label, a, b, c, d, outputs);
         end
 
         "utilization": begin
           if ($sscanf(text, "%s %s %d %d", word, label, a, b) != 4) fail($sformatf("line %0d: %s", number, text));
           utilization(label, a, 32'(b));
+        end
+
+        "dw_tile": begin
+          if ($sscanf(text, "%s %d %h %h %d", word, a, b, c, d) != 5) fail($sformatf("line %0d: %s", number, text));
+          tile_spans.push_back('{b, c, d});
+        end
+
+        "dw_bound": begin
+          if ($sscanf(text, "%s %s %d %d", word, label, a, b) != 4) fail($sformatf("line %0d: %s", number, text));
+          cycle_bound(label, a, b);
         end
 
         "end": begin
@@ -721,6 +908,7 @@ module tb_top #(
     last_response   = 0;
     irq_writes_open = 0;
     irq_seen        = 1'b0;
+    fetch_since     = -1;
     reset_sampled   = 1'b0;
     if (!$value$plusargs("CASE=%s", case_dir)) $fatal(1, "FAIL: no +CASE=directory");
     u_apb.set_timeout(64);

@@ -3,8 +3,8 @@
 
 TOP_DIR      := $(BUILD)/top
 TOP_TB_F     := dv/tb/top_tb.f
-TOP_MODEL    := dv/model/cmb_model.py dv/model/gen_cases.py
-TOP_MEASURED := target_56x56
+TOP_MODEL    := dv/model/cmb_model.py dv/model/gen_cases.py dv/model/gen_cases_more.py dv/model/gen_cases_dw.py
+TOP_MEASURED := target_56x56 target_pw_64x160 target_dw target_dw_s2 target_dw_c16
 TOP_JOBS     ?= 4
 
 # Cases that fail against the model, each listed in the README under Known issues.
@@ -45,7 +45,117 @@ TOP_CASES := \
 	abort_mid_layer \
 	registers \
 	$(addprefix random_conv_,1 2 3 4 5 6 7 8 9 10 11 12) \
-	target_56x56
+	target_56x56 \
+	pw_s1 \
+	pw_s2 \
+	pw_e1_g16 \
+	pw_e1_g3 \
+	pw_e2_g7 \
+	pw_e3_g5 \
+	pw_e3_g2 \
+	pw_e4_g4 \
+	pw_e4_g1 \
+	pw_slices \
+	pw_wide_1280 \
+	$(addprefix random_pw_,1 2 3 4 5 6 7 8) \
+	fc_unequal \
+	fc_scales \
+	$(addprefix random_fc_,1 2 3 4 5 6) \
+	int4_conv \
+	int4_pw \
+	int4_pw_s2 \
+	pw_dma_error \
+	pw_reset_mid_traffic \
+	conv_then_pw \
+	desc_error_pw_groups \
+	desc_error_pw_acc \
+	desc_error_fc_int4 \
+	desc_error_fc_pointers \
+	target_pw_64x160 \
+	pool_max2x2_conv \
+	pool_avg2x2_conv \
+	pool_avg2x2_signed \
+	pool_max2x2_carry \
+	pool_max3x3_conv \
+	pool_max3x3_negative \
+	pool_avg3x3_conv \
+	pool_avg3x3_stride2 \
+	pool_max2x2_pw_e1 \
+	pool_avg3x3_pw_e1 \
+	pool_max3x3_pw_e1 \
+	pool_max3x3_pw_strips \
+	pool_max2x2_pw_e3 \
+	pool_avg2x2_pw_e3 \
+	pool_eventless_bias \
+	$(addprefix pool_random_,1 2 3 4 5 6 7 8) \
+	desc_error_pool_odd \
+	desc_error_pool3x3_pw_e3 \
+	desc_error_chan_major_e2 \
+	desc_error_carry_pool3x3 \
+	chan_major_slices \
+	chan_major_chain \
+	chan_major_pw \
+	dense_rgb \
+	dense_gray \
+	dense_padded_channels \
+	dense_zero_tile \
+	dense_ibuf_overflow \
+	merge_add_relu \
+	merge_add_saturate \
+	merge_add_relu6 \
+	merge_add_empty \
+	merge_add_both_empty \
+	merge_gap_events \
+	merge_gap_dense \
+	merge_gap_chan_major \
+	desc_error_merge \
+	merge_out_overflow \
+	dma_error_dense_load \
+	dma_error_dense_store \
+	dma_error_merge \
+	dma_error_merge_write \
+	reset_merge_traffic \
+	$(addprefix merge_random_,1 2 3 4 5 6) \
+	dw_c16_s1 \
+	dw_c32_s1_carry \
+	dw_c64_s2 \
+	dw_c64_s2_carry \
+	dw_c960_s1 \
+	dw_c960_s2 \
+	dw_multistrip_halo \
+	dw_join2_carry \
+	dw_wide_band_halo_s2 \
+	dw_padded_border \
+	dw_pad2_edges \
+	dw_s2_p0_edges \
+	dw_s2_carry_drops \
+	dw_eventless_tile \
+	dw_forwarding \
+	dw_chan_major \
+	dw_run_ahead_carry \
+	dw_run_ahead_halo \
+	dw_pool_max2x2 \
+	dw_pool_avg2x2_carry \
+	dw_pool_max3x3 \
+	dw_bank_full \
+	dw_bank_overflow \
+	dw_desc_error_ring \
+	dw_desc_error_acc \
+	dw_desc_error_kernel \
+	dw_desc_error_int4 \
+	dw_desc_error_dense \
+	dw_desc_error_channels \
+	dw_param_error \
+	dw_out_overflow \
+	dw_dma_read_error \
+	dw_dma_write_error \
+	dw_reset_mid_traffic \
+	dw_between_pw_conv \
+	dw_after_dw \
+	$(addprefix dw_random_,1 2 3 4 5 6 7 8) \
+	target_dw \
+	target_dw_s2 \
+	target_dw_c16
 
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
@@ -54,6 +164,7 @@ VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 # MODEL
 top-model:
 	$(PYTHON) dv/model/test_model.py
+	$(PYTHON) dv/model/test_model_more.py
 
 $(TOP_DIR)/cases/%/case.txt: $(TOP_MODEL)
 	@mkdir -p $(TOP_DIR)/cases

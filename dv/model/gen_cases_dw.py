@@ -1,0 +1,560 @@
+import numpy as np
+
+import gen_cases_more as more
+from cmb_model import (
+    ACT_NONE, ACT_RELU, ACT_RELU6, CHAN_EVT_RD, CHAN_EVT_WR, ERR_NONE, ID_VALUE, IRQ_CMD, MODE_CONV, MODE_DW,
+    MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_3X3, POOL_NONE, REG_CNT_LAYERS, REG_ID,
+    REG_RING_TAIL, REG_STATUS, RESP_DECERR, RESP_SLVERR, ceil_div, depthwise_sums, store_list,
+)
+
+# Filled in by cases() with the module that defines Case and the shared helpers.
+base = None
+
+
+# LAYERS
+def dw_desc(*, in_w, in_h, channels, tile_w, tile_h, stride=1, pad=1, carry=False, act=ACT_RELU, **settings):
+    return more.layer_desc(MODE_DW, in_w=in_w, in_h=in_h, in_c=channels, out_c=channels, tile_w=tile_w,
+                           tile_h=tile_h, ksize=3, stride=stride, pad=pad, carry=carry, act=act, **settings)
+
+
+def dw_weights(rng, channels):
+    return rng.integers(-128, 128, size=(channels, 3, 3)).astype(np.int64)
+
+
+def dw_layer(case, desc, *, inputs=None, source=None, weights=None, params=None, density=0.4, check=True):
+    if weights is None:
+        weights = dw_weights(case.rng, desc.out_c)
+    layer = more.place_layer(case, desc, inputs=inputs, source=source, weights=weights, params=params,
+                             density=density, check=check)
+    if check and layer.max_tile_events(layer.inputs) > desc.ibuf_events():
+        raise ValueError(f"{case.name}: an event bank overflows")
+    return layer
+
+
+def dw_single(case, density=0.4, inputs=None, **settings):
+    layer = dw_layer(case, dw_desc(**settings), inputs=inputs, density=density)
+    more.single(case, layer)
+    return layer
+
+
+def pe_channels(channels, pe):
+    return list(range(pe, channels, NUM_PE))
+
+
+def tile_events(desc, inputs):
+    """Events loaded by every input tile, halo rows and band columns included, in work unit order."""
+    counts = []
+    for strip in range(desc.strips):
+        left, right = desc.input_cols(strip)
+        for tile in range(desc.tiles):
+            top, bottom = desc.owned_rows(tile)
+            block = inputs[top:bottom, max(left, 0):min(right, desc.in_w - 1) + 1, :]
+            counts.append((strip, tile, int(np.count_nonzero(block))))
+    return counts
+
+
+# PLAIN LAYERS
+def case_dw_c16_s1(case):
+    dw_single(case, in_w=20, in_h=12, channels=16, tile_w=20, tile_h=3)
+
+
+def case_dw_c32_s1_carry(case):
+    dw_single(case, in_w=24, in_h=12, channels=32, tile_w=24, tile_h=3, carry=True, act=ACT_NONE)
+
+
+def case_dw_c64_s2(case):
+    dw_single(case, in_w=24, in_h=18, channels=64, tile_w=12, tile_h=3, stride=2, act=ACT_RELU6, relu6_code=60)
+
+
+def case_dw_c64_s2_carry(case):
+    dw_single(case, in_w=23, in_h=17, channels=64, tile_w=12, tile_h=3, stride=2, carry=True, act=ACT_NONE)
+
+
+def case_dw_c960_s1(case):
+    # Slices of 576 and 384 channels, read from a list of two slices.
+    layer = dw_single(case, density=0.3, in_w=6, in_h=5, channels=960, tile_w=6, tile_h=3, in_slices=2,
+                      out_band=1)
+    if layer.layout.slices != 2:
+        raise ValueError("the output must have two slices")
+
+
+def case_dw_c960_s2(case):
+    dw_single(case, density=0.3, in_w=9, in_h=8, channels=960, tile_w=5, tile_h=2, stride=2, act=ACT_NONE)
+
+
+def case_dw_multistrip_halo(case):
+    dw_single(case, in_w=40, in_h=12, channels=32, tile_w=10, tile_h=3, in_band=1, out_band=1)
+
+
+def case_dw_join2_carry(case):
+    dw_single(case, in_w=32, in_h=9, channels=64, tile_w=16, tile_h=3, carry=True, in_strip_w=8, in_join=2,
+              in_band=1, out_band=2)
+
+
+def case_dw_wide_band_halo_s2(case):
+    # Bands of 3 columns against a left halo of 1, so the loader drops two of the three columns it takes from the
+    # right band of the strip to the left.
+    dw_single(case, in_w=36, in_h=14, channels=48, tile_w=6, tile_h=2, stride=2, in_band=3, out_band=1,
+              act=ACT_NONE)
+
+
+def case_dw_padded_border(case):
+    channels = 64
+    border = base.random_codes(case.rng, (12, 12, channels), 0.8)
+    inputs = np.zeros_like(border)
+    inputs[[0, 11], :, :] = border[[0, 11], :, :]
+    inputs[:, [0, 11], :] = border[:, [0, 11], :]
+    dw_single(case, inputs=inputs, in_w=12, in_h=12, channels=channels, tile_w=6, tile_h=3, in_band=1,
+              out_band=1, act=ACT_NONE)
+
+
+def case_dw_pad2_edges(case):
+    # Padding 2 reaches two columns past the layer on each side, and every row is read by two halo tiles.
+    dw_single(case, in_w=14, in_h=10, channels=32, tile_w=8, tile_h=2, pad=2, in_band=2, out_band=1)
+
+
+def case_dw_s2_p0_edges(case):
+    # Without padding the last row and column reach no output under stride 2, so they are dropped unissued.
+    channels = 32
+    inputs = base.random_codes(case.rng, (16, 16, channels), 0.2)
+    inputs[15, :, :] = base.random_codes(case.rng, (16, channels), 0.9)
+    inputs[:, 15, :] = base.random_codes(case.rng, (16, channels), 0.9)
+    dw_single(case, inputs=inputs, in_w=16, in_h=16, channels=channels, tile_w=4, tile_h=3, stride=2, pad=0)
+
+
+def case_dw_s2_carry_drops(case):
+    # Under stride 2 without padding, even rows reach two output rows, odd rows one and the last row (17) none.
+    channels = 16
+    inputs = base.random_codes(case.rng, (18, 17, channels), 0.3)
+    inputs[16:, :, :] = base.random_codes(case.rng, (2, 17, channels), 0.9)
+    dw_single(case, inputs=inputs, in_w=17, in_h=18, channels=channels, tile_w=8, tile_h=3, stride=2, pad=0,
+              carry=True, in_band=1)
+
+
+def case_dw_eventless_tile(case):
+    # Carry tile 1 loads no event, and its biases alone give outputs.
+    channels = 32
+    inputs = base.random_codes(case.rng, (12, 12, channels), 0.3)
+    inputs[4:7, :, :] = 0
+    weights = dw_weights(case.rng, channels)
+    params = (case.rng.integers(2000, 60000, size=channels), np.full(channels, 1 << 12), np.full(channels, 20))
+    desc = dw_desc(in_w=12, in_h=12, channels=channels, tile_w=12, tile_h=3, carry=True)
+    more.single(case, dw_layer(case, desc, inputs=inputs, weights=weights, params=params))
+
+
+def case_dw_forwarding(case):
+    # Channel 5 is dense, so PE 5 updates overlapping windows back to back.
+    channels = 64
+    inputs = base.random_codes(case.rng, (9, 24, channels), 0.05)
+    inputs[:, :, 5] = base.random_codes(case.rng, (9, 24), 1.0)
+    inputs[2:5, 4:20, 21] = base.random_codes(case.rng, (3, 16), 1.0)
+    dw_single(case, inputs=inputs, in_w=24, in_h=9, channels=channels, tile_w=24, tile_h=3, carry=True,
+              act=ACT_NONE)
+
+
+def case_dw_chan_major(case):
+    dw_single(case, in_w=18, in_h=8, channels=80, tile_w=6, tile_h=2, chan_major=1, in_band=1, out_band=1,
+              act=ACT_NONE)
+
+
+# RUN-AHEAD
+def run_ahead_case(case, carry):
+    """PE 5 has no event in the first two tiles and a dense third tile, while the other PEs are dense in the first
+    two and sparse in the third, which therefore loads quickly. PE 5 reaches tile 2, whose half is tile 0's, while
+    tile 0 is still being fired."""
+    channels, in_w = 64, 24
+    desc = dw_desc(in_w=in_w, in_h=15, channels=channels, tile_w=in_w, tile_h=3, carry=carry, act=ACT_NONE)
+    first_two = set(range(*desc.owned_rows(0))) | set(range(*desc.owned_rows(1)))
+    third = set(range(*desc.owned_rows(2)))
+    late = pe_channels(channels, 5)
+    others = [c for c in range(channels) if c % NUM_PE != 5]
+    inputs = base.random_codes(case.rng, (15, in_w, channels), 0.3)
+    for row in sorted(first_two | third):
+        if row in first_two:
+            inputs[row, :, late] = 0
+        if row in first_two - third:
+            inputs[row, :, others] = base.random_codes(case.rng, (len(others), in_w), 0.9)
+        if row in third:
+            inputs[row, :, others] = base.random_codes(case.rng, (len(others), in_w), 0.05)
+        if row in third - first_two:
+            inputs[row, :, late] = base.random_codes(case.rng, (len(late), in_w), 1.0)
+    more.single(case, dw_layer(case, desc, inputs=inputs))
+
+
+def case_dw_run_ahead_carry(case):
+    run_ahead_case(case, True)
+
+
+def case_dw_run_ahead_halo(case):
+    run_ahead_case(case, False)
+
+
+# POOLING
+def case_dw_pool_max2x2(case):
+    dw_single(case, in_w=20, in_h=13, channels=64, tile_w=10, tile_h=4, pool=POOL_2X2, act=ACT_NONE, out_band=1)
+
+
+def case_dw_pool_avg2x2_carry(case):
+    dw_single(case, in_w=16, in_h=14, channels=32, tile_w=16, tile_h=6, carry=True, pool=POOL_2X2, pool_avg=1)
+
+
+def case_dw_pool_max3x3(case):
+    dw_single(case, in_w=15, in_h=11, channels=48, tile_w=4, tile_h=4, pool=POOL_3X3)
+
+
+# EVENT BANK LIMIT
+def bank_limit_case(case, overflow):
+    """PE 3's eight channels fill tile 1's four input rows and 32 columns: 1,024 events, exactly a bank. The
+    other banks stay far below it, while the tile holds several thousand events. One more event overflows."""
+    channels, in_w, in_h = 128, 33, 8
+    inputs = base.random_codes(case.rng, (in_h, in_w, channels), 0.4)
+    full = pe_channels(channels, 3)
+    inputs[:, :, full] = 0
+    inputs[1:5, 0:32, full] = base.random_codes(case.rng, (4, 32, len(full)), 1.0)
+    if overflow:
+        inputs[3, 32, full[-1]] = 17
+    desc = dw_desc(in_w=in_w, in_h=in_h, channels=channels, tile_w=in_w, tile_h=2, act=ACT_NONE)
+    layer = dw_layer(case, desc, inputs=inputs, check=not overflow)
+    largest = layer.max_tile_events(inputs)
+    if largest != (1025 if overflow else 1024):
+        raise ValueError(f"{case.name}: the fullest bank holds {largest} events")
+    return layer
+
+
+def case_dw_bank_full(case):
+    more.single(case, bank_limit_case(case, False))
+
+
+def case_dw_bank_overflow(case):
+    error_and_clear(case, bank_limit_case(case, True))
+
+
+# DESCRIPTOR CHECKS
+def case_dw_desc_error_ring(case):
+    # The ring in banks 8 to 15 overlaps the per-PE event banks.
+    desc = dw_desc(in_w=12, in_h=6, channels=32, tile_w=12, tile_h=3)
+    desc.ring_bank = 8
+    more.descriptor_error(case, desc, weights=dw_weights(case.rng, 32))
+
+
+def case_dw_desc_error_acc(case):
+    # 9 groups of 2 x 4 words need 72 words against 28.
+    desc = dw_desc(in_w=12, in_h=6, channels=576, tile_w=12, tile_h=6)
+    more.descriptor_error(case, desc, weights=dw_weights(case.rng, 576), density=0.05)
+
+
+def refused_case(case, **changes):
+    """A legal DW layer whose descriptor is then changed into one the checks refuse."""
+    desc = dw_desc(in_w=12, in_h=6, channels=32, tile_w=12, tile_h=3)
+    layer = dw_layer(case, desc)
+    for name, value in changes.items():
+        setattr(desc, name, value)
+    if desc.check() == ERR_NONE:
+        raise ValueError(f"{case.name}: the changed descriptor passes its checks")
+    case.put(layer.address, desc.pack())
+    run_refused(case, layer)
+
+
+def case_dw_desc_error_kernel(case):
+    refused_case(case, ksize=5, pad=2)
+
+
+def case_dw_desc_error_int4(case):
+    refused_case(case, int4=1)
+
+
+def case_dw_desc_error_dense(case):
+    refused_case(case, in_dense=1, dense_row_stride=12 * 32, dense_pixel_bytes=32)
+
+
+def case_dw_desc_error_channels(case):
+    refused_case(case, out_c=16)
+
+
+def run_refused(case, layer):
+    case.program()
+    case.push(OP_LAYER, layer)
+    case.push(OP_INTERRUPT)
+    case.script.append("mark")
+    case.go()
+    case.wait_irq("error")
+    more.expect_chip_error(case, "error")
+    case.script.append("axi_idle")
+    case.script.append("no_data_traffic")
+    case.clear()
+    case.wait_irq("after_clear")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+
+
+# ERRORS, RESET AND SEQUENCES
+def error_and_clear(case, layer):
+    base.error_then_interrupt(case, layer)
+    more.expect_chip_error(case, "error")
+    case.clear()
+    case.wait_irq("after_clear")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+
+
+def case_dw_param_error(case):
+    # Channel 700 is in slice 1, group 1, lane 3 of PE 12, so its multiplier is read only by the second work unit.
+    channels = 960
+    inputs = base.random_codes(case.rng, (5, 6, channels), 0.2)
+    weights = dw_weights(case.rng, channels)
+    bias, mult, shift = base.scaled_params(case.rng, depthwise_sums(inputs, weights, 1, 1))
+    mult[700] = 0
+    desc = dw_desc(in_w=6, in_h=5, channels=channels, tile_w=6, tile_h=3)
+    error_and_clear(case, dw_layer(case, desc, inputs=inputs, weights=weights, params=(bias, mult, shift)))
+
+
+def case_dw_out_overflow(case):
+    desc = dw_desc(in_w=16, in_h=9, channels=32, tile_w=16, tile_h=3, carry=True)
+    layer = dw_layer(case, desc, density=0.4)
+    # No byte past the shortened region may be written, so its write window shrinks too.
+    window = f"window {desc.out_region:x} {desc.out_region + desc.out_region_bytes:x}"
+    desc.out_region_bytes = base.align16(layer.used // 2)
+    case.script[case.script.index(window)] = f"window {desc.out_region:x} {desc.out_region + desc.out_region_bytes:x}"
+    case.put(layer.address, desc.pack())
+    error_and_clear(case, layer)
+
+
+def twin_layers(case, **settings):
+    """Two DW layers on one input with one set of weights and parameters, each writing its own region."""
+    desc = dw_desc(**settings)
+    inputs = base.random_codes(case.rng, (desc.in_h, desc.in_w, desc.in_c), 0.4)
+    weights = dw_weights(case.rng, desc.out_c)
+    params = base.scaled_params(case.rng, depthwise_sums(inputs, weights, desc.stride, desc.pad))
+    return [dw_layer(case, dw_desc(**settings), inputs=inputs, weights=weights, params=params) for _ in range(2)]
+
+
+def case_dw_dma_read_error(case):
+    failing, clean = twin_layers(case, in_w=16, in_h=24, channels=64, tile_w=16, tile_h=3, carry=True)
+    layout = failing.desc.input_layout()
+    entry = case.memory.read(failing.desc.in_ptab + 16 * layout.entry_index(0, 0, 12), 16)
+    address = int.from_bytes(entry[0:8], "little")
+    case.inject(address, address + 15, False, RESP_SLVERR, CHAN_EVT_RD)
+    more.error_then_clean(case, failing, clean, "clean")
+    case.counters("clean", base.outcome_of(case, clean))
+
+
+def case_dw_dma_write_error(case):
+    failing, clean = twin_layers(case, in_w=20, in_h=18, channels=32, tile_w=10, tile_h=2, stride=2, out_band=1)
+    stored = store_list(failing.codes, failing.layout, failing.desc.out_region, 0, failing.desc.fire_order())
+    written = [tile for tile in stored.tiles if tile[4]]
+    address = written[len(written) // 2][3]
+    case.inject(address, address + 15, True, RESP_DECERR, CHAN_EVT_WR)
+    more.error_then_clean(case, failing, clean, "clean")
+    case.counters("clean", base.outcome_of(case, clean))
+
+
+def case_dw_reset_mid_traffic(case):
+    """Reset while a DW layer has reads outstanding and again while it writes, then run it to the end."""
+    layer = dw_layer(case, dw_desc(in_w=32, in_h=18, channels=64, tile_w=32, tile_h=3, carry=True), density=0.5)
+    desc = layer.desc
+    case.program()
+    case.push(OP_LAYER, layer)
+    case.push(OP_INTERRUPT)
+    case.go()
+    for reads, writes in ((4, 0), (0, 2)):
+        case.script.append(f"wait_traffic {reads} {writes} {case.cycles}")
+        case.script.append("reset 4")
+        case.block.reset()
+        case.expect(REG_ID, ID_VALUE, label="after_reset.ID")
+        for offset, name in ((REG_STATUS, "STATUS"), (REG_RING_TAIL, "RING_TAIL"), (REG_CNT_LAYERS, "CNT_LAYERS")):
+            case.expect(offset, 0, label=f"after_reset.{name}")
+        case.script.append("expect_irq 0")
+        case.fill(desc.out_region, desc.out_region_bytes, now=True)
+        case.fill(desc.out_ptab, 16 * layer.layout.table_entries(), now=True)
+        case.program()
+        case.next_slot = 2
+        case.go()
+    case.wait_irq("rerun")
+    case.script.append("irq_writes_idle")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(layer, "rerun")
+    case.counters("rerun", base.outcome_of(case, layer))
+
+
+def case_dw_between_pw_conv(case):
+    """PW, DW and CONV layers chained in one ring with no barrier, alternating weight sub-banks."""
+    pw_desc = more.layer_desc(MODE_PW, in_w=16, in_h=12, in_c=24, out_c=64, tile_w=16, tile_h=3, act=ACT_RELU,
+                              groups=(2, 8, 4), out_band=1)
+    pw = more.place_layer(case, pw_desc, density=0.4)
+    desc = dw_desc(in_w=16, in_h=12, channels=64, tile_w=16, tile_h=3, carry=True, in_slices=pw.layout.slices,
+                   out_band=1)
+    desc.weight_sub = 1
+    dw = dw_layer(case, desc, source=more.stream_of(pw))
+    conv_desc = more.layer_desc(MODE_CONV, in_w=16, in_h=12, in_c=64, out_c=32, tile_w=16, tile_h=3, carry=True,
+                                act=ACT_NONE)
+    conv = more.place_layer(case, conv_desc, source=more.stream_of(dw))
+    more.run_commands(case, [pw, dw, conv], "chain")
+    more.compare_all(case, [("pw", pw), ("dw", dw), ("conv", conv)])
+    case.counters("conv", base.outcome_of(case, conv))
+
+
+def case_dw_after_dw(case):
+    # A stride-2 DW layer reads the list of a stride-1 DW layer of 960 channels in two slices.
+    first = dw_layer(case, dw_desc(in_w=8, in_h=6, channels=960, tile_w=8, tile_h=3, out_band=1),
+                     density=0.3)
+    desc = dw_desc(in_w=8, in_h=6, channels=960, tile_w=4, tile_h=1, stride=2, in_slices=2, in_band=1,
+                   act=ACT_NONE)
+    second = dw_layer(case, desc, source=more.stream_of(first))
+    more.run_commands(case, [first, second], "chain")
+    more.compare_all(case, [("first", first), ("second", second)])
+    case.counters("second", base.outcome_of(case, second))
+
+
+# RANDOM LAYERS
+def case_dw_random(case):
+    """A random legal DW layer: stride, padding, tiling, strips, bands, channels, pooling and order."""
+    rng = case.rng
+    while True:
+        stride = int(rng.choice([1, 2]))
+        pad = int(rng.choice([0, 1, 1, 2]))
+        channels = int(rng.choice([4, 16, 24, 48, 64, 100, 128, 200, 600]))
+        out_w = int(rng.integers(2, 30))
+        out_h = int(rng.integers(2, 14))
+        in_w = (out_w - 1) * stride + 3 - 2 * pad + int(rng.integers(0, stride))
+        in_h = (out_h - 1) * stride + 3 - 2 * pad + int(rng.integers(0, stride))
+        if min(in_w, in_h) < 1:
+            continue
+        pool = int(rng.choice([POOL_NONE, POOL_NONE, POOL_NONE, POOL_2X2, POOL_3X3]))
+        carry = bool(rng.random() < 0.4) and pool != POOL_3X3
+        if carry:
+            tile_h = 6 if pool else 3 * int(rng.integers(1, 3))
+        else:
+            tile_h = 2 * int(rng.integers(1, 4)) if pool else int(rng.integers(1, 7))
+        extra = 1 if pool == POOL_3X3 else 0
+        groups = min(9, ceil_div(channels, 64))
+        widest = 3 * (28 // (groups * ceil_div(tile_h + extra, 3))) - extra
+        if widest < 2:
+            continue
+        tile_w = int(rng.integers(1, min(widest, out_w) + 1))
+        if pool:
+            tile_w = max(2, tile_w // 2 * 2)
+        in_join = int(rng.choice([1, 2])) if tile_w * stride % 2 == 0 else 1
+        in_slices = int(rng.choice([1, 2])) if channels % 2 == 0 else 1
+        settings = dict(in_w=in_w, in_h=in_h, channels=channels, tile_w=tile_w, tile_h=tile_h, stride=stride,
+                        pad=pad, carry=carry, pool=pool, pool_avg=int(rng.integers(0, 2)) if pool else 0,
+                        act=int(rng.integers(0, 3)), in_join=in_join, in_slices=in_slices,
+                        out_band=int(rng.integers(0, 3)), chan_major=int(rng.random() < 0.25))
+        if settings["act"] == ACT_RELU6:
+            settings["relu6_code"] = int(rng.integers(1, 128))
+        desc = dw_desc(**settings)
+        settings["in_band"] = min(3, desc.in_band + int(rng.integers(0, 2)))
+        desc = dw_desc(**settings)
+        desc.weight_words = 9 * desc.slices
+        desc.param_words = desc.slices * desc.full_groups
+        desc.param_base = desc.weight_words
+        if desc.check() == ERR_NONE:
+            break
+    # Keep the fullest event bank well inside its 1,024 events.
+    positions = max((min(bottom, in_h) - max(top, 0)) * (min(right, in_w - 1) - max(left, 0) + 1)
+                    for top, bottom in (desc.owned_rows(t) for t in range(desc.tiles))
+                    for left, right in (desc.input_cols(j) for j in range(desc.strips)))
+    density = min(float(rng.uniform(0.05, 0.6)), 700 / (positions * ceil_div(channels, NUM_PE)),
+                  12000 / (in_w * in_h * channels))
+    case.script.append("note " + " ".join(f"{key} {value}" for key, value in settings.items())
+                       + f" density {density:.2f}")
+    more.single(case, dw_layer(case, dw_desc(**settings), density=density))
+
+
+# DEPTHWISE TARGET
+def target_case(case, label, density=0.5, **settings):
+    """Whole-layer cycles against the sum over tiles of 1.2 x events / 16 + 300, where a tile's events are those
+    loaded into its per-PE banks (halo included)."""
+    layer = dw_layer(case, dw_desc(**settings), density=density)
+    desc = layer.desc
+    case.axi = (150, 250, 50, 100, 5, 5, 5, 5, 5)
+    case.program()
+    case.push(OP_LAYER, layer)
+    case.push(OP_INTERRUPT)
+    case.script.append("mark")
+    case.go()
+    case.wait_irq("irq")
+    case.script.append("irq_writes_idle")
+
+    # per-tile events and the output bytes each tile's storage tiles take
+    outcome = base.outcome_of(case, layer)
+    spans = {}
+    for strip, _, row, address, size in outcome.stored.tiles:
+        tile = row * desc.pool_stride // desc.tile_h
+        low, high = spans.get((strip, tile), (address, address))
+        spans[(strip, tile)] = (min(low, address), max(high, address + size))
+    counts = tile_events(desc, layer.inputs)
+    total = sum(events for _, _, events in counts)
+    bound = (3 * total) // 40 + 300 * len(counts)
+    for index, (strip, tile, events) in enumerate(counts):
+        low, high = spans.get((strip, tile), (0, 0))
+        case.script.append(f"dw_tile {index} {low:x} {high:x} {events}")
+    case.script.append(f"dw_bound {label} {bound} {total}")
+
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(layer, "target")
+    case.counters("target", outcome)
+
+
+def case_target_dw(case):
+    target_case(case, "target_dw", in_w=56, in_h=56, channels=64, tile_w=56, tile_h=3, carry=True)
+
+
+def case_target_dw_s2(case):
+    target_case(case, "target_dw_s2", in_w=56, in_h=56, channels=64, tile_w=28, tile_h=3, stride=2, carry=True)
+
+
+def case_target_dw_c16(case):
+    target_case(case, "target_dw_c16", in_w=56, in_h=56, channels=16, tile_w=56, tile_h=3, carry=True)
+
+
+CASES = {
+    "dw_c16_s1": (601, case_dw_c16_s1),
+    "dw_c32_s1_carry": (602, case_dw_c32_s1_carry),
+    "dw_c64_s2": (603, case_dw_c64_s2),
+    "dw_c64_s2_carry": (604, case_dw_c64_s2_carry),
+    "dw_c960_s1": (605, case_dw_c960_s1),
+    "dw_c960_s2": (606, case_dw_c960_s2),
+    "dw_multistrip_halo": (607, case_dw_multistrip_halo),
+    "dw_join2_carry": (608, case_dw_join2_carry),
+    "dw_wide_band_halo_s2": (609, case_dw_wide_band_halo_s2),
+    "dw_padded_border": (610, case_dw_padded_border),
+    "dw_pad2_edges": (611, case_dw_pad2_edges),
+    "dw_s2_p0_edges": (612, case_dw_s2_p0_edges),
+    "dw_s2_carry_drops": (613, case_dw_s2_carry_drops),
+    "dw_eventless_tile": (614, case_dw_eventless_tile),
+    "dw_forwarding": (615, case_dw_forwarding),
+    "dw_chan_major": (616, case_dw_chan_major),
+    "dw_run_ahead_carry": (617, case_dw_run_ahead_carry),
+    "dw_run_ahead_halo": (618, case_dw_run_ahead_halo),
+    "dw_pool_max2x2": (619, case_dw_pool_max2x2),
+    "dw_pool_avg2x2_carry": (620, case_dw_pool_avg2x2_carry),
+    "dw_pool_max3x3": (621, case_dw_pool_max3x3),
+    "dw_bank_full": (622, case_dw_bank_full),
+    "dw_bank_overflow": (623, case_dw_bank_overflow),
+    "dw_desc_error_ring": (624, case_dw_desc_error_ring),
+    "dw_desc_error_acc": (625, case_dw_desc_error_acc),
+    "dw_desc_error_kernel": (626, case_dw_desc_error_kernel),
+    "dw_desc_error_int4": (632, case_dw_desc_error_int4),
+    "dw_desc_error_dense": (633, case_dw_desc_error_dense),
+    "dw_desc_error_channels": (634, case_dw_desc_error_channels),
+    "dw_param_error": (635, case_dw_param_error),
+    "dw_out_overflow": (636, case_dw_out_overflow),
+    "dw_dma_read_error": (627, case_dw_dma_read_error),
+    "dw_dma_write_error": (628, case_dw_dma_write_error),
+    "dw_reset_mid_traffic": (629, case_dw_reset_mid_traffic),
+    "dw_between_pw_conv": (630, case_dw_between_pw_conv),
+    "dw_after_dw": (631, case_dw_after_dw),
+    "target_dw": (650, case_target_dw),
+    "target_dw_s2": (651, case_target_dw_s2),
+    "target_dw_c16": (652, case_target_dw_c16),
+}
+CASES.update({f"dw_random_{index}": (660 + index, case_dw_random) for index in range(1, 9)})
+
+
+def cases(module):
+    """The cases of this file, which take Case and the shared helpers from the given module."""
+    global base
+    base = module
+    return CASES
