@@ -453,7 +453,7 @@ A layer descriptor is 128 bytes, 32 little-endian words, 16-byte aligned. Reserv
    * - 10
      - 4:0, 7:5
      - ``ibuf_bank``, ``ibuf_banks_log2``
-     - input buffers: A in banks ``ibuf_bank`` to ``ibuf_bank + 2^n - 1``, B in the next ``2^n``
+     - input buffers: A in banks ``ibuf_bank`` to ``ibuf_bank + 2^n - 1``, B in the next ``2^n`` (not read in DW mode)
    * - 10
      - 12:8, 15:13
      - ``ring_bank``, ``ring_banks_log2``
@@ -560,12 +560,12 @@ Carry tiling is legal only when all of these hold: one output-channel slice, ``t
 Accumulator capacity
 ~~~~~~~~~~~~~~~~~~~~
 
-Each lane slice of a PE holds 28 sums per half. In CONV and DW modes the sum of output (r, c) of a tile, counted from the tile's first row and column, is in bank ``3 (r mod 3) + (c mod 3)`` at word ``(r div 3) * ceil(tile_w / 3) + (c div 3) + g * W``, where ``W = ceil(R / 3) * ceil(tile_w / 3)`` and R is ``tile_h`` (plus one under 3x3 pooling). A tile fits when ``groups * W <= 28``. In PW mode tile position ``q = r * tile_w + c`` goes to group ``q mod E`` at word ``q div E``, so a tile fits when ``tile_h * tile_w <= 28 E``. Under 2x2 pooling in PW mode whole pooling windows are dealt instead: window ``w`` goes to group ``w mod E``, and its four positions take words ``4 (w div E)`` to ``4 (w div E) + 3``. 3x3 pooling in PW mode requires E = 1.
+Each lane slice of a PE holds 28 sums per half. In CONV and DW modes the sum of output (r, c) of a tile, counted from the tile's first row and column, is in bank ``3 (r mod 3) + (c mod 3)`` at word ``(r div 3) * ceil(C / 3) + (c div 3) + g * W``. Here R and C are ``tile_h`` and ``tile_w``, each plus one under 3x3 pooling, and ``W = ceil(R / 3) * ceil(C / 3)``. A tile fits when ``groups * W <= 28``. In PW mode tile position ``q = r * tile_w + c`` goes to group ``q mod E`` at word ``q div E``, so a tile fits when ``tile_h * tile_w <= 28 E``. Under 2x2 pooling in PW mode whole pooling windows are dealt instead: window ``w = (r div 2) * (tile_w / 2) + (c div 2)`` goes to group ``w mod E``, and its position (r mod 2, c mod 2) takes word ``4 (w div E) + 2 (r mod 2) + (c mod 2)``, so a tile fits when ``(tile_h / 2) * (tile_w / 2) <= 7 E``. 3x3 pooling in PW mode requires E = 1, and position q is ``r * (tile_w + 1) + c``, so a tile fits when ``(tile_h + 1) * (tile_w + 1) <= 28``.
 
 Pooling
 ~~~~~~~
 
-With pooling, ``tile_h`` and ``tile_w`` must be even. 2x2 pooling gives ``floor(out_h / 2)`` by ``floor(out_w / 2)`` outputs from whole windows. 3x3 pooling with padding 1 gives ``ceil(out_h / 2)`` by ``ceil(out_w / 2)`` outputs, windows at the edges holding fewer conv outputs. It needs halo tiling, and each tile's conv region is extended by one row above and one column left (except at the layer's top and left edge), so that every window lies in one tile. The output storage strip is the conv strip divided by the pooling stride.
+With pooling, ``tile_h`` and ``tile_w`` must be even. 2x2 pooling gives ``floor(out_h / 2)`` by ``floor(out_w / 2)`` outputs from whole windows. 3x3 pooling with padding 1 gives ``ceil(out_h / 2)`` by ``ceil(out_w / 2)`` outputs, windows at the edges holding fewer conv outputs. It needs halo tiling, and each tile's conv region is extended by one row above and one column left (except at the layer's top and left edge), so that every window lies in one tile. The input tile of a strip after the first then starts S columns further left, so its left halo is ``pad + S``: the right band of the strip to the left is loaded even with ``pad`` of zero, and a layer of more than one strip needs ``in_band`` of at least ``pad + S``. The output storage strip is the conv strip divided by the pooling stride.
 
 Events
 ------
@@ -659,7 +659,7 @@ Loading an input tile
 
 A consumer strip j covers storage strips ``j J`` to ``j J + J - 1`` of the list it reads (J is ``in_join``). For every input row of the tile, and every slice of the list in order, the block loads:
 
-#. the right band of storage strip ``j J - 1``, if it exists and the left halo ``pad`` is nonzero,
+#. the right band of storage strip ``j J - 1``, if it exists and the left halo (``pad``, or ``pad + S`` under 3x3 pooling) is nonzero,
 #. the storage tiles of strips ``j J`` to ``j J + J - 1`` whole,
 #. the left band of strip ``j J + J``, if it exists and the right halo ``K - 1 - pad - (S - 1)`` is above zero.
 
@@ -693,7 +693,7 @@ Every weight-bank word is 36 bytes, and byte b of a word lies in bits ``8 b + 7`
 
 Here s is the slice, g the filter group, G9 the number of groups in a full slice (9, or fewer for a layer with fewer channels: ``ceil(out_c / 64)`` capped at 9), P the number of 3x3 passes (1 for K = 3, 4 for K = 5, 9 for K = 7) and PX the passes per kernel row (1, 2 or 3). Kernel positions at or beyond K, and filters at or beyond ``out_c``, hold zero.
 
-INT4 weights pack two channels in a word. Word ``c div 2`` (in place of c in the index) holds channel c in nibbles ``36 (c mod 2) + 9 l + m``, nibble n in bits ``4 n + 3`` to ``4 n``, as two's complement -8 to 7. INT4 applies to CONV and PW, and for DW the kernel of channel pair (c, c + 1) is stored likewise. FC weights are INT8.
+INT4 weights pack two channels in a word. In the index of the table, ``c div 2`` takes the place of c and ``ceil(in_c / 2)`` the place of ``in_c``. The word holds channel c in nibbles ``36 (c mod 2) + 9 l + m``, nibble n in bits ``4 n + 3`` to ``4 n``, as two's complement -8 to 7. INT4 applies to CONV and PW only, and DW and FC weights are INT8.
 
 .. list-table:: Parameter word
    :header-rows: 1
@@ -718,6 +718,19 @@ Fully connected layers
 ~~~~~~~~~~~~~~~~~~~~~~
 
 An FC layer reads an input vector of ``fc_inputs`` indices. A spatial input event (y, x, c) has index ``(y * in_w + x) * in_c + c``. Output neuron n lives in PE ``(n div 4) mod 16``, lane ``n mod 4``, bank ``(n div 64) mod 9`` and word ``n div 576``, so up to 16,128 neurons fit. Each PE's words hold pointer words from ``fc_ptr_base`` and entry words after ``fc_entry_base``. Pointer word k holds the pointers of inputs ``8 k`` to ``8 k + 7``, pointer i in bits ``36 i + 35`` to ``36 i``: the first entry word (bits 8:0, counted from ``fc_entry_base``) and the number of entry words (bits 17:9). An entry word holds 18 entries of 16 bits in two rows of 9, entry k of row r in bits ``16 (9 r + k) + 15`` to ``16 (9 r + k)``, and entry k of a row feeds multiplier k. An entry is the INT8 weight (bits 7:0), the lane (9:8), the word (14:10) and a valid bit (15). Its bank is its position k in the row. Two entries of one word never name the same lane and bank. Each neuron has its own parameter word slot: word ``9 a + b`` of the parameter image holds lanes 0 to 3 of bank b and word a.
+
+An FC layer is one work unit in half 0. Its input tile is the whole input list: every input row from 0 to ``in_h - 1`` and storage strips 0 to ``in_join - 1``, which must cover the whole width. Frame row 0 and frame column 0 are input row 0 and column 0, and no halo band is loaded. The dispatcher maps an event at frame (y, x) with channel c to index ``(y * in_w + x) * in_c + c`` and drops it when the index is ``fc_inputs`` or above. Fire then emits the layer's single storage tile (row 0, strip 0, slice 0), in which neuron n is an event of channel n at column 0, so the output list has one row, one strip and one slice.
+
+The descriptor of an FC layer must have ``out_w`` and ``out_h`` of 1, and ``tile_w``, ``tile_h``, ``groups_e``, ``groups_g`` and ``pe_filters`` are not read. Its checks differ from the other modes as follows.
+
+- ``ERR_DESC_MODE``: stride 2, pooling, carry tiling, INT4 or dense input.
+- ``ERR_DESC_SHAPE``: ``out_w`` or ``out_h`` other than 1, or ``in_w``, ``in_h``, ``in_c``, ``out_c`` or ``fc_inputs`` of zero.
+- ``ERR_DESC_TILE``: ``in_h`` above 32 or ``in_w`` above 128.
+- ``ERR_DESC_STRIP``: ``in_strip_w`` of zero, ``ceil(in_w / in_strip_w)`` other than ``in_join``, or a list of more than one strip narrower than two bands.
+- ``ERR_DESC_WEIGHTS``: pointer words past word 255 (``fc_ptr_base + ceil(fc_inputs / 8)`` above 256).
+- ``ERR_DESC_BUFFER``: the ring check takes W = 1 and C = ``out_c``.
+
+There are no accumulator, carry or order checks for an FC layer.
 
 Arithmetic
 ----------
@@ -849,6 +862,13 @@ A MERGE descriptor is 64 bytes, 16 little-endian words, 16-byte aligned.
 
 A residual add reads both lists storage tile by storage tile and segment by segment in step, and writes a list with the same strips, bands, slices and order. Global average pooling writes one storage tile (one row, one strip, one slice, all in the body) whose events have column 0, or ``channels`` bytes of dense output, zeros included.
 
+A merge writes its storage tiles to its output region in table order (strip, slice, row). Both inputs are described by one set of storage fields, so two lists stored differently cannot be merged. The merge descriptor check refuses with ``ERR_DESC_MERGE``:
+
+- an op above 2, an activation value not listed, ``relu6_code`` of zero or above 127 under ReLU6, or a shift of zero,
+- a width, height or channel count of zero, or more than 4,096 channels,
+- ``strip_w`` above 128, or a list of more than one strip with ``strip_w`` below twice ``band``,
+- a nonzero reserved field, or a DRAM address that is not 16-byte aligned.
+
 Errors
 ------
 
@@ -875,10 +895,10 @@ For an AXI error the channel is the AXI ID of the failing burst and the address 
      - an opcode not in the table
    * - 0x10
      - ``ERR_DESC_MODE``
-     - a mode, kernel size, stride, padding, pooling or activation value not listed, INT4 with FC, a nonzero reserved field, or ``relu6_code`` of zero or above 127 under ReLU6
+     - a mode, kernel size, stride, padding, pooling or activation value not listed, INT4, stride 2, pooling, carry tiling or dense input with FC, INT4 or dense input with DW, a nonzero reserved field, or ``relu6_code`` of zero or above 127 under ReLU6
    * - 0x11
      - ``ERR_DESC_SHAPE``
-     - ``out_h`` or ``out_w`` not equal to ``floor((in + 2 pad - K) / S) + 1``, or a size of zero
+     - ``out_h`` or ``out_w`` not equal to ``floor((in + 2 pad - K) / S) + 1``, a size of zero, ``in_c`` or ``out_c`` above 4096, or in DW mode ``out_c`` other than ``in_c``
    * - 0x12
      - ``ERR_DESC_ACC``
      - a tile over the accumulator capacity of section Accumulator capacity
@@ -896,16 +916,16 @@ For an AXI error the channel is the AXI ID of the failing burst and the address 
      - weights or parameters past word 255 of the sub-bank, or overlapping each other
    * - 0x17
      - ``ERR_DESC_BUFFER``
-     - input buffers or output ring outside banks 0 to 27, overlapping each other, or (DW) overlapping banks 0 to 15, a ring of more than 8 banks, or a ring of fewer than ``ceil(W C / 8) + 3`` words, where W is the output strip width and C the channels of one slice
+     - input buffers or output ring outside banks 0 to 27, overlapping each other, a DW ring that overlaps banks 0 to 15 (DW does not read the input buffer fields), a ring of more than 8 banks, or a ring of fewer than ``ceil(W C / 8) + 3`` words, where W is the output strip width and C the channels of one slice. With channel-major output the ring must also hold ``C * (ceil(wL / 8) + ceil(wB / 8) + ceil(wR / 8))`` words, where wL, wB and wR are the column counts of the output strip's left band, body and right band
    * - 0x18
      - ``ERR_DESC_ORDER``
      - channel-major with E above 1, pooling with an odd tile, or 3x3 pooling in PW mode with E above 1
    * - 0x19
      - ``ERR_DESC_GROUPS``
-     - ``E * G`` above 16, ``pe_filters`` above 36, more than 255 output-channel slices, or ``in_slices`` of zero
+     - PW with E, G or ``pe_filters`` of zero, E above 4, ``E * G`` above 16 or ``pe_filters`` above 36, more than 255 output-channel slices, or ``in_slices`` of zero
    * - 0x1A
      - ``ERR_DESC_MERGE``
-     - a MERGE descriptor with a bad op or sizes
+     - a MERGE descriptor that breaks a rule of section Merge command
    * - 0x1B
      - ``ERR_PARAM``
      - a requantization multiplier that is not positive
@@ -935,4 +955,6 @@ Shared resources
 Counters
 --------
 
-``CNT_CYCLES`` counts the cycles from the one in which the LAYER command's fetch is issued to the one in which the layer completes, a few cycles after its last B response, both included. ``CNT_EVENTS`` counts event issues to the array, once per event and per filter group and pass in CONV mode. ``CNT_MACS`` counts effectual products: for each issue, the products whose output lies in the work unit's tile (or, under carry, in the next tile) times the filters of the issue that exist (below ``out_c``). An event read again as halo by a second tile counts again there. Multiplier utilization is ``CNT_MACS / (576 * CNT_CYCLES)``.
+``CNT_CYCLES`` counts the cycles from the one in which the LAYER command's fetch is issued to the one in which the layer completes, which follows its last B response and its last fire, both included. ``CNT_EVENTS`` counts event issues to the array, once per event and per filter group and pass in CONV mode. ``CNT_MACS`` counts effectual products: for each issue, the products whose output lies in the work unit's tile (or, under carry, in the next tile) times the filters of the issue that exist (below ``out_c``). An event read again as halo by a second tile counts again there. An issue that reaches no output of its work unit under its pass (nor, under carry, of the next tile) is dropped before the array and not counted. The dispatcher issues up to 4 events per cycle in PW mode, and each counts once. In DW mode every PE issues up to one event per cycle, and an event counts once, in the work unit of its channel's slice. The events of a DW input tile, as used for its cycle target, are the events loaded into its per-PE banks, halo included. In FC mode an event with an index below ``fc_inputs`` counts once, and its products are the valid entries of its lists over all PEs. Multiplier utilization is ``CNT_MACS / (576 * CNT_CYCLES)``.
+
+A MERGE command is counted the same way from its fetch to its completion. ``CNT_EVENTS`` then counts the input events that the merge unit reads from both lists, and ``CNT_MACS`` its rescaling products, one per input event in a residual add and one per channel in global average pooling. ``CNT_STALL_INPUT`` counts the cycles in which the merge unit waited for an input load and ``CNT_STALL_OUTPUT`` those in which it waited for output ring space. ``CNT_STALL_HAZARD`` and ``CNT_STALL_WEIGHT`` stay zero.
