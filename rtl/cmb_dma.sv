@@ -16,7 +16,10 @@ module cmb_dma
           cmb_wbank_if.req   wgt_wr,
           cmb_seg_if.dma     seg,
           cmb_dense_if.dma   dense,
-          cmb_merge_if.dma   merge
+          cmb_merge_if.dma   merge,
+          cmb_pebank_if.load pe_wr,
+
+    output logic [cmb_pkg::NUM_PE-1:0][10:0] done_pe_events  // with an event load's completion
 );
 
   import cmb_pkg::*;
@@ -238,12 +241,17 @@ module cmb_dma
   );
 
   // EVENT LOAD
-  cmb_dma_eload u_eload (
+  logic [NUM_PE-1:0][10:0] eload_pe_events;
+
+  cmb_dma_eload #(
+      .PE_BANKS(NUM_PE)
+  ) u_eload (
       .clk           (clk),
       .rst_n         (rst_n),
       .clear         (flush),
       .stop          (halt),
       .chan_major    (merge.active ? merge.chan_major : desc.ctrl.in_chan_major),
+      .depthwise     (!merge.active && (desc.ctrl.mode == MODE_DW)),
       .start         (eload_start),
       .job           (job),
       .busy          (eload_busy),
@@ -269,7 +277,12 @@ module cmb_dma
       .wr_ready      (evt_wr.ready),
       .wr_bank       (evt_wr.bank),
       .wr_addr       (evt_wr.addr),
-      .wr_data       (evt_wr.wdata)
+      .wr_data       (evt_wr.wdata),
+      .pe_wr_valid   (pe_wr.wr_valid),
+      .pe_wr_ready   (pe_wr.wr_ready),
+      .pe_wr_addr    (pe_wr.wr_addr),
+      .pe_wr_data    (pe_wr.wr_data),
+      .pe_events     (eload_pe_events)
   );
 
   assign evt_wr.write = 1'b1;
@@ -429,18 +442,27 @@ module cmb_dma
     end
   end
 
+  // Banks past NUM_PE report zero, so the counts are 16 wide at any size.
+  logic [cmb_pkg::NUM_PE-1:0][10:0] done_pe_events_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      done_valid_q <= 1'b0;
-      done_q       <= '0;
+      done_valid_q     <= 1'b0;
+      done_q           <= '0;
+      done_pe_events_q <= '0;
     end else begin
-      done_valid_q <= |done_req;
-      done_q       <= done_pick;
+      done_valid_q     <= |done_req;
+      done_q           <= done_pick;
+      done_pe_events_q <= '0;
+      if (done_grant[2]) begin
+        done_pe_events_q[NUM_PE-1:0] <= eload_pe_events;
+      end
     end
   end
 
   assign ctl.done_valid = done_valid_q;
   assign ctl.done       = done_q;
+  assign done_pe_events = done_pe_events_q;
 
   // ERRORS
   // The first error wins. It is shown once every read and write in flight has

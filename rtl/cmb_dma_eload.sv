@@ -1,12 +1,15 @@
 // Input tile event load: pointer entries, segment reads, packet unpacking and the buffer writes.
 module cmb_dma_eload
   import cmb_pkg::*;
-(
+#(
+    parameter int PE_BANKS = cmb_pkg::NUM_PE
+) (
     input logic clk,
     input logic rst_n,
     input logic clear,
     input logic stop,
     input logic chan_major,
+    input logic depthwise,   // the layer's tiles go to the per-PE banks
 
     // JOB
     input  logic          start,
@@ -42,7 +45,14 @@ module cmb_dma_eload
     input  logic                  wr_ready,
     output logic [EVT_BANK_W-1:0] wr_bank,
     output logic [    EVT_AW-1:0] wr_addr,
-    output logic [EVT_WORD_W-1:0] wr_data
+    output logic [EVT_WORD_W-1:0] wr_data,
+
+    // PER-PE BANKS
+    output logic [PE_BANKS-1:0]                 pe_wr_valid,
+    input  logic [PE_BANKS-1:0]                 pe_wr_ready,
+    output logic [PE_BANKS-1:0][    EVT_AW-1:0] pe_wr_addr,
+    output logic [PE_BANKS-1:0][EVT_WORD_W-1:0] pe_wr_data,
+    output logic [PE_BANKS-1:0][          10:0] pe_events
 );
 
   localparam int UNPACK_LANES = 16;
@@ -64,48 +74,56 @@ module cmb_dma_eload
     logic                row_ok;
   } range_t;
 
-  state_e                         state_q;
-  logic        [             3:0] tag_q;
-  logic                           failed_q;
-  logic signed [            15:0] frame_row_q;
-  logic signed [            15:0] frame_col_q;
+  state_e                               state_q;
+  logic        [             3:0]       tag_q;
+  logic                                 failed_q;
+  logic signed [            15:0]       frame_row_q;
+  logic signed [            15:0]       frame_col_q;
 
-  logic                           seg_valid;
-  logic                           seg_ready;
-  logic        [      AXI_AW-1:2] seg_addr;
-  logic        [            32:0] seg_words;
-  logic        [            15:0] seg_row;
-  logic                           seg_end;
-  logic                           ptr_busy;
+  logic                                 seg_valid;
+  logic                                 seg_ready;
+  logic        [      AXI_AW-1:2]       seg_addr;
+  logic        [            32:0]       seg_words;
+  logic        [            15:0]       seg_row;
+  logic                                 seg_end;
+  logic                                 ptr_busy;
 
-  logic                           span_valid_q;
-  logic                           span_end_q;
-  logic        [      AXI_AW-5:0] span_first_q;
-  logic        [      AXI_AW-5:0] span_before_q;  // the beat before the first
-  logic        [      AXI_AW-1:2] span_last_q;  // last word of the segment
-  logic        [             1:0] span_first_word_q;
-  logic        [    EV_ROW_W-1:0] span_row_q;
-  logic                           span_row_ok_q;
-  logic                           span_ready;
-  logic        [            31:0] span_last_beat;
-  logic        [            31:0] span_beats;
-  logic signed [            16:0] seg_frame_row;
-  logic                           run_valid;
-  logic                           run_ready;
-  logic                           range_in_ready;
-  range_t                         range_in;
-  logic                           range_valid;
-  logic                           range_ready;
-  range_t                         range;
+  logic                                 span_valid_q;
+  logic                                 span_end_q;
+  logic        [      AXI_AW-5:0]       span_first_q;
+  logic        [      AXI_AW-5:0]       span_before_q;  // the beat before the first
+  logic        [      AXI_AW-1:2]       span_last_q;  // last word of the segment
+  logic        [             1:0]       span_first_word_q;
+  logic        [    EV_ROW_W-1:0]       span_row_q;
+  logic                                 span_row_ok_q;
+  logic                                 span_ready;
+  logic        [            31:0]       span_last_beat;
+  logic        [            31:0]       span_beats;
+  logic signed [            16:0]       seg_frame_row;
+  logic                                 run_valid;
+  logic                                 run_ready;
+  logic                                 range_in_ready;
+  range_t                               range_in;
+  logic                                 range_valid;
+  logic                                 range_ready;
+  range_t                               range;
 
-  logic                           unpack_valid;
-  logic                           unpack_ready;
-  cmb_event_t  [UNPACK_LANES-1:0] unpack_events;
-  logic        [     COUNT_W-1:0] unpack_count;
-  logic                           unpack_end;
-  logic                           buf_complete;
-  logic                           buf_overflow;
-  logic        [            15:0] buf_events;
+  logic                                 unpack_valid;
+  logic                                 unpack_ready;
+  cmb_event_t  [UNPACK_LANES-1:0]       unpack_events;
+  logic        [     COUNT_W-1:0]       unpack_count;
+  logic                                 unpack_end;
+  logic                                 buf_ready;
+  logic                                 buf_complete;
+  logic                                 buf_overflow;
+  logic        [            15:0]       buf_events;
+  logic                                 dw_q;
+  logic                                 scatter_ready;
+  logic                                 scatter_complete;
+  logic                                 scatter_drained;
+  logic                                 scatter_overflow;
+  logic        [            15:0]       scatter_events;
+  logic        [    PE_BANKS-1:0][10:0] scatter_bank_events;
 
   // POINTER TABLE
   cmb_dma_ptr u_ptr (
@@ -238,8 +256,6 @@ module cmb_dma_eload
   );
 
   // BUFFER WRITES
-  // Depthwise layers scatter events by channel into the per-PE banks instead.
-  // That path is not built, so every mode fills the interleaved buffer here.
   cmb_dma_evtbuf #(
       .LANES_IN(UNPACK_LANES)
   ) u_evtbuf (
@@ -247,14 +263,14 @@ module cmb_dma_eload
       .rst_n         (rst_n),
       .clear         (clear),
       .stop          (stop),
-      .start         (start),
+      .start         (start && !depthwise),
       .buf_bank      (job.buf_bank),
       .buf_banks_log2(job.buf_banks_log2),
       .complete      (buf_complete),
       .overflow      (buf_overflow),
       .events        (buf_events),
-      .in_valid      (unpack_valid),
-      .in_ready      (unpack_ready),
+      .in_valid      (unpack_valid && !dw_q),
+      .in_ready      (buf_ready),
       .in_events     (unpack_events),
       .in_count      (unpack_count),
       .in_end        (unpack_end),
@@ -265,7 +281,38 @@ module cmb_dma_eload
       .wr_data       (wr_data)
   );
 
-  assign error = buf_overflow;
+  // DEPTHWISE SCATTER
+  // Bit 0 of the job's buffer bank picks the half of every per-PE bank.
+  cmb_dma_scatter #(
+      .LANES_IN(UNPACK_LANES),
+      .BANKS   (PE_BANKS)
+  ) u_scatter (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .stop       (stop),
+      .start      (start && depthwise),
+      .half       (job.buf_bank[0]),
+      .complete   (scatter_complete),
+      .drained    (scatter_drained),
+      .overflow   (scatter_overflow),
+      .events     (scatter_events),
+      .bank_events(scatter_bank_events),
+      .in_valid   (unpack_valid && dw_q),
+      .in_ready   (scatter_ready),
+      .in_events  (unpack_events),
+      .in_count   (unpack_count),
+      .in_end     (unpack_end),
+      .wr_valid   (pe_wr_valid),
+      .wr_ready   (pe_wr_ready),
+      .wr_addr    (pe_wr_addr),
+      .wr_data    (pe_wr_data)
+  );
+
+  assign unpack_ready = dw_q ? scatter_ready : buf_ready;
+  assign pe_events    = dw_q ? scatter_bank_events : '0;
+
+  assign error = buf_overflow || scatter_overflow;
 
   // JOB STATE
   always_ff @(posedge clk) begin
@@ -275,6 +322,7 @@ module cmb_dma_eload
       failed_q    <= 1'b0;
       frame_row_q <= '0;
       frame_col_q <= '0;
+      dw_q        <= 1'b0;
     end else begin
       case (state_q)
         S_IDLE: begin
@@ -284,13 +332,16 @@ module cmb_dma_eload
             failed_q    <= 1'b0;
             frame_row_q <= job.frame_row;
             frame_col_q <= job.frame_col;
+            dw_q        <= depthwise;
           end
         end
         S_RUN: begin
           if (stop) begin
-            state_q  <= S_DONE;
-            failed_q <= 1'b1;
-          end else if (buf_complete && !ptr_busy) begin
+            if (!dw_q || scatter_drained) begin
+              state_q  <= S_DONE;
+              failed_q <= 1'b1;
+            end
+          end else if ((dw_q ? scatter_complete : buf_complete) && !ptr_busy) begin
             state_q <= S_DONE;
           end
         end
@@ -304,8 +355,13 @@ module cmb_dma_eload
     end
   end
 
-  assign busy       = (state_q != S_IDLE);
+  assign busy = (state_q != S_IDLE);
   assign done_valid = (state_q == S_DONE);
-  assign done       = '{kind: JOB_ELOAD, tag: tag_q, events: buf_events, error: failed_q};
+  assign done = '{
+          kind: JOB_ELOAD,
+          tag: tag_q,
+          events: dw_q ? scatter_events : buf_events,
+          error: failed_q
+      };
 
 endmodule

@@ -15,6 +15,7 @@ rtl/cmb_dma_wload.sv
 rtl/cmb_dma_ptr.sv
 rtl/cmb_dma_unpack.sv
 rtl/cmb_dma_evtbuf.sv
+rtl/cmb_dma_scatter.sv
 rtl/cmb_dma_eload.sv
 rtl/cmb_dma_dense.sv
 rtl/cmb_dma_dense_wr.sv

@@ -68,10 +68,18 @@ module cmb_dma_chk
     input logic [    NUM_PE-1:0] wgt_pe_mask,
     input logic                  wgt_sub,
     input logic [    WGT_AW-1:0] wgt_addr,
-    input logic [WGT_WORD_W-1:0] wgt_wdata
+    input logic [WGT_WORD_W-1:0] wgt_wdata,
+
+    // PER-PE BANK WRITES
+    input logic [NUM_PE-1:0]                 pe_valid,
+    input logic [NUM_PE-1:0]                 pe_ready,
+    input logic [NUM_PE-1:0][    EVT_AW-1:0] pe_addr,
+    input logic [NUM_PE-1:0][EVT_WORD_W-1:0] pe_wdata
 );
 
   import cmb_pkg::*;
+
+  localparam int PE_BANK_W = $clog2(NUM_PE);
 
   default clocking @(posedge clk);
   endclocking
@@ -203,6 +211,29 @@ module cmb_dma_chk
   a_evt_not_empty :
   assert property (evt_valid |-> (evt_wdata[31:0] != '0));
 
+  // PER-PE BANK WRITES
+  // A bank holds the events of its own channels only, packed from the low event.
+  for (genvar b = 0; b < NUM_PE; b++) begin : g_pe_bank
+    a_pe_held :
+    assert property (pe_valid[b] && !pe_ready[b] |=> pe_valid[b] && $stable(
+        {pe_addr[b], pe_wdata[b]}
+    ));
+
+    a_pe_not_empty :
+    assert property (pe_valid[b] |-> (pe_wdata[b][31:0] != '0));
+
+    for (genvar e = 0; e < EVT_PER_WORD; e++) begin : g_event
+      if (e > 0) begin : g_fill
+        a_pe_packed :
+        assert property (pe_valid[b] |-> (pe_wdata[b][32*e+:32] == '0) || (pe_wdata[b][32*(e-1)+:32] != '0));
+      end
+
+      a_pe_channel :
+      assert property (pe_valid[b] && (pe_wdata[b][32*e+:32] != '0)
+                       |-> (pe_wdata[b][32*e+12+:PE_BANK_W] == PE_BANK_W'(b)));
+    end
+  end
+
   // Not for the simulator's own use: the point is seen in every error test.
   c_error_with_reads :
   cover property (error_q && (outstanding > OUT_W'(1)));
@@ -264,5 +295,9 @@ bind cmb_dma cmb_dma_chk #(
     .wgt_pe_mask(wgt_wr.pe_mask),
     .wgt_sub    (wgt_wr.sub),
     .wgt_addr   (wgt_wr.addr),
-    .wgt_wdata  (wgt_wr.wdata)
+    .wgt_wdata  (wgt_wr.wdata),
+    .pe_valid   (pe_wr.wr_valid),
+    .pe_ready   (pe_wr.wr_ready),
+    .pe_addr    (pe_wr.wr_addr),
+    .pe_wdata   (pe_wr.wr_data)
 );

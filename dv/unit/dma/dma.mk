@@ -1,14 +1,15 @@
 DMA_DIR        := dv/unit/dma
 DMA_BUILD      = $(BUILD)/dma
 DMA_TESTS      := fetch_4k outstanding density_row density_chan halo slices dr10 multicast overflow error rate reset pw_tile \
-                  dense_load dense_zero dense_rate dense_overflow dense_error dense_store dense_store_error
+                  dense_load dense_zero dense_rate dense_overflow dense_error dense_store dense_store_error \
+                  dw_channels dw_skew dw_overflow dw_error dw_rate
 DMA_PE2_TESTS  := multicast error
 DMA_SEEDS      := 1 2
 DMA_SOURCES    := $(shell cat rtl/dma.f) $(wildcard $(DMA_DIR)/*.sv) $(wildcard $(DMA_DIR)/*.f) \
                   rtl/chk/cmb_dma_chk.sv dv/tb/cmb_axi_mem.sv dv/tb/cmb_axi_checker.sv
 DMA_LINT_SRC   := rtl/cmb_pkg.sv rtl/if/cmb_axi_if.sv rtl/if/cmb_dma_ctl_if.sv rtl/if/cmb_ebank_if.sv \
                   rtl/if/cmb_wbank_if.sv rtl/if/cmb_seg_if.sv rtl/if/cmb_dense_if.sv \
-                  rtl/if/cmb_merge_if.sv -f rtl/dma.f
+                  rtl/if/cmb_merge_if.sv rtl/if/cmb_pebank_if.sv -f rtl/dma.f
 PYTHON         ?= python3
 VERILATOR      ?= verilator
 SLANG          ?= slang

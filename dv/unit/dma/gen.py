@@ -673,6 +673,164 @@ def test_dense_store_error(t):
     t.say("expect_no_error")
 
 
+# DEPTHWISE LOADS
+DW_BANKS = 16
+DW_HALF_WORDS = EVT_DEPTH // 2
+DW_BANK_LIMIT = DW_HALF_WORDS * EVT_PER_WORD
+
+
+def dw_banks(events):
+    """Events of each per-PE bank in load order."""
+    banks = [[] for _ in range(DW_BANKS)]
+    for e in events:
+        banks[((e >> 12) & 0xFFF) % DW_BANKS].append(e)
+    return banks
+
+
+def dw_words(events, half):
+    """Bank words of a depthwise tile: each bank dense from the first word of its half."""
+    words = []
+    for bank, group in enumerate(dw_banks(events)):
+        assert len(group) <= DW_BANK_LIMIT
+        for i in range(0, len(group), EVT_PER_WORD):
+            value = sum(e << (32 * k) for k, e in enumerate(group[i:i + EVT_PER_WORD]))
+            words.append((bank, half * DW_HALF_WORDS + i // EVT_PER_WORD, value))
+    return words
+
+
+def dw_load(t, tag, lst, half, **kw):
+    events, _ = t.eload(tag, lst, buf_bank=half, buf_log2=0, **kw)
+    return events, [len(group) for group in dw_banks(events)]
+
+
+def check_dw(t, tag, lst, half, **kw):
+    events, counts = dw_load(t, tag, lst, half, **kw)
+    t.say("wait")
+    t.say("expect_done", tag, len(events), 0)
+    t.say("expect_pe_events", tag, *counts)
+    t.expect_file("pe", dw_words(events, half))
+    t.say("clear")
+    return counts
+
+
+def fill_bank(t, lst, bank, density):
+    """Raises the density of the channels of one bank, so that its list is much longer than the others."""
+    for key, values in lst.values.items():
+        chans = [c for c in range(values.shape[1]) if (key[1] * lst.slice_chans + c) % DW_BANKS == bank]
+        present = t.rng.random((values.shape[0], len(chans))) < density
+        codes = t.rng.integers(1, 256, size=present.shape)
+        values[:, chans] = np.where(present, codes, 0).astype(np.uint8)
+
+
+def dw_list(t, chans, density, rows, width=32, strip_w=None, band=0, chan_major=False):
+    return EventList(t.rng, width=width, strip_w=strip_w or width, band=band, slices=1, slice_chans=chans,
+                     rows=rows, density=density, chan_major=chan_major)
+
+
+def test_dw_channels(t):
+    t.say("dw", 1)
+    t.say("latency", 30, 120)
+    t.say("rgap", 10)
+    t.say("pe_stall", 20)
+    region = 0x100000
+    tag = 1
+    for chans, chan_major in ((16, False), (32, False), (64, False), (32, True)):
+        t.say("chan_major", int(chan_major))
+        lst = dw_list(t, chans, 0.5, rows=6, width=30, strip_w=10, band=1, chan_major=chan_major)
+        table = region + 0x800
+        region = lst.place(t.mem, region + 0x1000, table)
+        region = (region + 0xFFF) & ~0xFFF
+        for strip in range(lst.strips):
+            counts = check_dw(t, tag, lst, tag % 2, row_first=1, row_last=5, strip_first=strip, join=1,
+                              left=1, right=1, frame_row=1, frame_col=strip * 10 - 1)
+            assert min(counts) > 0
+            tag += 1
+    t.say("expect_no_error")
+
+
+def test_dw_skew(t):
+    t.say("dw", 1)
+    t.say("latency", 20, 90)
+    t.say("pe_stall", 30)
+    lst = dw_list(t, 64, 0.1, rows=8, width=24)
+    fill_bank(t, lst, 5, 1.0)
+    lst.place(t.mem, 0x200000, 0x1FF000)
+    counts = check_dw(t, 1, lst, 0, row_first=0, row_last=7, strip_first=0, join=1, left=0, right=0,
+                      frame_row=0, frame_col=0)
+    assert counts[5] > 4 * max(c for b, c in enumerate(counts) if b != 5)
+    # a bank filled to its limit exactly
+    lst = dw_list(t, 16, 0.3, rows=8, width=128)
+    fill_bank(t, lst, 11, 1.0)
+    lst.place(t.mem, 0x300000, 0x2FF000)
+    counts = check_dw(t, 2, lst, 1, row_first=0, row_last=7, strip_first=0, join=1, left=0, right=0,
+                      frame_row=0, frame_col=0)
+    assert counts[11] == DW_BANK_LIMIT
+    t.say("expect_no_error")
+
+
+def test_dw_overflow(t):
+    t.say("dw", 1)
+    t.say("latency", 10, 50)
+    t.say("pe_stall", 10)
+    lst = dw_list(t, 32, 0.05, rows=9, width=128)
+    fill_bank(t, lst, 3, 1.0)
+    lst.place(t.mem, 0x400000, 0x3FF000)
+    events, counts = dw_load(t, 1, lst, 0, row_first=0, row_last=8, strip_first=0, join=1, left=0, right=0,
+                             frame_row=0, frame_col=0)
+    assert counts[3] > DW_BANK_LIMIT and sorted(counts)[-2] <= DW_BANK_LIMIT
+    t.say("wait")
+    t.say("expect_error", ERR_IBUF_OVERFLOW, CHAN_NONE, 0)
+    t.say("expect_done", 1, "x", 1)
+    t.say("expect_drained")
+    t.say("flush")
+    t.say("clear")
+    check_dw(t, 2, lst, 1, row_first=0, row_last=3, strip_first=0, join=1, left=0, right=0,
+             frame_row=0, frame_col=0)
+    t.say("expect_no_error")
+
+
+def test_dw_error(t):
+    t.say("dw", 1)
+    t.say("latency", 40, 120)
+    t.say("rgap", 5)
+    t.say("pe_stall", 30)
+    lst = dw_list(t, 64, 0.5, rows=10, width=24)
+    lst.place(t.mem, 0x500000, 0x4FF000)
+    dw_load(t, 1, lst, 0, row_first=0, row_last=9, strip_first=0, join=1, left=0, right=0,
+            frame_row=0, frame_col=0)
+    # SLVERR on the first beat of row 6, which starts a segment and so its first burst
+    start = lst.tiles[(0, 0, 6)][0]
+    t.say("slverr", start, start + 0xF)
+    t.say("wait")
+    t.say("expect_error", ERR_AXI_SLVERR, CHAN_EVT_RD, start)
+    t.say("expect_done", 1, "x", 1)
+    t.say("expect_drained")
+    t.say("flush")
+    t.say("clear_errors")
+    t.say("clear")
+    check_dw(t, 2, lst, 1, row_first=2, row_last=8, strip_first=0, join=1, left=0, right=0,
+             frame_row=2, frame_col=0)
+    # a non-depthwise load after the depthwise ones still fills the interleaved buffer
+    t.say("dw", 0)
+    check_eload(t, 3, lst, row_first=0, row_last=3, strip_first=0, join=1, left=0, right=0,
+                frame_row=0, frame_col=0, buf_bank=8, buf_log2=3)
+    t.say("expect_pe_events", 3, *[0] * DW_BANKS)
+    t.say("expect_no_error")
+
+
+def test_dw_rate(t):
+    # 64 channels at half density, 14 rows of 32 columns: about 900 events a bank and 1,400 beats. At a
+    # latency of 40 cycles the 16 bursts in flight cover the round trip, so the loader alone sets the rate.
+    t.say("dw", 1)
+    t.say("latency", 40, 40)
+    lst = dw_list(t, 64, 0.5, rows=14, width=32)
+    lst.place(t.mem, 0x600000, 0x5FF000)
+    t.say("pkt_rate_begin")
+    check_dw(t, 1, lst, 0, row_first=0, row_last=13, strip_first=0, join=1, left=0, right=0,
+             frame_row=0, frame_col=0)
+    t.say("pkt_rate_end", 950)
+
+
 TESTS = {
     "fetch_4k": test_fetch_4k,
     "outstanding": test_outstanding,
@@ -694,6 +852,11 @@ TESTS = {
     "dense_error": test_dense_error,
     "dense_store": test_dense_store,
     "dense_store_error": test_dense_store_error,
+    "dw_channels": test_dw_channels,
+    "dw_skew": test_dw_skew,
+    "dw_overflow": test_dw_overflow,
+    "dw_error": test_dw_error,
+    "dw_rate": test_dw_rate,
 }
 
 

@@ -9,6 +9,8 @@ module tb_dma
   import cmb_pkg::*;
 
   localparam longint unsigned TIMEOUT = 400_000;
+  localparam int DW_BANKS = NUM_PE;
+  localparam int COUNTED_BANKS = cmb_pkg::NUM_PE;  // the completion counts 16 banks at any size
 
   logic      clk;
   logic      rst_n;
@@ -31,6 +33,9 @@ module tb_dma
   cmb_dense_if dense ();
   cmb_merge_if merge ();
   cmb_ebank_if ingest_wr ();
+  cmb_pebank_if #(.NUM_PE(NUM_PE)) pe_wr ();
+
+  logic [COUNTED_BANKS-1:0][10:0] done_pe_events;
 
   cmb_dma #(
       .NUM_PE(NUM_PE)
@@ -47,7 +52,9 @@ module tb_dma
       .wgt_wr(wgt_wr),
       .seg   (seg),
       .dense (dense),
-      .merge (merge)
+      .merge (merge),
+      .pe_wr (pe_wr),
+      .done_pe_events(done_pe_events)
   );
 
   cmb_ingest u_ingest (
@@ -138,6 +145,35 @@ module tb_dma
     end
   end
 
+  // PER-PE BANKS
+  // Every bank grants on its own, so a multi-bank write is often taken in part.
+  int unsigned pe_stall;
+  logic [DW_BANKS-1:0] pe_gate;
+  logic [EVT_WORD_W-1:0] pe_written[logic [11:0]];
+  longint unsigned pkt_beats;
+  longint unsigned pkt_first;
+  longint unsigned pkt_last;
+  longint unsigned pkt_held;  // cycles a packet beat waited for the loader
+
+  assign pe_wr.wr_ready = pe_wr.wr_valid & pe_gate;
+
+  always @(posedge clk) begin
+    for (int b = 0; b < DW_BANKS; b++) begin
+      pe_gate[b] <= ($urandom_range(99) >= pe_stall);
+      if (rst_n && pe_wr.wr_valid[b] && pe_wr.wr_ready[b]) begin
+        if (pe_written.exists({4'(b), pe_wr.wr_addr[b]}))
+          fail($sformatf("PE bank %0d word %0d written twice", b, pe_wr.wr_addr[b]));
+        pe_written[{4'(b), pe_wr.wr_addr[b]}] = pe_wr.wr_data[b];
+      end
+    end
+    if (rst_n && axi.rvalid && !axi.rready && (axi.rid == AXI_IDW'(CHAN_EVT_RD))) pkt_held++;
+    if (rst_n && axi.rvalid && axi.rready && (axi.rid == AXI_IDW'(CHAN_EVT_RD))) begin
+      if (pkt_beats == 0) pkt_first = cycle;
+      pkt_last = cycle;
+      pkt_beats++;
+    end
+  end
+
   // DENSE VECTOR
   // Beats of a dense store come from a queue that the script fills, as the merge unit would.
   logic [AXI_DW+AXI_STRBW-1:0] vector[$];
@@ -208,6 +244,7 @@ module tb_dma
   int unsigned   jobs_taken;
   int unsigned   dones;
   cmb_dma_done_t done_seen  [logic [3:0]];
+  logic [COUNTED_BANKS-1:0][10:0] pe_events_seen[logic [3:0]];
   logic          error_seen;
 
   // A job is active from its hand-over to its completion, and the DMA must
@@ -233,6 +270,7 @@ module tb_dma
       if (done_seen.exists(ctl.done.tag))
         fail($sformatf("second completion for tag %0d", ctl.done.tag));
       done_seen[ctl.done.tag] = ctl.done;
+      pe_events_seen[ctl.done.tag] = done_pe_events;
       dones++;
     end
     if (rst_n && ctl.error) error_seen = 1'b1;
@@ -299,6 +337,51 @@ module tb_dma
     if (evt_written.size() != rows)
       fail($sformatf("%s: %0d words written, expected %0d", name, evt_written.size(), rows));
     else $display("%s: %0d event words match", name, rows);
+  endtask
+
+  task automatic check_pe(string name, int rows);
+    int fd = $fopen(path(name), "r");
+    logic [3:0] bank;
+    logic [EVT_AW-1:0] addr;
+    logic [EVT_WORD_W-1:0] data;
+    int bad = 0;
+    if (fd == 0) begin
+      fail({"cannot open ", name});
+      return;
+    end
+    for (int i = 0; i < rows; i++) begin
+      if ($fscanf(fd, "%h %h %h", bank, addr, data) != 3) begin
+        fail({"bad line in ", name});
+        break;
+      end
+      if (!pe_written.exists({bank, addr})) begin
+        bad++;
+        if (bad < 5) fail($sformatf("%s: PE bank %0d word %0d not written", name, bank, addr));
+      end else if (pe_written[{bank, addr}] !== data) begin
+        bad++;
+        if (bad < 5)
+          fail($sformatf("%s: PE bank %0d word %0d is %h, expected %h", name, bank, addr,
+                         pe_written[{bank, addr}], data));
+      end
+    end
+    $fclose(fd);
+    if (evt_written.size() != 0)
+      fail($sformatf("%s: %0d interleaved buffer words written", name, evt_written.size()));
+    if (pe_written.size() != rows)
+      fail($sformatf("%s: %0d PE bank words written, expected %0d", name, pe_written.size(), rows));
+    else if (bad == 0) $display("%s: %0d PE bank words match", name, rows);
+  endtask
+
+  task automatic expect_pe_events(logic [3:0] tag, logic [COUNTED_BANKS-1:0][10:0] counts);
+    if (!pe_events_seen.exists(tag)) begin
+      fail($sformatf("no completion for tag %0d", tag));
+      return;
+    end
+    for (int b = 0; b < COUNTED_BANKS; b++) begin
+      if (pe_events_seen[tag][b] !== counts[b])
+        fail($sformatf("tag %0d: PE bank %0d has %0d events, expected %0d", tag, b,
+                       pe_events_seen[tag][b], counts[b]));
+    end
   endtask
 
   task automatic check_wgt(string name, int rows);
@@ -445,6 +528,8 @@ module tb_dma
     wgt_written.delete();
     fetched.delete();
     done_seen.delete();
+    pe_events_seen.delete();
+    pe_written.delete();
     jobs_taken = 0;
     dones      = 0;
     error_seen = 1'b0;
@@ -528,14 +613,16 @@ module tb_dma
           void'($fscanf(script, "%s %s %s", a, b, c));
           expect_done(a, b, c);
         end
-        "check_evt", "check_wgt", "check_fetch": begin
+        "check_evt", "check_wgt", "check_fetch", "check_pe": begin
           void'($fscanf(script, "%s %h", a, v[0]));
           if (command == "check_evt") check_evt(a, int'(v[0]));
+          else if (command == "check_pe") check_pe(a, int'(v[0]));
           else if (command == "check_wgt") check_wgt(a, int'(v[0]));
           else check_fetch(a, int'(v[0]));
         end
         "clear": begin
           evt_written.delete();
+          pe_written.delete();
           wgt_written.delete();
           fetched.delete();
         end
@@ -577,6 +664,36 @@ module tb_dma
           $display("read rate: %0d beats in %0d cycles (%0d per mille)", beats, cycles,
                    beats * 1000 / cycles);
           if (beats * 1000 < v[0] * cycles) fail($sformatf("read rate below %0d per mille", v[0]));
+        end
+        "dw": begin
+          void'($fscanf(script, "%h", v[0]));
+          desc.ctrl.mode = v[0][0] ? MODE_DW : MODE_CONV;
+        end
+        "pe_stall": begin
+          void'($fscanf(script, "%h", v[0]));
+          pe_stall = int'(v[0]);
+        end
+        "expect_pe_events": begin
+          logic [COUNTED_BANKS-1:0][10:0] counts;
+          void'($fscanf(script, "%h", v[0]));
+          for (int bank = 0; bank < COUNTED_BANKS; bank++) begin
+            void'($fscanf(script, "%h", v[1]));
+            counts[bank] = 11'(v[1]);
+          end
+          expect_pe_events(4'(v[0]), counts);
+        end
+        "pkt_rate_begin": begin
+          pkt_beats = 0;
+          pkt_held  = 0;
+        end
+        "pkt_rate_end": begin
+          longint unsigned beats = pkt_beats;
+          longint unsigned cycles = pkt_last - pkt_first + 1;
+          void'($fscanf(script, "%h", v[0]));
+          $display("packet beats: %0d in %0d cycles from the first (%0d per mille), %0d cycles held",
+                   beats, cycles, beats * 1000 / cycles, pkt_held);
+          if (beats * 1000 < v[0] * cycles)
+            fail($sformatf("packet beat rate below %0d per mille", v[0]));
         end
         "dense_desc": begin
           void'($fscanf(script, "%h %h %h", v[0], v[1], v[2]));
@@ -676,6 +793,9 @@ module tb_dma
     ctl.stop     = 1'b0;
     ingest_beats = 0;
     evt_stall    = 0;
+    pe_stall     = 0;
+    pkt_beats    = 0;
+    pkt_held     = 0;
     wgt_stall    = 0;
     failures     = 0;
     jobs_taken   = 0;
