@@ -135,6 +135,10 @@ module cmb_fire_gather #(
       chan_q    <= chan_base;
       col_q     <= '0;
       row_q     <= '0;
+    end else if (!enable) begin
+      // The sweep stays armed after a PW layer's last position. Drop it once the layer's
+      // descriptor is gone, so a later layer's bank count cannot make a PE look full.
+      running_q <= 1'b0;
     end else if (move) begin
       if (!last_member) begin
         member_q <= member_q + 5'd1;
