@@ -4,18 +4,19 @@ module cmb_cmdproc
 #(
     parameter int NUM_PE = cmb_pkg::NUM_PE
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-           cmb_apb_if.sub           apb,
-           cmb_dma_ctl_if.cmd       dma,
-           cmb_tile_if.seq          tile,
-           cmb_fire_if.seq          fire,
-           cmb_merge_if.seq         merge,
-    input  logic              [8:0] stage_macs,  // FC entries the weight stager applied
-    output cmb_desc_t               desc,
-    output cmb_geom_t               geom,
-    output logic                    flush,
-    output logic                    irq
+    input  logic                          clk,
+    input  logic                          rst_n,
+           cmb_apb_if.sub                 apb,
+           cmb_dma_ctl_if.cmd             dma,
+           cmb_tile_if.seq                tile,
+           cmb_fire_if.seq                fire,
+           cmb_merge_if.seq               merge,
+    input  logic                    [8:0] stage_macs,      // FC entries the weight stager applied
+    input  cmb_pkg::cmb_pe_counts_t       done_pe_events,  // per-bank counts of a DW load
+    output cmb_desc_t                     desc,
+    output cmb_geom_t                     geom,
+    output logic                          flush,
+    output logic                          irq
 );
 
   import cmb_pkg::*;
@@ -139,23 +140,24 @@ module cmb_cmdproc
   cmb_cmdproc_seq #(
       .NUM_PE(NUM_PE)
   ) u_seq (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .flush     (flush),
-      .desc      (desc_q),
-      .geom      (geom),
-      .start     (seq_start),
-      .stop      (seq_stop),
-      .finish    (seq_finish),
-      .layer_done(seq_layer_done),
-      .fire_error(seq_fire_error),
-      .job_valid (seq_job_valid),
-      .job_ready (dma.job_ready),
-      .job       (seq_job),
-      .done_valid(dma.done_valid),
-      .done      (dma.done),
-      .tile      (tile),
-      .fire      (fire)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .desc          (desc_q),
+      .geom          (geom),
+      .start         (seq_start),
+      .stop          (seq_stop),
+      .finish        (seq_finish),
+      .layer_done    (seq_layer_done),
+      .fire_error    (seq_fire_error),
+      .job_valid     (seq_job_valid),
+      .job_ready     (dma.job_ready),
+      .job           (seq_job),
+      .done_valid    (dma.done_valid),
+      .done          (dma.done),
+      .done_pe_events(done_pe_events),
+      .tile          (tile),
+      .fire          (fire)
   );
 
   // MERGE SEQUENCER

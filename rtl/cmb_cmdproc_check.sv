@@ -88,9 +88,10 @@ module cmb_cmdproc_check
   logic       mode_bad;
   logic       reserved_set;
   logic       relu6_bad;
-  logic       size_zero;
+  logic       size_bad;
   logic       fc_shape_bad;
   logic       fc_mode_bad;
+  logic       dw_mode_bad;
   logic [3:0] slices_table;
   logic [3:0] groups_full;
   logic [6:0] groups_raw;
@@ -117,14 +118,19 @@ module cmb_cmdproc_check
   // An FC input tile is the whole event list, so it takes no stride, pooling, carry or dense input.
   assign fc_mode_bad = is_fc && (stride2 || pooled || desc.ctrl.carry || desc.ctrl.int4 || dense);
 
-  assign mode_bad = !kernel_ok || ({1'b0, pad} >= ksize) || (desc.ctrl.pool == 2'd3)
-                    || (desc.ctrl.act == 2'd3) || fc_mode_bad || relu6_bad || reserved_set;
+  // The depthwise loader scatters event lists only, and its weights are INT8.
+  assign dw_mode_bad = is_dw && (desc.ctrl.int4 || dense);
 
-  assign size_zero = (desc.in_w == '0) || (desc.in_h == '0) || (desc.in_c == '0)
-                     || (desc.out_c == '0) || (desc.in_c > CH_LIMIT) || (desc.out_c > CH_LIMIT)
-                     || (!is_fc && ((desc.out_w == '0) || (desc.out_h == '0)
-                                    || (desc.tile_w == '0) || (desc.tile_h == '0)))
-                     || (is_fc && (desc.fc_inputs == '0));
+  assign mode_bad = !kernel_ok || ({1'b0, pad} >= ksize) || (desc.ctrl.pool == 2'd3)
+                    || (desc.ctrl.act == 2'd3) || fc_mode_bad || dw_mode_bad || relu6_bad
+                    || reserved_set;
+
+  assign size_bad = (desc.in_w == '0) || (desc.in_h == '0) || (desc.in_c == '0)
+                    || (desc.out_c == '0) || (desc.in_c > CH_LIMIT) || (desc.out_c > CH_LIMIT)
+                    || (!is_fc && ((desc.out_w == '0) || (desc.out_h == '0)
+                                   || (desc.tile_w == '0) || (desc.tile_h == '0)))
+                    || (is_fc && (desc.fc_inputs == '0))
+                    || (is_dw && (desc.out_c != desc.in_c));
 
   assign fc_shape_bad = (desc.out_w != 16'd1) || (desc.out_h != 16'd1);
 
@@ -176,7 +182,7 @@ module cmb_cmdproc_check
       right_halo_q   <= '0;
     end else if (state_q == CK_BASIC) begin
       mode_bad_q     <= mode_bad;
-      size_bad_q     <= size_zero;
+      size_bad_q     <= size_bad;
       fc_shape_bad_q <= fc_shape_bad;
       fc_tile_bad_q  <= (desc.in_h > 16'(MAX_TILE_ROWS)) || (desc.in_w > 16'(MAX_TILE_COLS));
       fc_ptr_over_q  <= (desc.fc_inputs > 32'(WGT_DEPTH * FC_PTRS));
@@ -492,10 +498,11 @@ module cmb_cmdproc_check
                       || (22'(ring_words) < 22'((row_events_q + 21'd7) >> 3) + 22'd3)
                       || (desc.ctrl.chan_major && (18'(ring_words) < major_words_q));
 
-  assign buffer_bad = (ibuf_end_q > BANK_LIMIT) || (ring_end_q > BANK_LIMIT) || buffers_overlap
-                      || ring_short
-                      || (is_dw && ((9'(desc.ibuf_bank) < DW_BANKS)
-                                    || (9'(desc.ring_bank) < DW_BANKS)));
+  // Depthwise input buffers are the per-PE banks, so the ring must stay above them and the
+  // descriptor's input buffer fields are not read.
+  assign buffer_bad = (!is_dw && ((ibuf_end_q > BANK_LIMIT) || buffers_overlap))
+                      || (ring_end_q > BANK_LIMIT) || ring_short
+                      || (is_dw && (9'(desc.ring_bank) < DW_BANKS));
 
   assign order_bad = (is_pw && desc.ctrl.chan_major && (desc.groups_e > 3'd1))
                      || (pooled && (desc.tile_h[0] || desc.tile_w[0]))
@@ -530,9 +537,9 @@ module cmb_cmdproc_check
       fail_q[F_BUFFER] <= buffer_bad;
       fail_q[F_ORDER] <= order_bad;
       fail_q[F_GROUPS] <= groups_bad;
-      // Depthwise layers and streamed weights are not built. They pass the checks above and then
-      // halt as an unsupported mode, so that neither runs wrongly.
-      fail_q[F_UNBUILT] <= is_dw || (desc.blocks != '0);
+      // Streamed weights are not built. They pass the checks above and then halt as an
+      // unsupported mode, so that they never run wrongly.
+      fail_q[F_UNBUILT] <= (desc.blocks != '0);
     end
   end
 

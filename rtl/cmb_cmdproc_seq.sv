@@ -20,14 +20,15 @@ module cmb_cmdproc_seq
     output logic      fire_error,
 
     // DMA JOBS
-    output logic          job_valid,
-    input  logic          job_ready,
-    output cmb_dma_job_t  job,
-    input  logic          done_valid,
+    output logic                    job_valid,
+    input  logic                    job_ready,
+    output cmb_dma_job_t            job,
+    input  logic                    done_valid,
     // Dones are matched by kind, so the tag is not read.
     // verilator lint_off UNUSEDSIGNAL
-    input  cmb_dma_done_t done,
+    input  cmb_dma_done_t           done,
     // verilator lint_on UNUSEDSIGNAL
+    input  cmb_pkg::cmb_pe_counts_t done_pe_events, // per-bank counts of a DW load
 
     cmb_tile_if.seq tile,
     cmb_fire_if.seq fire
@@ -54,17 +55,18 @@ module cmb_cmdproc_seq
 
   // Input tile held in buffer A or B
   typedef struct packed {
-    logic signed [15:0] frame_row;
-    logic signed [15:0] frame_col;
-    logic [15:0]        out_row;
-    logic [15:0]        out_col;
-    logic [7:0]         rows;
-    logic [7:0]         cols;
-    logic [15:0]        strip;
-    logic [7:0]         records;
-    logic               spill;
-    logic               last;       // last input tile of the layer
-    logic [15:0]        events;
+    logic signed [15:0]      frame_row;
+    logic signed [15:0]      frame_col;
+    logic [15:0]             out_row;
+    logic [15:0]             out_col;
+    logic [7:0]              rows;
+    logic [7:0]              cols;
+    logic [15:0]             strip;
+    logic [7:0]              records;
+    logic                    spill;
+    logic                    last;       // last input tile of the layer
+    logic [15:0]             events;
+    cmb_pkg::cmb_pe_counts_t pe_events;
   } tile_info_t;
 
   // Work unit held in accumulator half 0 or 1
@@ -85,6 +87,7 @@ module cmb_cmdproc_seq
   logic                     carry;
   logic                     pool3;
   logic                     is_fc;
+  logic                     is_dw;
   logic                     dense;
   logic        [       3:0] right_halo;  // K - 1 - pad - (S - 1), signed
   logic        [AXI_AW-1:0] weight_addr;
@@ -101,6 +104,7 @@ module cmb_cmdproc_seq
   assign carry           = desc.ctrl.carry;
   assign pool3           = (desc.ctrl.pool == POOL_3X3);
   assign is_fc           = (desc.ctrl.mode == MODE_FC);
+  assign is_dw           = (desc.ctrl.mode == MODE_DW);
   assign dense           = desc.ctrl.in_dense;
   assign right_halo      = 4'(ksize) - 4'(pad) - (stride2 ? 4'd2 : 4'd1);
   assign weight_addr     = {desc.weight_hi[7:0], desc.weight_lo};
@@ -147,6 +151,7 @@ module cmb_cmdproc_seq
   logic                         tile_spill;
   logic        [EVT_BANK_W-1:0] load_bank;
   logic        [EVT_BANK_W-1:0] dispatch_bank;
+  logic        [           2:0] buf_banks_log2;
   logic        [          15:0] next_row_q;  // (t + 1) x tile_h
   logic        [          15:0] next_col_q;  // (j + 1) x tile_w
   logic        [          15:0] out_row_q;
@@ -171,9 +176,19 @@ module cmb_cmdproc_seq
   assign extend_row = pool3 && (tile_q != '0);
   assign extend_col = pool3 && (strip_q != '0);
   assign tile_spill = carry && !last_tile;
-  assign load_bank = desc.ibuf_bank + (load_buffer_q ? EVT_BANK_W'(1 << desc.ibuf_banks_log2) : '0);
-  assign dispatch_bank = desc.ibuf_bank
-                         + (dispatch_buffer_q ? EVT_BANK_W'(1 << desc.ibuf_banks_log2) : '0);
+  // Depthwise buffers are the halves of the per-PE banks, named 0 for A and 1 for B.
+  always_comb begin
+    if (is_dw) begin
+      load_bank      = EVT_BANK_W'(load_buffer_q);
+      dispatch_bank  = EVT_BANK_W'(dispatch_buffer_q);
+      buf_banks_log2 = '0;
+    end else begin
+      load_bank = desc.ibuf_bank + (load_buffer_q ? EVT_BANK_W'(1 << desc.ibuf_banks_log2) : '0);
+      dispatch_bank = desc.ibuf_bank
+                      + (dispatch_buffer_q ? EVT_BANK_W'(1 << desc.ibuf_banks_log2) : '0);
+      buf_banks_log2 = desc.ibuf_banks_log2;
+    end
+  end
 
   // Offsets that hold for the whole layer
   logic signed [17:0] carry_offset;  // K - S - pad
@@ -287,17 +302,27 @@ module cmb_cmdproc_seq
   logic       [1:0] half_retire;
   logic             eload_busy_q;  // event load queued, done not yet seen
   logic             eload_buffer_q;
-  logic             dispatch_busy_q;  // tile job given, done not yet pulsed
-  logic             dispatch_job_last_q;  // the job is the last slice of its tile
-  logic             dispatch_job_buffer_q;
+  logic       [1:0] dispatch_open_q;  // tile jobs given whose done has not pulsed
+  logic             dispatch_full;
+  logic       [7:0] done_slice_q;  // slice, half and buffer of the oldest open tile job
+  logic             done_half_q;
+  logic             done_buffer_q;
+  logic             done_last_slice;
   logic             fire_busy_q;  // fire job given, done not yet pulsed
   logic       [1:0] stores_q;  // stores queued and not done, at most two
   tile_info_t [1:0] tile_info_q;
   unit_info_t [1:0] unit_info_q;
   logic             weights_free;
+  logic             layer_start;
 
   assign weights_free = !wsub_busy_q[desc.weight_sub];
-  assign half_retire  = half_fired_q & half_stored_q;
+  assign layer_start = (state_q == SQ_IDLE) && start;
+
+  // The depthwise dispatcher holds two open jobs, so that its streams run into the next unit
+  // without draining. Dones come in job order.
+  assign dispatch_full = is_dw ? (dispatch_open_q == 2'd2) : (dispatch_open_q != '0);
+  assign done_last_slice = (16'(done_slice_q) + 16'd1 == 16'(geom.slices));
+  assign half_retire = half_fired_q & half_stored_q;
 
   // DMA DONES
   logic wload_done;
@@ -309,10 +334,9 @@ module cmb_cmdproc_seq
   logic layer_done_valid;
 
   assign layer_done_valid = done_valid && (state_q != SQ_IDLE);
-  assign wload_done       = layer_done_valid && (done.kind == JOB_WLOAD);
-  assign eload_done       = layer_done_valid
-                            && ((done.kind == JOB_ELOAD) || (done.kind == JOB_DLOAD));
-  assign store_done       = layer_done_valid && (done.kind == JOB_ESTORE);
+  assign wload_done = layer_done_valid && (done.kind == JOB_WLOAD);
+  assign eload_done = layer_done_valid && ((done.kind == JOB_ELOAD) || (done.kind == JOB_DLOAD));
+  assign store_done = layer_done_valid && (done.kind == JOB_ESTORE);
   // The layer also waits for its last fire done, which can come after the last store is written.
   logic last_store;
   logic stored_all_q;
@@ -334,6 +358,7 @@ module cmb_cmdproc_seq
   logic issue_tile;
   logic issue_fire;
   logic job_valid_q;
+  logic tile_valid_q;
 
   assign port_free = !job_valid_q && !stop;
   assign want_store = half_firing_q[store_half_q] && !half_stored_q[store_half_q]
@@ -351,8 +376,8 @@ module cmb_cmdproc_seq
   logic params_in;
 
   assign weights_in = (state_q == SQ_PARAMS) || (state_q == SQ_PARAMS_WAIT) || (state_q == SQ_RUN);
-  assign params_in  = (state_q == SQ_RUN);
-  assign issue_tile = !stop && weights_in && !units_given_q && !dispatch_busy_q
+  assign params_in = (state_q == SQ_RUN);
+  assign issue_tile = !stop && weights_in && !units_given_q && !dispatch_full && !tile_valid_q
                       && buffer_loaded_q[dispatch_buffer_q] && !half_busy_q[dispatch_half_q];
   assign issue_fire = !stop && params_in && !fire_busy_q && half_dispatched_q[fire_half_q]
                       && !half_firing_q[fire_half_q];
@@ -360,7 +385,6 @@ module cmb_cmdproc_seq
   // JOBS
   cmb_dma_job_t        job_q;
   logic          [3:0] tag_q;
-  logic                tile_valid_q;
   cmb_tile_job_t       tile_job_q;
   logic                fire_valid_q;
   cmb_fire_job_t       fire_job_q;
@@ -407,7 +431,7 @@ module cmb_cmdproc_seq
       next_job.frame_row      = frame_row_q;
       next_job.frame_col      = frame_col_q;
       next_job.buf_bank       = load_bank;
-      next_job.buf_banks_log2 = desc.ibuf_banks_log2;
+      next_job.buf_banks_log2 = buf_banks_log2;
     end else begin
       next_job.kind           = JOB_ELOAD;
       next_job.addr           = in_ptab_addr;
@@ -423,7 +447,7 @@ module cmb_cmdproc_seq
       next_job.left_band      = (pad != '0) || pool3;
       next_job.right_band     = !right_halo[3] && (right_halo != '0);
       next_job.buf_bank       = load_bank;
-      next_job.buf_banks_log2 = desc.ibuf_banks_log2;
+      next_job.buf_banks_log2 = buf_banks_log2;
     end
   end
 
@@ -450,8 +474,9 @@ module cmb_cmdproc_seq
         tile_job_q.half           <= dispatch_half_q;
         tile_job_q.first_of_layer <= first_unit_q;
         tile_job_q.buf_bank       <= dispatch_bank;
-        tile_job_q.buf_banks_log2 <= desc.ibuf_banks_log2;
+        tile_job_q.buf_banks_log2 <= buf_banks_log2;
         tile_job_q.events         <= dispatch_tile.events;
+        tile_job_q.pe_events      <= is_dw ? dispatch_tile.pe_events : '0;
         tile_job_q.frame_row      <= dispatch_tile.frame_row;
         tile_job_q.frame_col      <= dispatch_tile.frame_col;
         tile_job_q.out_row        <= dispatch_tile.out_row;
@@ -500,11 +525,13 @@ module cmb_cmdproc_seq
             records: records_q,
             spill: tile_spill,
             last: last_tile && last_strip,
-            events: '0
+            events: '0,
+            pe_events: '0
         };
       end
       if (eload_done) begin
-        tile_info_q[eload_buffer_q].events <= done.events;
+        tile_info_q[eload_buffer_q].events    <= done.events;
+        tile_info_q[eload_buffer_q].pe_events <= done_pe_events;
       end
 
       if (issue_tile) begin
@@ -530,21 +557,22 @@ module cmb_cmdproc_seq
   // SCOREBOARD UPDATES
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      wsub_busy_q           <= '0;
-      buffer_busy_q         <= '0;
-      buffer_loaded_q       <= '0;
-      half_busy_q           <= '0;
-      half_dispatched_q     <= '0;
-      half_firing_q         <= '0;
-      half_fired_q          <= '0;
-      half_stored_q         <= '0;
-      eload_busy_q          <= 1'b0;
-      eload_buffer_q        <= 1'b0;
-      dispatch_busy_q       <= 1'b0;
-      dispatch_job_last_q   <= 1'b0;
-      dispatch_job_buffer_q <= 1'b0;
-      fire_busy_q           <= 1'b0;
-      stores_q              <= '0;
+      wsub_busy_q       <= '0;
+      buffer_busy_q     <= '0;
+      buffer_loaded_q   <= '0;
+      half_busy_q       <= '0;
+      half_dispatched_q <= '0;
+      half_firing_q     <= '0;
+      half_fired_q      <= '0;
+      half_stored_q     <= '0;
+      eload_busy_q      <= 1'b0;
+      eload_buffer_q    <= 1'b0;
+      dispatch_open_q   <= '0;
+      done_slice_q      <= '0;
+      done_half_q       <= 1'b0;
+      done_buffer_q     <= 1'b0;
+      fire_busy_q       <= 1'b0;
+      stores_q          <= '0;
     end else begin
       // weight sub-banks
       if ((state_q == SQ_WEIGHTS) && !stop) wsub_busy_q[desc.weight_sub] <= 1'b1;
@@ -560,21 +588,23 @@ module cmb_cmdproc_seq
         eload_busy_q <= 1'b0;
         if (!done.error) buffer_loaded_q[eload_buffer_q] <= 1'b1;
       end
-      if (tile.done && dispatch_job_last_q) begin
-        buffer_busy_q[dispatch_job_buffer_q]   <= 1'b0;
-        buffer_loaded_q[dispatch_job_buffer_q] <= 1'b0;
+      if (tile.done && done_last_slice) begin
+        buffer_busy_q[done_buffer_q]   <= 1'b0;
+        buffer_loaded_q[done_buffer_q] <= 1'b0;
       end
 
       // dispatcher
-      if (issue_tile) begin
-        dispatch_busy_q              <= 1'b1;
-        dispatch_job_last_q          <= last_slice;
-        dispatch_job_buffer_q        <= dispatch_buffer_q;
-        half_busy_q[dispatch_half_q] <= 1'b1;
-      end
-      if (tile.done) begin
-        dispatch_busy_q                    <= 1'b0;
-        half_dispatched_q[tile_job_q.half] <= 1'b1;
+      if (issue_tile) half_busy_q[dispatch_half_q] <= 1'b1;
+      dispatch_open_q <= dispatch_open_q + 2'(issue_tile) - 2'(tile.done);
+      if (layer_start) begin
+        done_slice_q  <= '0;
+        done_half_q   <= 1'b0;
+        done_buffer_q <= 1'b0;
+      end else if (tile.done) begin
+        half_dispatched_q[done_half_q] <= 1'b1;
+        done_half_q                    <= !done_half_q;
+        done_slice_q                   <= done_last_slice ? '0 : done_slice_q + 8'd1;
+        if (done_last_slice) done_buffer_q <= !done_buffer_q;
       end
 
       // fire

@@ -112,30 +112,38 @@ module cmb_cmdproc_chk
   assert property (flush |=> !flush);
 
   // JOBS IN FLIGHT
-  // The store engine holds two jobs, every other engine one.
+  // The store engine holds two jobs, every other engine one. The depthwise dispatcher holds
+  // two tile jobs, whose dones come in job order.
   logic [5:0][1:0] dma_open_q;
-  logic            tile_open_q;
+  logic [1:0]      tile_open_q;
   logic            fire_open_q;
   logic            job_take;
   logic            tile_take;
   logic            fire_take;
+  logic            is_dw;
+  logic [1:0]      open_buffer_q;  // per open tile job, the oldest first
+  logic [1:0]      open_last_q;  // last slice of its tile
+  logic [1:0]      open_half_q;
+  logic            take_buffer;
+  logic            take_last;
 
-  assign job_take  = job_valid && job_ready;
+  assign is_dw = (desc.ctrl.mode == MODE_DW);
+
+  assign job_take = job_valid && job_ready;
   assign tile_take = tile_valid && tile_ready;
   assign fire_take = fire_valid && fire_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       dma_open_q  <= '0;
-      tile_open_q <= 1'b0;
+      tile_open_q <= '0;
       fire_open_q <= 1'b0;
     end else begin
       for (int k = 0; k < 6; k++) begin
         dma_open_q[k] <= dma_open_q[k] + 2'(job_take && (int'(job.kind) == k))
                          - 2'(done_valid && (int'(done_kind) == k));
       end
-      if (tile_take) tile_open_q <= 1'b1;
-      else if (tile_done) tile_open_q <= 1'b0;
+      tile_open_q <= tile_open_q + 2'(tile_take) - 2'(tile_done);
       if (fire_take) fire_open_q <= 1'b1;
       else if (fire_done) fire_open_q <= 1'b0;
     end
@@ -159,14 +167,17 @@ module cmb_cmdproc_chk
   a_done_of_open_job :
   assert property (done_valid |-> dma_open_q[done_kind] != '0);
 
-  a_one_tile_job :
-  assert property (tile_take |-> !tile_open_q);
+  a_tile_jobs_open :
+  assert property (tile_take |-> tile_open_q < (is_dw ? 2'd2 : 2'd1));
+
+  a_tile_done_of_open_job :
+  assert property (tile_done |-> tile_open_q != '0);
 
   a_one_fire_job :
   assert property (fire_take |-> !fire_open_q);
 
   a_layer_closed :
-  assert property (layer_complete |-> (dma_open_q == '0) && !tile_open_q && !fire_open_q);
+  assert property (layer_complete |-> (dma_open_q == '0) && (tile_open_q == '0) && !fire_open_q);
 
   // NOTHING NEW WHILE STOPPED
   a_stop_job :
@@ -179,47 +190,76 @@ module cmb_cmdproc_chk
   assert property (dma_stop && !fire_valid && !flush |=> !fire_valid);
 
   // INPUT BUFFERS
-  // Buffer B is the one placed above the descriptor's first input bank. A buffer is free
-  // again once the last slice of its tile has pulsed its dispatch done.
+  // Buffer B is the one placed above the descriptor's first input bank, or in DW mode bank
+  // number 1, the upper half of the per-PE banks. A buffer is free again once the last slice
+  // of its tile has pulsed its dispatch done.
   logic [1:0] buffer_busy_q;
   logic [1:0] buffer_loaded_q;
   logic       eload_buffer_q;
-  logic       tile_buffer_q;
-  logic       tile_last_slice_q;
   logic       job_buffer;
   logic       tile_buffer;
   logic       load_take;
   logic       load_done;
 
-  assign job_buffer  = (job.buf_bank != desc.ibuf_bank);
-  assign tile_buffer = (tile_job.buf_bank != desc.ibuf_bank);
-  // The merge sequencer loads into its own buffers, so only layer loads are followed.
-  assign load_take   = job_take && job_sources[1] && (job.kind inside {JOB_ELOAD, JOB_DLOAD});
-  assign load_done   = done_valid && !merge_running && (done_kind inside {JOB_ELOAD, JOB_DLOAD});
+  assign job_buffer  = is_dw ? job.buf_bank[0] : (job.buf_bank != desc.ibuf_bank);
+  assign tile_buffer = is_dw ? tile_job.buf_bank[0] : (tile_job.buf_bank != desc.ibuf_bank);
+  assign take_buffer = tile_buffer;
+  assign take_last   = (16'(tile_job.slice) + 16'd1 == 16'(geom.slices));
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      buffer_busy_q     <= '0;
-      buffer_loaded_q   <= '0;
-      eload_buffer_q    <= 1'b0;
-      tile_buffer_q     <= 1'b0;
-      tile_last_slice_q <= 1'b0;
+      open_buffer_q <= '0;
+      open_last_q   <= '0;
+      open_half_q   <= '0;
+    end else if (tile_take && tile_done && (tile_open_q == 2'd1)) begin
+      open_buffer_q[0] <= take_buffer;
+      open_last_q[0]   <= take_last;
+      open_half_q[0]   <= tile_job.half;
+    end else if (tile_take && tile_done) begin
+      open_buffer_q <= {take_buffer, open_buffer_q[1]};
+      open_last_q   <= {take_last, open_last_q[1]};
+      open_half_q   <= {tile_job.half, open_half_q[1]};
+    end else if (tile_take) begin
+      open_buffer_q[tile_open_q[0]] <= take_buffer;
+      open_last_q[tile_open_q[0]]   <= take_last;
+      open_half_q[tile_open_q[0]]   <= tile_job.half;
+    end else if (tile_done) begin
+      open_buffer_q[0] <= open_buffer_q[1];
+      open_last_q[0]   <= open_last_q[1];
+      open_half_q[0]   <= open_half_q[1];
+    end
+  end
+
+  // The merge sequencer loads into its own buffers, so only layer loads are followed.
+  assign load_take = job_take && job_sources[1] && (job.kind inside {JOB_ELOAD, JOB_DLOAD});
+  assign load_done = done_valid && !merge_running && (done_kind inside {JOB_ELOAD, JOB_DLOAD});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      buffer_busy_q   <= '0;
+      buffer_loaded_q <= '0;
+      eload_buffer_q  <= 1'b0;
     end else begin
       if (load_take) begin
         buffer_busy_q[job_buffer] <= 1'b1;
         eload_buffer_q            <= job_buffer;
       end
       if (load_done) buffer_loaded_q[eload_buffer_q] <= 1'b1;
-      if (tile_take) begin
-        tile_buffer_q     <= tile_buffer;
-        tile_last_slice_q <= (16'(tile_job.slice) + 16'd1 == 16'(geom.slices));
-      end
-      if (tile_done && tile_last_slice_q) begin
-        buffer_busy_q[tile_buffer_q]   <= 1'b0;
-        buffer_loaded_q[tile_buffer_q] <= 1'b0;
+      if (tile_done && open_last_q[0]) begin
+        buffer_busy_q[open_buffer_q[0]]   <= 1'b0;
+        buffer_loaded_q[open_buffer_q[0]] <= 1'b0;
       end
     end
   end
+
+  // A depthwise load or job names a half of the per-PE banks, 0 for A and 1 for B.
+  a_dw_buffer_bank :
+  assert property (tile_valid && is_dw |-> (tile_job.buf_bank[cmb_pkg::EVT_BANK_W-1:1] == '0)
+                                           && (tile_job.buf_banks_log2 == '0));
+
+  a_dw_load_bank :
+  assert property (load_take && is_dw |-> (job.buf_bank[cmb_pkg::EVT_BANK_W-1:1] == '0)
+                                         && (job.buf_banks_log2 == '0));
 
   a_load_into_free_buffer :
   assert property (load_take |-> !buffer_busy_q[job_buffer]);
@@ -263,7 +303,7 @@ module cmb_cmdproc_chk
         tile_half_q                <= !tile_job.half;
         if (tile_job.first_of_layer) fire_half_q <= 1'b0;
       end
-      if (tile_done) half_dispatched_q[tile_job.half] <= 1'b1;
+      if (tile_done) half_dispatched_q[open_half_q[0]] <= 1'b1;
       if (fire_take) fire_half_q <= !fire_job.half;
       if (fire_done) begin
         half_held_q[fire_job.half]       <= 1'b0;

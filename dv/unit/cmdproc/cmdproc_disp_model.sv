@@ -1,5 +1,6 @@
 // Dispatcher model: takes tile jobs, issues their events as counter pulses and reports done.
-// Several events may issue in one cycle, as in PW mode.
+// Several events may issue in one cycle, as in PW mode. In DW mode it holds two open jobs,
+// issues up to 16 events a cycle from the per-PE counts and reports the dones in job order.
 // The model keeps its state in variables updated in order within the clocked process.
 /* verilator lint_off BLKSEQ */
 module cmdproc_disp_model
@@ -8,6 +9,7 @@ module cmdproc_disp_model
     input  logic                  clk,
     input  logic                  rst_n,
     input  logic                  flush,
+    input  logic                  dw,
            cmb_tile_if.disp       tile,
     output logic            [8:0] stage_macs  // stands in for the stager's FC entry count
 );
@@ -22,6 +24,7 @@ module cmdproc_disp_model
   int unsigned ready_percent = 60;
   int unsigned max_delay = 10;
   int unsigned max_per_cycle = 4;  // event issues in one cycle
+  int unsigned dw_per_cycle = 16;
 
   // LOG AND TOTALS
   tile_entry_t log_q                                           [$];
@@ -44,6 +47,9 @@ module cmdproc_disp_model
     return (a < b) ? a : b;
   endfunction
 
+  // Open jobs, the oldest first
+  int          open_events[$];
+  int          open_entry [$];
   logic        busy;
   int          events_left;
   int          delay;
@@ -85,6 +91,35 @@ module cmdproc_disp_model
 
     if (!rst_n || flush) begin
       busy = 1'b0;
+      open_events.delete();
+      open_entry.delete();
+    end else if (dw) begin
+      if (tile.job_valid && tile.job_ready) begin
+        int total;
+        total = 0;
+        foreach (tile.job.pe_events[p]) total += int'(tile.job.pe_events[p]);
+        open_events.push_back(total);
+        open_entry.push_back(log_q.size());
+        log_q.push_back('{job: tile.job, cycle: cycle, done_cycle: -1});
+      end
+      if (open_events.size() > 0) begin
+        hazard_next = ($urandom_range(9) == 0);
+        input_next  = ($urandom_range(9) == 0);
+        if (open_events[0] > 0) begin
+          event_next = 5'(imin($urandom_range(1, dw_per_cycle), open_events[0]));
+          macs_next  = 16'($urandom_range(0, 9 * int'(event_next)));
+          open_events[0] -= int'(event_next);
+        end else if ($urandom_range(3) == 0) begin
+          done_next = 1'b1;
+          log_q[open_entry[0]].done_cycle = cycle + 1;
+          void'(open_events.pop_front());
+          void'(open_entry.pop_front());
+        end
+        sum_events += longint'(event_next);
+        sum_macs += longint'(macs_next);
+        sum_hazard += longint'(hazard_next);
+        sum_input += longint'(input_next);
+      end
     end else begin
       if (tile.job_valid && tile.job_ready) begin
         log_q.push_back('{job: tile.job, cycle: cycle, done_cycle: -1});
@@ -117,7 +152,8 @@ module cmdproc_disp_model
       end
     end
 
-    ready_q  <= rst_n && !flush && !busy && ($urandom_range(99) < ready_percent);
+    ready_q  <= rst_n && !flush && (dw ? (open_events.size() < 2) : !busy)
+                && ($urandom_range(99) < ready_percent);
     done_q   <= done_next;
     event_q  <= event_next;
     macs_q   <= macs_next;

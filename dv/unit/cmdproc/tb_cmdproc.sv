@@ -118,6 +118,7 @@ module tb_cmdproc;
   logic            store_active;
   logic            fire_records;
   logic      [8:0] stage_macs;
+  cmb_pe_counts_t  done_pe_events;
 
   cmb_cmdproc dut (
       .clk       (clk),
@@ -128,6 +129,7 @@ module tb_cmdproc;
       .fire      (fire),
       .merge     (merge),
       .stage_macs(stage_macs),
+      .done_pe_events(done_pe_events),
       .desc      (desc),
       .geom      (geom),
       .flush     (flush),
@@ -140,6 +142,7 @@ module tb_cmdproc;
       .flush        (flush),
       .store_release(fire_records),
       .store_active (store_active),
+      .done_pe_events(done_pe_events),
       .dma          (dma)
   );
 
@@ -147,6 +150,7 @@ module tb_cmdproc;
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
+      .dw        (desc.ctrl.mode == MODE_DW),
       .tile      (tile),
       .stage_macs(stage_macs)
   );
@@ -444,6 +448,22 @@ module tb_cmdproc;
     return l;
   endfunction
 
+  // A 12x10 depthwise layer of 64 channels in two strips of carry tiles. Its input buffer
+  // fields lie outside the event banks, which DW does not read.
+  function automatic layer_t dw_layer();
+    layer_t l;
+    l           = base_layer();
+    l.mode      = 2;
+    l.in_c      = 64;
+    l.out_c     = 64;
+    l.ibuf_bank = 24;
+    l.ibuf_log2 = 3;
+    l.ring_bank = 16;
+    l.ring_log2 = 2;
+    l.weight_words = 9;
+    return l;
+  endfunction
+
   typedef logic [31:0] words_t[32];
 
   function automatic words_t pack_layer(input layer_t l);
@@ -641,6 +661,7 @@ module tb_cmdproc;
   endfunction
 
   typedef struct {
+    bit            dw;
     logic [7:0]    param_base;
     logic [15:0]   param_words;
     cmb_dma_job_t  dma_q[$];
@@ -663,6 +684,7 @@ module tb_cmdproc;
     int right_halo;
     bit fc;
     fc         = (l.mode == 3);
+    e.dw       = (l.mode == 2);
     s          = l.s2 ? 2 : 1;
     strips     = fc ? 1 : cdiv(l.out_w, l.tile_w);
     tiles      = fc ? 1 : cdiv(l.out_h, l.tile_h);
@@ -743,7 +765,9 @@ module tb_cmdproc;
           first     = imax(0, frame_row);
           last      = imin(l.in_h - 1, (out_row + rows - 1) * s - l.pad + l.k - 1);
         end
-        bank = l.ibuf_bank + ((itile % 2) ? (1 << l.ibuf_log2) : 0);
+        // DW buffers are the lower and upper halves of the per-PE banks.
+        if (e.dw) bank = itile % 2;
+        else bank = l.ibuf_bank + ((itile % 2) ? (1 << l.ibuf_log2) : 0);
 
         j    = '0;
         if (l.in_dense) begin
@@ -767,7 +791,7 @@ module tb_cmdproc;
         j.frame_row      = 16'(frame_row);
         j.frame_col      = 16'(out_col * s - l.pad);
         j.buf_bank       = 5'(bank);
-        j.buf_banks_log2 = 3'(l.ibuf_log2);
+        j.buf_banks_log2 = e.dw ? 3'd0 : 3'(l.ibuf_log2);
         e.dma_q.push_back(j);
 
         for (int sl = 0; sl < slices; sl++) begin
@@ -775,7 +799,7 @@ module tb_cmdproc;
           tj.half           = unit[0];
           tj.first_of_layer = (unit == 0);
           tj.buf_bank       = 5'(bank);
-          tj.buf_banks_log2 = 3'(l.ibuf_log2);
+          tj.buf_banks_log2 = e.dw ? 3'd0 : 3'(l.ibuf_log2);
           tj.frame_row      = 16'(frame_row);
           tj.frame_col      = 16'(out_col * s - l.pad);
           tj.out_row        = 16'(out_row);
@@ -823,6 +847,8 @@ module tb_cmdproc;
   int store_waits;
   // Tile jobs given while the layer's parameters were still loading
   int early_tiles;
+  // DW tile jobs given while the previous job was still open
+  int dw_open_overlaps;
 
   // Compares the logs of one layer with the model; job tags are the DUT's own choice. Jobs of
   // one kind keep their order, while jobs of different kinds overlap within these rules:
@@ -836,6 +862,7 @@ module tb_cmdproc;
     longint        load_cycle [$];
     longint        load_done  [$];
     logic   [15:0] load_events[$];
+    cmb_pe_counts_t load_pe_events[$];
     longint        store_cycle[$];
     longint        store_done [$];
     int            last_unit  [$];  // last work unit of each input tile
@@ -851,6 +878,7 @@ module tb_cmdproc;
             load_cycle.push_back(u_dma.log_q[i].cycle);
             load_done.push_back(u_dma.log_q[i].done_cycle);
             load_events.push_back(u_dma.log_q[i].events);
+            load_pe_events.push_back(u_dma.log_q[i].pe_events);
           end
           if (k == int'(JOB_ESTORE)) begin
             store_cycle.push_back(u_dma.log_q[i].cycle);
@@ -913,6 +941,7 @@ module tb_cmdproc;
       t        = e.unit_tile[u];
       x        = e.tile_q[u];
       x.events = load_events[t];
+      x.pe_events = e.dw ? load_pe_events[t] : '0;
       given    = u_disp.log_q[u].cycle;
       if (u_disp.log_q[u].job !== x) begin
         check(0, $sformatf("tile job %0d: got %p, expected %p", u, u_disp.log_q[u].job, x));
@@ -923,9 +952,17 @@ module tb_cmdproc;
       end
 
       check(given > load_done[t], $sformatf("tile job %0d before its input load done", u));
+      // The DW dispatcher holds two open jobs, the others one.
+      if (e.dw && u > 1) begin
+        check(given > u_disp.log_q[u-2].done_cycle, $sformatf(
+              "tile job %0d while two DW jobs were open", u));
+      end
+      if (e.dw && u > 0 && given < u_disp.log_q[u-1].done_cycle) dw_open_overlaps++;
       if (u > 0) begin
-        check(given > u_disp.log_q[u-1].done_cycle, $sformatf(
-              "tile job %0d before the previous tile done", u));
+        if (!e.dw) begin
+          check(given > u_disp.log_q[u-1].done_cycle, $sformatf(
+                "tile job %0d before the previous tile done", u));
+        end
         if (given < u_fire.log_q[u-1].done_cycle) early_dispatches++;
       end
       if (u > 1) begin
@@ -1344,6 +1381,7 @@ module tb_cmdproc;
     layer_t b;
     layer_t p;
     layer_t f;
+    layer_t d;
     layer_t l;
     b   = base_layer();
     // mode, kernel, stride, padding, pooling, activation and reserved fields
@@ -1738,13 +1776,73 @@ module tb_cmdproc;
     l.poke_word = 8;
     l.poke_value = 32'h0000_8000;
     add_case(cases, "reserved bits of word 8", l, ERR_DESC_MODE);
-    // modes and features that pass the checks but are not built
-    l = b;
-    l.mode = 2;
+    // depthwise limits, one code each in table order
+    d = dw_layer();
+    l = d;
+    l.int4 = 1;
+    add_case(cases, "DW INT4", l, ERR_DESC_MODE);
+    l = d;
+    l.in_dense = 1;
+    l.in_strip_w = 5;
+    l.in_band = 0;
+    add_case(cases, "DW dense input", l, ERR_DESC_MODE);
+    l = d;
+    l.int4 = 1;
+    l.out_c = 32;
+    l.ring_bank = 0;
+    add_case(cases, "DW INT4 ahead of shape and ring", l, ERR_DESC_MODE);
+    l = d;
+    l.out_c = 32;
+    add_case(cases, "DW out_c other than in_c", l, ERR_DESC_SHAPE);
+    l = d;
+    l.in_c = 576;
+    l.out_c = 576;
+    l.tile_w = 12;
+    l.in_strip_w = 12;
+    add_case(cases, "DW 9 groups x 4 words", l, ERR_DESC_ACC);
+    l = d;
     l.carry = 0;
-    l.ibuf_bank = 16;
-    l.ring_bank = 20;
-    add_case(cases, "DW layer", l, ERR_DESC_MODE);
+    l.in_c = 16;
+    l.out_c = 16;
+    l.in_h = 40;
+    l.out_h = 40;
+    l.tile_h = 31;
+    add_case(cases, "DW input of 33 rows", l, ERR_DESC_TILE);
+    l = d;
+    l.in_c = 640;
+    l.out_c = 640;
+    add_case(cases, "DW carry over two slices", l, ERR_DESC_CARRY);
+    l = d;
+    l.in_band = 0;
+    add_case(cases, "DW band below the halo", l, ERR_DESC_STRIP);
+    l = d;
+    l.weight_base = 250;
+    add_case(cases, "DW weights past word 255", l, ERR_DESC_WEIGHTS);
+    l = d;
+    l.ring_bank = 12;
+    add_case(cases, "DW ring in banks 12 to 15", l, ERR_DESC_BUFFER);
+    l = d;
+    l.ring_bank = 14;
+    add_case(cases, "DW ring across bank 16", l, ERR_DESC_BUFFER);
+    l = d;
+    l.ring_bank = 24;
+    l.ring_log2 = 3;
+    add_case(cases, "DW ring past bank 27", l, ERR_DESC_BUFFER);
+    // ceil(6 x 576 / 8) + 3 = 435 words against one bank of 256
+    l = d;
+    l.carry = 0;
+    l.in_c = 576;
+    l.out_c = 576;
+    l.ring_log2 = 0;
+    add_case(cases, "DW ring shorter than a row of a slice", l, ERR_DESC_BUFFER);
+    l = d;
+    l.carry = 0;
+    l.pool = 1;
+    add_case(cases, "DW 2x2 pooling of odd tiles", l, ERR_DESC_ORDER);
+    l = d;
+    l.in_slices = 0;
+    add_case(cases, "DW in_slices zero", l, ERR_DESC_GROUPS);
+    // features that pass the checks but are not built
     l = b;
     l.blocks = 2;
     l.block_channels = 8;
@@ -2503,6 +2601,123 @@ module tb_cmdproc;
     end_test();
   endtask
 
+  // DEPTHWISE
+  // Loads into the per-PE bank halves, per-bank counts into the tile jobs, two open tile jobs,
+  // then an overflow, an AXI error and an abort in the middle of DW layers.
+  task automatic t_dw();
+    layer_t l;
+    int     slot;
+    int     loads;
+    int     tiles;
+    int     dma_from;
+    begin_test("dw");
+    do_reset();
+    prefetched_loads = 0;
+    dw_open_overlaps = 0;
+    ring_init(RING_ADDR, 8);
+    wr(R_CTRL, CTRL_ENABLE);
+
+    // two strips of carry tiles, input buffer fields outside the banks
+    l = dw_layer();
+    run_layer(l, 16'hD001, DESC_AREA);
+
+    // stride 2, halo tiling, three slices of 1200 channels
+    l = dw_layer();
+    l.carry = 0;
+    l.s2 = 1;
+    l.in_w = 12;
+    l.in_h = 13;
+    l.out_w = 6;
+    l.out_h = 7;
+    l.tile_w = 3;
+    l.tile_h = 3;
+    l.in_strip_w = 6;
+    l.in_c = 1200;
+    l.out_c = 1200;
+    l.weight_words = 27;
+    l.param_words = 27;
+    run_layer(l, 16'hD002, DESC_AREA + 40'h100);
+
+    // 3x3 max pooling in channel-major order, with full banks of 1,024 events
+    l = dw_layer();
+    l.carry = 0;
+    l.pool = 2;
+    l.chan_major = 1;
+    l.tile_w = 4;
+    l.tile_h = 4;
+    l.in_strip_w = 4;
+    l.in_band = 2;
+    l.ring_log2 = 0;
+    u_dma.max_pe_events = 1024;
+    run_layer(l, 16'hD003, DESC_AREA + 40'h200);
+    u_dma.max_pe_events = 64;
+
+    // a fast fire lets the next job in while the streams still run the last one
+    u_fire.max_delay = 2;
+    u_fire.max_lag   = 1;
+    run_layer(dw_layer(), 16'hD004, DESC_AREA);
+    u_fire.max_delay = 10;
+    u_fire.max_lag   = 6;
+    check(dw_open_overlaps > 0, "no DW tile job was given while the previous one was open");
+    check(prefetched_loads > 0, "no DW load was issued ahead of the previous tile's dispatch");
+
+    // the loader finds a bank over 1,024 events in the third tile
+    l = dw_layer();
+    place_words(DESC_AREA + 40'h300, pack_layer(l), 8);
+    u_disp.log_q.delete();
+    u_dma.arm_error(JOB_ELOAD, 2, ERR_IBUF_OVERFLOW, CHAN_NONE, '0);
+    dma_from = u_dma.log_q.size();
+    push_cmd(OP_LAYER, 16'hD005, DESC_AREA + 40'h300, slot);
+    expect_halt(slot, ERR_IBUF_OVERFLOW, CHAN_NONE, '0, "DW input overflow");
+    loads = 0;
+    for (int i = dma_from; i < u_dma.log_q.size(); i++) begin
+      if (u_dma.log_q[i].job.kind == JOB_ELOAD) loads++;
+    end
+    check_eq(loads, 3, "DW loads up to the one that overflowed");
+    check(u_disp.log_q.size() <= 2, "a DW tile job for the tile that overflowed");
+    check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
+    clear_error(slot, "DW input overflow");
+
+    // an event packet read fails in the second tile of a sliced layer
+    l = dw_layer();
+    l.carry = 0;
+    l.in_c = 1200;
+    l.out_c = 1200;
+    l.tile_h = 2;
+    l.ring_log2 = 3;
+    l.weight_words = 27;
+    l.param_words = 27;
+    place_words(DESC_AREA + 40'h380, pack_layer(l), 8);
+    u_disp.log_q.delete();
+    u_dma.arm_error(JOB_ELOAD, 1, ERR_AXI_SLVERR, CHAN_EVT_RD, 40'h04_0000_1230);
+    push_cmd(OP_LAYER, 16'hD006, DESC_AREA + 40'h380, slot);
+    expect_halt(slot, ERR_AXI_SLVERR, CHAN_EVT_RD, 40'h04_0000_1230, "DW load SLVERR");
+    check(u_disp.log_q.size() <= 3, "a DW tile job for the tile whose load failed");
+    check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
+    clear_error(slot, "DW load SLVERR");
+
+    // abort once the dispatcher holds DW jobs, then the ring runs clean
+    u_disp.log_q.delete();
+    u_fire.log_q.delete();
+    void'(put_cmd(OP_LAYER, 16'hD007, DESC_AREA + 40'h380));
+    wr(R_RING_HEAD, 32'(ring_head));
+    for (int i = 0; i < 40000 && u_disp.log_q.size() < 4; i++) @(negedge clk);
+    check(u_disp.log_q.size() >= 4, "the DW layer never reached its fourth unit");
+    wr(R_CTRL, CTRL_ENABLE | CTRL_ABORT);
+    wait_status(ST_BUSY | ST_ABORTING, 0, 4000);
+    tiles = u_disp.log_q.size();
+    expect_reg(R_RING_TAIL, 32'(ring_head), "RING_TAIL after a DW abort");
+    check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
+    repeat (100) @(negedge clk);
+    check_eq(u_disp.log_q.size(), tiles, "tile jobs after the abort");
+    wr(R_IRQ_STATUS, 32'h7);
+    wr(R_CTRL, CTRL_ENABLE);
+    u_disp.log_q.delete();
+    u_fire.log_q.delete();
+    run_layer(dw_layer(), 16'hD008, DESC_AREA);
+    end_test();
+  endtask
+
   // MAIN
   string only;
   string skip;
@@ -2535,6 +2750,7 @@ module tb_cmdproc;
     if (selected("fire_error")) t_fire_error();
     if (selected("merge")) t_merge();
     if (selected("mode_errors")) t_mode_errors();
+    if (selected("dw")) t_dw();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "cmdproc unit tests failed");
