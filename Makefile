@@ -12,6 +12,7 @@ TOP     := cmb_top
 .DEFAULT_GOAL := all
 
 include dv/unit/dma/dma.mk
+include dv/unit/merge/merge.mk
 include dv/tests/top.mk
 include dv/mutants/mutants.mk
 
@@ -45,9 +46,11 @@ endef
 
 UNIT_TESTS := unit-bfm unit-spad unit-spad-pe2 unit-spad-random unit-store \
               unit-cmdproc unit-cmdproc-random unit-dma \
-              unit-acc unit-acc-pe2 unit-acc-small unit-acc-random unit-wstage unit-wstage-pe2 \
+              unit-acc unit-acc-pe2 unit-acc-small unit-acc-random unit-acc-stream unit-acc-stream-pe2 \
+              unit-wstage unit-wstage-pe2 \
               unit-fire unit-fire-pe2 unit-fire-random \
-              unit-dispatch unit-dispatch-pe2 unit-dispatch-random
+              unit-dispatch unit-dispatch-pe2 unit-dispatch-random unit-dispatch-dw unit-dispatch-dw-random \
+              unit-merge unit-merge-random unit-ingest unit-ingest-random
 
 test: unit model top
 
@@ -89,6 +92,12 @@ unit-acc-small:
 unit-acc-random:
 	$(call run_test,$@,dv/unit/acc/acc.f,cmb_acc_tb,-GNUM_PE=2 $(call sim_random_state,5,cmb_pe_array))
 
+unit-acc-stream:
+	$(call run_test,$@,dv/unit/acc/acc.f,cmb_stream_tb,)
+
+unit-acc-stream-pe2:
+	$(call run_test,$@,dv/unit/acc/acc.f,cmb_stream_tb,-GNUM_PE=2)
+
 unit-wstage:
 	$(call run_test,$@,dv/unit/acc/acc.f,cmb_wstage_tb,)
 
@@ -113,12 +122,34 @@ unit-dispatch-pe2:
 unit-dispatch-random:
 	$(call run_test,$@,dv/unit/dispatch/dispatch.f,cmb_dispatch_tb,$(call sim_random_state,3,cmb_dispatch))
 
+unit-dispatch-dw:
+	$(call run_test,$@,dv/unit/dispatch/dispatch_dw.f,cmb_dispatch_dw_tb,)
+
+unit-dispatch-dw-random:
+	$(call run_test,$@,dv/unit/dispatch/dispatch_dw.f,cmb_dispatch_dw_tb,$(call sim_random_state,7,cmb_dispatch))
+
+unit-ingest:
+	$(call run_test,$@,dv/unit/ingest/ingest.f,tb_ingest,)
+
+unit-ingest-random:
+	$(call run_test,$@,dv/unit/ingest/ingest.f,tb_ingest,$(call sim_random_state,9,cmb_ingest))
+
 unit-store:
-	$(SIM_TEMPLATE) $(PYTHON) dv/unit/store/run_store.py --sim team --seeds 1,2
+	$(SIM_TEMPLATE) $(PYTHON) dv/unit/store/run_store.py --sim team --seeds 1,2 --build $(BUILD)/store
 
 model: top-model
 
 top: top-regress
+
+# SYNTHESIS
+# NUM_PE=2 is the reduced size that layout takes too.
+include syn/config.mk
+NUM_PE ?= 16
+
+.PHONY: synth
+synth:
+	$(call synth_run,$(RTL_F),$(TOP),$(BUILD)/synth,NUM_PE_P=$(NUM_PE))
+	@cat $(BUILD)/synth/synth_report.txt
 
 clean:
 	rm -rf $(BUILD)

@@ -133,11 +133,13 @@ package cmb_pkg;
   // Decoded layer descriptor, word by word as in DRAM (word 0 in the low bits)
   typedef struct packed {
     // DENSE AND FULLY CONNECTED
-    logic [31:0]      fc_word31;
-    logic [31:0]      fc_word30;
-    logic [31:0]      fc_word29;
-    logic [31:0]      fc_word28;
-    logic [31:0]      dense_col_stride;                  // word 27
+    logic [31:0]      reserved31;
+    logic [31:0]      reserved30;
+    logic [31:0]      fc_inputs;                         // word 29: input indices
+    logic [15:0]      reserved28;                        // word 28
+    logic [7:0]       fc_entry_base;                     //   sub-bank word of the first entry word
+    logic [7:0]       fc_ptr_base;                       //   sub-bank word of the first pointer word
+    logic [31:0]      dense_pixel_bytes;                 // word 27
     logic [31:0]      dense_row_stride;                  // word 26
     logic [31:0]      dense_addr_hi;                     // word 25
     logic [31:0]      dense_addr_lo;                     // word 24
@@ -165,7 +167,7 @@ package cmb_pkg;
     logic [4:0]       ring_bank;
     logic [2:0]       ibuf_banks_log2;
     logic [4:0]       ibuf_bank;
-    logic [31:0]      requant_fc;                        // word 9: reserved for FC
+    logic [31:0]      reserved9;                         // word 9
     logic [7:0]       reserved8;                         // word 8: streamed weights
     logic [7:0]       blocks;
     logic [3:0]       reserved8b;
@@ -265,9 +267,14 @@ package cmb_pkg;
     logic             right_band;                        // load the left band of strip strip_first + strip_join
     logic [EVT_BANK_W-1:0] buf_bank;
     logic [2:0]       buf_banks_log2;
+    // dense load, with the rows above
+    logic [15:0]      col_first;                         // input columns, absolute, clipped to the layer
+    logic [15:0]      col_last;
     // event store
     logic [7:0]       records;                           // storage tiles in the work unit
     logic             first_of_layer;                    // restart the running output address
+    // dense store
+    logic [15:0]      bytes;
   } cmb_dma_job_t;
 
   typedef struct packed {
@@ -283,6 +290,9 @@ package cmb_pkg;
     logic [15:0]      strip;
     logic [7:0]       slice;
     logic [11:0]      col_base;                          // absolute column of the strip's first column
+    logic             chan_major;                        // ring events go by channel, then column
+    logic [7:0]       body_first;                        // first column of the body, from col_base
+    logic [7:0]       right_first;                       // first column of the right band, from col_base
     logic [EVT_AW+2:0] start_word;                       // ring word of the left segment
     logic              first_of_unit;
     logic              last_of_unit;
@@ -290,6 +300,41 @@ package cmb_pkg;
     logic [15:0]      body_words;
     logic [15:0]      right_words;
   } cmb_seg_t;
+
+  // MERGE
+  // Fixed scratchpad placement of a merge: input buffers A and B, output ring and the pooling sums.
+  localparam int MERGE_BUF_LOG2   = 3;
+  localparam int MERGE_A_BANK     = 0;
+  localparam int MERGE_B_BANK     = 8;
+  localparam int MERGE_RING_BANK  = 16;
+  localparam int MERGE_RING_LOG2  = 3;
+  localparam int MERGE_SUM_BANK   = 24;                  // and the next one, by bit 3 of the channel
+
+  typedef enum logic [1:0] {
+    MERGE_OP_ADD   = 2'd0,
+    MERGE_OP_GAP   = 2'd1,                               // global average pooling to events
+    MERGE_OP_DENSE = 2'd2                                // global average pooling to a dense vector
+  } cmb_merge_op_e;
+
+  typedef enum logic [1:0] {
+    MJ_ADD   = 2'd0,                                     // one storage tile of A and B
+    MJ_CLEAR = 2'd1,                                     // zero the pooling sums
+    MJ_SUM   = 2'd2,                                     // add one storage tile of A into the sums
+    MJ_OUT   = 2'd3                                      // rescale the sums, to events or dense bytes
+  } cmb_merge_job_e;
+
+  typedef struct packed {
+    cmb_merge_job_e   kind;
+    logic [15:0]      a_events;
+    logic [15:0]      b_events;
+    logic [11:0]      width;                             // columns of the storage strip
+    logic [1:0]       band;
+    logic [11:0]      col_base;                          // absolute column of the strip's first column
+    logic [15:0]      row;
+    logic [15:0]      strip;
+    logic [7:0]       slice;
+    logic             to_dense;
+  } cmb_merge_job_t;
 
   // COMPUTE PIPELINE
   typedef struct packed {
@@ -316,6 +361,34 @@ package cmb_pkg;
   } cmb_issue_t;
 
   typedef struct packed {
+    logic             half;
+    logic [3:0]       bank;
+    logic [LANES-1:0] lane_en;
+    logic [LANES-1:0][ACC_AW-1:0] addr;                  // per lane, equal outside FC
+  } cmb_mult_tgt_t;                                      // one multiplier's sums across the lanes
+
+  typedef struct packed {
+    logic [1:0]       retire;                            // halves whose item ends with this operation
+    logic signed [7:0] value;
+    cmb_mult_tgt_t [MULTS-1:0] tgt;
+  } cmb_lane_op_t;                                       // PE operation from the stager
+
+  // FC pointer and entry words
+  localparam int FC_PTR_W     = 36;
+  localparam int FC_PTRS      = 8;                       // pointers per word
+  localparam int FC_FIELD_W   = 9;                       // first entry word and number of entry words
+  localparam int FC_ENTRY_W   = 16;
+  localparam int FC_ROWS      = 2;
+  localparam int FC_COUNT_W   = 5;                       // valid entries of one entry word, up to 18
+
+  typedef struct packed {
+    logic             valid;
+    logic [4:0]       word;
+    logic [1:0]       lane;
+    logic signed [7:0] weight;
+  } cmb_fc_entry_t;
+
+  typedef struct packed {
     logic              valid;
     logic              half;
     logic [ACC_AW-1:0] addr;
@@ -332,11 +405,14 @@ package cmb_pkg;
     logic [5:0]        tile_w3;                          // ceil(tile_w / 3)
     logic [ACC_AW-1:0] group_words;                      // accumulator words per filter group
     logic [15:0]       strips;                           // conv column strips
+    logic [15:0]       out_strips;                       // storage strips of the output list
     logic [15:0]       tiles;                            // tiles per strip
     logic [15:0]       pooled_h;                         // output rows after pooling
     logic [15:0]       pooled_w;
     logic [15:0]       in_strips;                        // storage strips of the input list
   } cmb_geom_t;
+
+  typedef logic [NUM_PE-1:0][10:0] cmb_pe_counts_t;      // events per PE bank of a DW input tile
 
   // Tile job from the sequencer to the dispatcher
   typedef struct packed {
@@ -354,6 +430,7 @@ package cmb_pkg;
     logic [7:0]        slice;
     logic [3:0]        groups;                           // filter groups in this slice
     logic              spill;                            // carry into the next half allowed
+    logic [NUM_PE-1:0][10:0] pe_events;                  // DW: events in each PE bank's buffer
   } cmb_tile_job_t;
 
   // Fire job from the sequencer to fire

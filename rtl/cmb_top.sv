@@ -61,6 +61,10 @@ module cmb_top
   cmb_tile_if tile ();
   cmb_fire_if fire_job ();
   cmb_seg_if seg ();
+  cmb_seg_if fire_seg ();
+  cmb_seg_if merge_seg ();
+  cmb_merge_if merge_ctl ();
+  cmb_dense_if dense ();
   cmb_ebank_if dma_evt_wr ();
   cmb_ebank_if dma_evt_rd ();
   cmb_ebank_if ingest_wr ();
@@ -70,6 +74,7 @@ module cmb_top
   cmb_ebank_if merge_rd0 ();
   cmb_ebank_if merge_rd1 ();
   cmb_ebank_if merge_wr ();
+  cmb_pebank_if #(.NUM_PE(NUM_PE_P)) pe_bank ();
   cmb_wbank_if #(.NUM_PE(NUM_PE_P)) dma_wgt ();
   cmb_wrd_if #(.NUM_PE(NUM_PE_P)) stage_rd ();
   cmb_wrd_if #(.NUM_PE(NUM_PE_P)) fire_rd ();
@@ -78,9 +83,11 @@ module cmb_top
   cmb_acc_rd_if #(.NUM_PE(NUM_PE_P)) acc_rd ();
   cmb_hazard_if #(.NUM_PE(NUM_PE_P)) hazard ();
 
-  cmb_desc_t desc;
-  cmb_geom_t geom;
-  logic      flush;
+  cmb_desc_t  desc;
+  cmb_geom_t  geom;
+  logic       flush;
+  logic [8:0] stage_macs;
+  logic [NUM_PE-1:0][10:0] dma_pe_events;  // per-bank counts of a depthwise load, 16 banks at any size
 
   // AXI PORTS
   assign m_axi_awid    = axi.awid;
@@ -125,29 +132,6 @@ module cmb_top
   assign prdata      = apb.prdata;
   assign pslverr     = apb.pslverr;
 
-  // UNITS NOT YET BUILT
-  // Ingest and merge ports stay idle until those units exist.
-  assign ingest_wr.valid = 1'b0;
-  assign ingest_wr.write = 1'b0;
-  assign ingest_wr.bank  = '0;
-  assign ingest_wr.addr  = '0;
-  assign ingest_wr.wdata = '0;
-  assign merge_rd0.valid = 1'b0;
-  assign merge_rd0.write = 1'b0;
-  assign merge_rd0.bank  = '0;
-  assign merge_rd0.addr  = '0;
-  assign merge_rd0.wdata = '0;
-  assign merge_rd1.valid = 1'b0;
-  assign merge_rd1.write = 1'b0;
-  assign merge_rd1.bank  = '0;
-  assign merge_rd1.addr  = '0;
-  assign merge_rd1.wdata = '0;
-  assign merge_wr.valid  = 1'b0;
-  assign merge_wr.write  = 1'b0;
-  assign merge_wr.bank   = '0;
-  assign merge_wr.addr   = '0;
-  assign merge_wr.wdata  = '0;
-
   // COMMAND PROCESSOR
   cmb_cmdproc #(
     .NUM_PE(NUM_PE_P)
@@ -158,6 +142,9 @@ module cmb_top
     .dma     (dma_ctl),
     .tile    (tile),
     .fire    (fire_job),
+    .merge   (merge_ctl),
+    .stage_macs(stage_macs),
+    .done_pe_events(dma_pe_events),
     .desc    (desc),
     .geom    (geom),
     .flush   (flush),
@@ -178,7 +165,40 @@ module cmb_top
     .evt_wr  (dma_evt_wr),
     .evt_rd  (dma_evt_rd),
     .wgt_wr  (dma_wgt),
-    .seg     (seg)
+    .seg     (seg),
+    .dense   (dense),
+    .merge   (merge_ctl),
+    .pe_wr   (pe_bank),
+    .done_pe_events (dma_pe_events)
+  );
+
+  // DENSE INGEST
+  cmb_ingest u_ingest (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .flush   (flush),
+    .dense   (dense),
+    .buf_wr  (ingest_wr)
+  );
+
+  // MERGE UNIT
+  cmb_merge u_merge (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .flush   (flush),
+    .ctl     (merge_ctl),
+    .rd_a    (merge_rd0),
+    .rd_b    (merge_rd1),
+    .wr      (merge_wr),
+    .seg     (merge_seg)
+  );
+
+  // STORE RECORDS
+  cmb_seg_mux u_seg_mux (
+    .merge_active (merge_ctl.active),
+    .fire         (fire_seg),
+    .merge        (merge_seg),
+    .store        (seg)
   );
 
   // SCRATCHPAD
@@ -196,6 +216,7 @@ module cmb_top
     .merge_rd0 (merge_rd0),
     .merge_rd1 (merge_rd1),
     .merge_wr  (merge_wr),
+    .pe_bank   (pe_bank),
     .dma_wgt   (dma_wgt),
     .stage_rd  (stage_rd),
     .fire_rd   (fire_rd)
@@ -212,6 +233,7 @@ module cmb_top
     .geom    (geom),
     .tile    (tile),
     .buf_rd  (disp_rd),
+    .pe_rd   (pe_bank),
     .issue   (issue),
     .hazard  (hazard)
   );
@@ -226,7 +248,8 @@ module cmb_top
     .desc    (desc),
     .issue   (issue),
     .wrd     (stage_rd),
-    .pe      (pe_ops)
+    .pe      (pe_ops),
+    .stat_macs(stage_macs)
   );
 
   // PE ARRAY AND ACCUMULATORS
@@ -257,7 +280,7 @@ module cmb_top
     .hazard   (hazard),
     .ring_wr0 (fire_wr0),
     .ring_wr1 (fire_wr1),
-    .seg      (seg)
+    .seg      (fire_seg)
   );
 
 endmodule

@@ -12,8 +12,11 @@ rtl/if/cmb_pe_if.sv
 rtl/if/cmb_acc_rd_if.sv
 rtl/if/cmb_hazard_if.sv
 rtl/if/cmb_tile_if.sv
+rtl/if/cmb_pebank_if.sv
 rtl/if/cmb_fire_if.sv
 rtl/if/cmb_seg_if.sv
+rtl/if/cmb_merge_if.sv
+rtl/if/cmb_dense_if.sv
 rtl/cmb_rr_arb.sv
 rtl/cmb_sram_sp.sv
 rtl/cmb_ram_1r1w.sv
@@ -26,6 +29,7 @@ rtl/cmb_cmdproc_check.sv
 rtl/cmb_cmdproc_seq.sv
 rtl/cmb_cmdproc_regs.sv
 rtl/cmb_cmdproc_count.sv
+rtl/cmb_cmdproc_merge.sv
 rtl/cmb_cmdproc.sv
 rtl/cmb_dma_store_rd.sv
 rtl/cmb_dma_store_asm.sv
@@ -40,22 +44,41 @@ rtl/cmb_dma_wload.sv
 rtl/cmb_dma_ptr.sv
 rtl/cmb_dma_unpack.sv
 rtl/cmb_dma_evtbuf.sv
+rtl/cmb_dma_scatter.sv
 rtl/cmb_dma_eload.sv
+rtl/cmb_dma_dense.sv
+rtl/cmb_dma_dense_wr.sv
 rtl/cmb_dma.sv
 rtl/cmb_dispatch_fetch.sv
 rtl/cmb_dispatch_seq.sv
 rtl/cmb_dispatch_conv.sv
+rtl/cmb_dispatch_fc.sv
+rtl/cmb_dispatch_pw.sv
 rtl/cmb_dispatch_hazard.sv
+rtl/cmb_dispatch_dw_stream.sv
+rtl/cmb_dispatch_dw.sv
 rtl/cmb_dispatch.sv
+rtl/cmb_wstage_pe.sv
 rtl/cmb_wstage.sv
 rtl/cmb_pe.sv
 rtl/cmb_acc_slice.sv
 rtl/cmb_acc.sv
 rtl/cmb_pe_array.sv
 rtl/cmb_fire_requant.sv
+rtl/cmb_fire_setup.sv
 rtl/cmb_fire_lane.sv
 rtl/cmb_fire_sweep.sv
+rtl/cmb_fire_gather.sv
+rtl/cmb_fire_chunk.sv
 rtl/cmb_fire_merge.sv
 rtl/cmb_fire_ring.sv
 rtl/cmb_fire.sv
+rtl/cmb_ingest.sv
+rtl/cmb_merge_stream.sv
+rtl/cmb_merge_core.sv
+rtl/cmb_merge_scale.sv
+rtl/cmb_merge_pack.sv
+rtl/cmb_merge_sum.sv
+rtl/cmb_merge.sv
+rtl/cmb_seg_mux.sv
 rtl/cmb_top.sv
