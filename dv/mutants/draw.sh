@@ -30,8 +30,10 @@ UNITS = [
     ("dma", ["rtl/cmb_dma.sv", "rtl/cmb_dma_*.sv"]),
     ("store", ["rtl/cmb_dma_store*.sv"]),
     ("dispatch", ["rtl/cmb_dispatch*.sv"]),
-    ("pe", ["rtl/cmb_wstage.sv", "rtl/cmb_pe*.sv", "rtl/cmb_acc*.sv"]),
+    ("pe", ["rtl/cmb_wstage*.sv", "rtl/cmb_pe*.sv", "rtl/cmb_acc*.sv"]),
     ("fire", ["rtl/cmb_fire*.sv"]),
+    ("merge", ["rtl/cmb_merge*.sv", "rtl/cmb_seg_mux.sv"]),
+    ("ingest", ["rtl/cmb_ingest*.sv"]),
 ]
 UNIT_TARGETS = {
     "spad": "unit-spad",
@@ -41,15 +43,24 @@ UNIT_TARGETS = {
     "dispatch": "unit-dispatch",
     "pe": "unit-acc",
     "fire": "unit-fire",
+    "merge": "unit-merge",
+    "ingest": "unit-ingest",
 }
 TOP_TARGET = "top-conv3x3_s1_p1_relu"
 
 # Files that their unit's own test does not hold. The scratchpad testbench has no FIFO, so FIFO
-# faults go to the DMA test, whose read side is built on FIFOs. The weight stage has a testbench
-# of its own, apart from the accumulator's.
+# faults go to the DMA test, whose read side is built on FIFOs. The weight stage and its FC entry
+# streams have testbenches of their own, apart from the accumulator's. The depthwise streams run
+# only in the depthwise dispatcher test, and the merge sequencer and the record multiplexer only
+# at the top level, because the command processor's test replaces the sequencer with a model.
 FILE_TARGETS = {
     "rtl/cmb_fifo.sv": "unit-dma",
     "rtl/cmb_wstage.sv": "unit-wstage",
+    "rtl/cmb_wstage_pe.sv": "unit-acc-stream",
+    "rtl/cmb_dispatch_dw.sv": "unit-dispatch-dw",
+    "rtl/cmb_dispatch_dw_stream.sv": "unit-dispatch-dw",
+    "rtl/cmb_cmdproc_merge.sv": "top-merge_add_relu",
+    "rtl/cmb_seg_mux.sv": "top-merge_add_relu",
 }
 
 # Rows that left the table keep their id and line here, so that no later draw takes them again.

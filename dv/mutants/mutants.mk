@@ -1,7 +1,7 @@
 # MUTANTS
 # Planted faults run in copies under build/mutants, never in this tree.
 MUTANT_JOBS  ?= 4
-MUTANT_UNITS := spad cmdproc dma store dispatch pe fire
+MUTANT_UNITS := spad cmdproc dma store dispatch pe fire merge ingest
 
 .PHONY: mutants mutants-check $(addprefix mutants-,$(MUTANT_UNITS))
 
