@@ -2,9 +2,10 @@ import numpy as np
 
 import gen_cases_more as more
 from cmb_model import (
-    ACT_NONE, ACT_RELU, ACT_RELU6, CHAN_EVT_RD, CHAN_EVT_WR, ERR_NONE, ID_VALUE, IRQ_CMD, MODE_CONV, MODE_DW,
-    MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_3X3, POOL_NONE, REG_CNT_LAYERS, REG_ID,
-    REG_RING_TAIL, REG_STATUS, RESP_DECERR, RESP_SLVERR, ceil_div, depthwise_sums, store_list,
+    ACT_NONE, ACT_RELU, ACT_RELU6, CHAN_EVT_RD, CHAN_EVT_WR, CTRL_ABORT, CTRL_ENABLE, ERR_NONE, ID_VALUE,
+    IRQ_ABORTED, IRQ_CMD, MODE_CONV, MODE_DW, MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_3X3,
+    POOL_NONE, REG_CNT_LAYERS, REG_CTRL, REG_ID, REG_RING_TAIL, REG_STATUS, RESP_DECERR, RESP_SLVERR, ceil_div,
+    depthwise_sums, store_list,
 )
 
 # Filled in by cases() with the module that defines Case and the shared helpers.
@@ -377,6 +378,34 @@ def case_dw_reset_mid_traffic(case):
     case.counters("rerun", base.outcome_of(case, layer))
 
 
+def case_dw_abort_mid_layer(case):
+    """ABORT while a DW layer writes its output, then a clean DW layer after enabling again."""
+    aborted = dw_layer(case, dw_desc(in_w=32, in_h=18, channels=64, tile_w=32, tile_h=3, carry=True), density=0.5)
+    clean = dw_layer(case, dw_desc(in_w=16, in_h=9, channels=32, tile_w=16, tile_h=3, act=ACT_NONE))
+    case.program()
+    case.push(OP_LAYER, aborted)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.script.append(f"wait_traffic 0 1 {case.cycles}")
+    case.expect(REG_STATUS, 1, 1, "before_abort.STATUS.BUSY")
+    case.write(REG_CTRL, CTRL_ENABLE | CTRL_ABORT)
+    case.wait_irq("abort")
+    case.script.append("axi_idle")
+    case.expect(REG_CTRL, 0, 7, "abort.CTRL")
+    case.expect(REG_STATUS, 0, 7, "abort.STATUS")
+    case.acknowledge(IRQ_ABORTED)
+    case.write(REG_CTRL, CTRL_ENABLE)
+    case.write_later()
+    case.push(OP_LAYER, clean)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("clean")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(clean, "clean")
+    case.counters("clean", base.outcome_of(case, clean))
+
+
 def case_dw_between_pw_conv(case):
     """PW, DW and CONV layers chained in one ring with no barrier, alternating weight sub-banks."""
     pw_desc = more.layer_desc(MODE_PW, in_w=16, in_h=12, in_c=24, out_c=64, tile_w=16, tile_h=3, act=ACT_RELU,
@@ -544,6 +573,7 @@ CASES = {
     "dw_dma_read_error": (627, case_dw_dma_read_error),
     "dw_dma_write_error": (628, case_dw_dma_write_error),
     "dw_reset_mid_traffic": (629, case_dw_reset_mid_traffic),
+    "dw_abort_mid_layer": (637, case_dw_abort_mid_layer),
     "dw_between_pw_conv": (630, case_dw_between_pw_conv),
     "dw_after_dw": (631, case_dw_after_dw),
     "target_dw": (650, case_target_dw),

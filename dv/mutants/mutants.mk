@@ -1,6 +1,6 @@
 # MUTANTS
 # Planted faults run in copies under build/mutants, never in this tree.
-MUTANT_JOBS  ?= 4
+MUTANT_JOBS  ?= $(shell nproc)
 MUTANT_UNITS := spad cmdproc dma store dispatch pe fire merge ingest
 
 .PHONY: mutants mutants-check $(addprefix mutants-,$(MUTANT_UNITS))

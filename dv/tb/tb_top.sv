@@ -632,7 +632,7 @@ module tb_top #(
     longint unsigned worst_events = 0;
     longint unsigned later_spent = 0;
     real             later_allowed = 0.0;
-    int unsigned     later = 0;
+    longint unsigned later = 0;
     longint unsigned first_spent = 0;
 
     read_counters(values);

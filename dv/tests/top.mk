@@ -5,10 +5,11 @@ TOP_DIR      := $(BUILD)/top
 TOP_TB_F     := dv/tb/top_tb.f
 TOP_MODEL    := dv/model/cmb_model.py dv/model/gen_cases.py dv/model/gen_cases_more.py dv/model/gen_cases_dw.py
 TOP_MEASURED := target_56x56 target_pw_64x160 target_dw target_dw_s2 target_dw_c16
-TOP_JOBS     ?= 4
+TOP_JOBS     ?= $(shell nproc)
 
-# Cases that fail against the model, each listed in the README under Known issues.
-TOP_KNOWN    :=
+# Cases that fail against the model or miss their target, each listed in the README under Known
+# issues.
+TOP_KNOWN    := target_pw_64x160 target_dw target_dw_s2 target_dw_c16
 
 TOP_CASES := \
 	conv3x3_s1_p1_relu \
@@ -150,6 +151,7 @@ TOP_CASES := \
 	dw_dma_read_error \
 	dw_dma_write_error \
 	dw_reset_mid_traffic \
+	dw_abort_mid_layer \
 	dw_between_pw_conv \
 	dw_after_dw \
 	$(addprefix dw_random_,1 2 3 4 5 6 7 8) \
@@ -182,10 +184,13 @@ top-$(1): $(TOP_DIR)/cases/$(1)/case.txt
 	@grep "^UTILIZATION\|^COUNTERS" $(TOP_DIR)/$(1).log || true
 	$(if $(filter $(1),$(TOP_MEASURED)),@grep "^UTILIZATION" $(TOP_DIR)/$(1).log > $(TOP_DIR)/$(1).utilization \
 		|| { echo "FAIL top-$(1): no utilization figure"; exit 1; })
+	$(if $(filter $(1),$(TOP_MEASURED)),@! grep -q "^UTILIZATION .* misses " $(TOP_DIR)/$(1).log \
+		|| { echo "FAIL top-$(1): target missed"; exit 1; })
 	@touch $(TOP_DIR)/$(1).pass
 endef
 
-# The measured cases must print their figure, which is kept beside the logs.
+# The measured cases must print their figure, which is kept beside the logs, and fail when the
+# figure misses its target.
 $(foreach case,$(TOP_CASES),$(eval $(call top_case_rule,$(case))))
 
 # Every case, in parallel, then one summary line. top-regress leaves out the
