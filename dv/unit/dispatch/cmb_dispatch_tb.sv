@@ -14,6 +14,7 @@ module cmb_dispatch_tb #(
   localparam int FRAME_ROWS = MAX_TILE_ROWS;
   localparam int FRAME_COLS = MAX_TILE_COLS;
   localparam int STALL_LIMIT = 5000;
+  localparam int RUN_LIMIT = 1000000;  // cycles of one run, far above the longest scenario
 
   // CLOCK AND RESET
   logic clk;
@@ -692,7 +693,8 @@ module cmb_dispatch_tb #(
   // One clock, ending on the falling edge, where the outputs of the cycle have settled and new
   // inputs are seen at the next rising edge. An aborted run is flushed or reset in the cycle of a
   // buffer read grant, so that read returns after the flush. A run that makes no progress for
-  // STALL_LIMIT cycles has hung and is ended by a reset.
+  // STALL_LIMIT cycles has hung and is ended by a reset, and so is one that keeps moving but runs
+  // past RUN_LIMIT cycles, because activity alone does not mean it will end.
   task automatic tick();
     @(negedge clk);
     run_cycles++;
@@ -702,7 +704,11 @@ module cmb_dispatch_tb #(
     end else begin
       idle_cycles++;
     end
-    if (!aborted && idle_cycles > STALL_LIMIT) begin
+    if (!aborted && run_cycles > RUN_LIMIT) begin
+      fail($sformatf("run past %0d cycles: %0d jobs done, %0d tokens", RUN_LIMIT, jobs_done,
+                     tokens_seen));
+      abort(1'b1);
+    end else if (!aborted && idle_cycles > STALL_LIMIT) begin
       fail($sformatf(
            "hang after %0d cycles: %0d jobs done, %0d tokens, %0d halves released",
            run_cycles,
