@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was read by reviewers who had no part in it, with only the requirements and the plan in hand. They worked concrete cases through it and reported the faults they could show. A second reading later added the cases of the second table, and building the block found the two of the third. Each row gives the failing case, its severity, the fix and the test or run that covers it. Make targets are named in the last column, and a row whose test does not exist yet says so.
+The plan was read by reviewers who had no part in it, with only the requirements and the plan in hand. They worked concrete cases through it and reported the faults they could show. A second reading later added the cases of the second table, and building the block found those of the third. Each row gives the failing case, its severity, the fix and the test or run that covers it. Make targets are named in the last column, and a row whose test does not exist yet says so.
 
 First review
 ------------
@@ -21,7 +21,7 @@ First review
    * - Four-byte events in DRAM. The 1x1 64-to-160 layer would write 320 bytes per position every 10.7 cycles on a 16-byte bus, capping utilization near 44 %, and depthwise would starve.
      - high
      - Event packets of a position and 32-channel block with a mask, about 1.5 bytes per event at half density. The loader expands them and the store packs them.
-     - ``unit-dma`` and ``unit-store`` at 0 %, 3 %, 50 % and 100 % density. The 3x3 utilization test ``top-target_56x56`` counts the whole layer, DMA included. The 1x1 and depthwise tests are not built yet.
+     - ``unit-dma`` and ``unit-store`` at 0 %, 3 %, 50 % and 100 % density, ``unit-dma`` depthwise scatter rate. The utilization and cycle targets count the whole layer, DMA included: ``top-target_56x56`` (met), ``top-target_pw_64x160`` and ``top-target_dw`` (both missed, see the README's known issues).
    * - A 112-wide layer in two strips. The consumer of strip 1 read its neighbours' bands but not its own, so its edge columns were never loaded.
      - high
      - A consumer loads its own storage tiles whole and the facing band of each neighbour.
@@ -29,11 +29,11 @@ First review
    * - A fully connected layer where one PE still holds queued events when the dispatcher has sent the last one. A count that starts at issue reads zero and fire starts early.
      - high
      - The per-half count starts when an event enters any queue, an end-of-tile token passes through every queue, and fire waits for every token and a zero count.
-     - ``unit-dispatch`` (retires delayed past later tokens) and the dispatcher checker. The FC and 1x1 tests with unequal queues are not built yet.
+     - ``unit-dispatch`` (retires delayed past later tokens, an FC PE that still holds 20 queued events when the token is sent, PW groups), ``unit-acc-stream`` (unequal FC entry lists), ``top-fc_unequal`` and the dispatcher checker.
    * - A 3x3 layer followed by a 1x1 layer. The second layer's parameters and weights, loaded early, overwrite those the first layer's last tiles still use.
      - high
      - Two weight sub-banks per PE with their own ports, alternated per layer. Parameters live in the sub-bank and are copied into fire's parameter RAM at each fire start.
-     - ``top-zero_chain`` runs two layers back to back. Layers of different modes, and prefetch of the next layer, are not built yet.
+     - ``top-zero_chain``, ``top-conv_then_pw`` and ``top-dw_between_pw_conv`` run layers of different modes back to back. Prefetch of the next layer is not built yet.
    * - Reset in mid-traffic with reads outstanding and a write burst half sent. The memory side then returns stale beats and takes new W beats as the old burst's.
      - high
      - The block's reset also resets the AXI interconnect and memory side, and the specification says so. Software that must stop the block alone uses abort.
@@ -44,12 +44,12 @@ First review
      - ``unit-cmdproc`` (each illegal carry geometry), ``top-desc_error_carry``.
    * - Merge of two channel-major streams with different band widths emits one coordinate twice.
      - medium
-     - Merge needs equal storage order, strips, bands and slices and merges segment by segment in step.
-     - Merge is not built yet.
+     - Merge needs equal storage order, strips, bands and slices and merges segment by segment in step. One set of storage fields in the merge descriptor describes both inputs, so differently stored inputs cannot be named, and the check refuses fields no list can have.
+     - ``top-desc_error_merge``, ``unit-merge`` (channel-major inputs, bands, narrow strips), ``top-merge_random_1`` to ``6``.
    * - Wide layers (960-channel depthwise, 1x1 to 1,280 channels, global pooling over 1,280 channels) overflow the 36-entry parameter RAM and a 1,024-entry pooling RAM.
      - medium
      - Output-channel slices of at most 36 channels per PE, global pooling sums in the event banks, and a descriptor check for every limit.
-     - ``top-conv3x3_two_slices`` (640 channels). Depthwise, 1x1 and global pooling are not built yet.
+     - ``top-conv3x3_two_slices`` (640 channels), ``top-pw_wide_1280``, ``top-dw_c960_s1``, ``top-dw_c960_s2``, ``top-merge_gap_events`` and ``top-merge_gap_dense`` (1,280 channels).
    * - The pointer read for strip 0, row 0 reached 16 bytes before the table.
      - medium
      - Pad entries before the first strip and after the last.
@@ -57,11 +57,11 @@ First review
    * - 1x1 start-up cost was not counted (weights written three times, no prefetch).
      - medium
      - Multicast weight writes, weight sub-bank prefetch, descriptor and first-tile prefetch.
-     - ``unit-dma`` (multicast). The first input tile now loads beside the weights. Next-layer prefetch and the 1x1 utilization test are not built yet.
+     - ``unit-dma`` (multicast). The first input tile loads beside the weights, and dispatch starts before the parameters are in. ``top-target_pw_64x160`` measures 74.5 % against 75 %. Next-layer prefetch is not built yet.
    * - On-chip SRAM came to 642 KiB with a separate pooling RAM.
      - low
      - Global pooling uses the event banks.
-     - Synthesis memory report, not run yet.
+     - ``make synth NUM_PE=2`` maps the banks to macros and reports the SRAM. At 16 PEs the total (638 KiB) is counted from the RTL sizes, because the full-size synthesis did not finish on the build machine.
    * - Per-row pointer reads each hold an AXI read slot for a full latency.
      - low
      - Pointer entries ordered by strip, slice and row, read a strip at a time.
@@ -85,11 +85,11 @@ Second review
    * - A queued event of tile t+2 can keep tile t from firing: it is counted for the half that must fire first, and waits for that fire.
      - high
      - An event that reaches a half still in use waits before any queue and is not counted.
-     - ``unit-dispatch`` (``carry_wait``: a spill event held until the half is released) and the dispatcher checker. The depthwise case itself needs depthwise mode, not built yet.
+     - ``unit-dispatch`` (``carry_wait``), ``unit-dispatch-dw`` (a PE running two jobs ahead of the half being fired), ``top-dw_run_ahead_carry``, ``top-dw_run_ahead_halo`` and the dispatcher checker.
    * - 2x2 pooling after a 1x1 layer with E above 1 deals the four positions of a window to different PEs.
      - high
      - Whole pooling windows are dealt to the groups, and 3x3 pooling in 1x1 mode requires E = 1.
-     - ``unit-cmdproc`` (1x1 with 3x3 pooling and two groups refused). The 1x1 mode is not built yet.
+     - ``unit-dispatch`` (window dealing), ``top-pool_max2x2_pw_e3``, ``top-pool_avg2x2_pw_e3``, ``top-desc_error_pool3x3_pw_e3``.
    * - Column strips can only narrow through stride-2 layers until a 5x5 layer's bands overlap.
      - medium
      - A consumer strip joins several storage strips of the list it reads (``in_join``).
@@ -97,11 +97,11 @@ Second review
    * - Fully connected layers had one requantization scale for all neurons.
      - medium
      - Each neuron has its own parameter slot, in the same format as convolution.
-     - Specified and in the reference model. FC is not built yet.
+     - ``top-fc_scales`` (neuron scales ten times apart), ``unit-fire``.
    * - Depthwise layers of 16 or 32 channels used only a quarter or half of the PEs.
      - medium
      - Channel c goes to PE ``c mod 16`` and lane ``(c div 16) mod 4``.
-     - Specified and in the reference model. Depthwise is not built yet.
+     - ``top-dw_c16_s1``, ``top-dw_c32_s1_carry``.
 
 Found while building
 --------------------
@@ -126,3 +126,27 @@ Found while building
      - high
      - The command processor asserts stop on the DMA while an error drains, and a stopped store gives up a job that has taken no record.
      - ``unit-cmdproc`` (fire error), ``top-param_error``.
+   * - 3x3 pooling with a tile width that is a multiple of 3. The extra column of the extended conv region runs into the next accumulator row group, at the column pitch ``ceil(tile_w / 3)``.
+     - high
+     - The accumulator column pitch under 3x3 pooling is ``ceil((tile_w + 1) / 3)``, also in the capacity check.
+     - ``unit-fire`` (3x3 pooling), ``top-pool_max3x3_conv``, ``top-pool_avg3x3_conv``.
+   * - 3x3 pooling in a strip after the first. The extended column needs one input column more on the left than the convolution's halo, so the window at the strip edge missed a conv output.
+     - high
+     - The left halo under 3x3 pooling is ``pad + S``, the left band is always loaded, and the input band must be at least that wide.
+     - ``top-pool_max3x3_pw_strips``, ``top-pool_random_1`` to ``8``.
+   * - A layer whose last work unit writes nothing completed before fire's last done, so the next command started with fire still busy.
+     - high
+     - A layer completes after both its last store and its last fire.
+     - ``top-random_pw_2`` and the command processor checker.
+   * - A 2x2-pooled layer whose last conv strip has one column wrote a storage strip past the end of its pointer table.
+     - high
+     - Such a strip has no output, and the table is sized from the output strips after pooling.
+     - ``top-pool_avg2x2_signed``, ``top-pool_random_8``.
+   * - After a PW layer, fire's PW gatherer stayed armed, and the next layer's bank count made its PEs look full.
+     - medium
+     - The gatherer disarms once the PW layer's descriptor is gone.
+     - ``top-dw_between_pw_conv`` and the fire gatherer checker.
+   * - INT4 depthwise kernels of channels c and c + 1 share a word, but the two channels sit in different PEs.
+     - medium
+     - INT4 applies to CONV and PW only, and the descriptor check refuses INT4 depthwise layers.
+     - ``top-dw_desc_error_int4``.
