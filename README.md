@@ -92,7 +92,7 @@ Utilization is the layer's effectual multiply-accumulates over 576 times its cyc
 ## Known issues
 
 - Multiplier utilization on the 1x1 target layer is 74.5 % against 75 % (`top-target_pw_64x160`, listed in `TOP_KNOWN`). After two attempts (tiling that fills the accumulator, then the first input tile loaded beside the weights) the remaining loss is start-up, the last tile's fire and store, and input tiles that load in about 875 cycles because the event loader takes one job at a time.
-- The depthwise cycle targets are missed (`top-target_dw`, `top-target_dw_s2`, `top-target_dw_c16`, listed in `TOP_KNOWN`). At 64 channels the event loader sets the pace: it takes one tile load at a time, so each tile pays a pointer and a packet round trip and the loads deliver about 5 events per cycle where about 13 are needed. Taking the next tile's load during the current one's packet phase is not built. At 16 channels fire sets the pace, because only one lane of each PE holds a channel and fire reads 4 sums per PE and cycle whatever the lanes hold.
+- The depthwise cycle targets are missed (`top-target_dw`, `top-target_dw_s2`, `top-target_dw_c16`, listed in `TOP_KNOWN`). At 64 channels the event loader sets the pace: it takes one tile load at a time, so each tile pays a pointer and a packet round trip and the loads deliver about 5 events per cycle where about 13 are needed. Taking the next tile's load during the current one's packet phase is not built. At 16 channels the loads are not the limit. Fire is the likely one, because it reads four lane slices per PE and cycle while only one lane of each PE holds a channel (not confirmed by a probe).
 - Events of other output-channel slices and dead events each take a depthwise stream cycle before they are dropped, so a depthwise layer with several slices re-reads every event per slice.
 - Streamed weights are not built and are refused with `ERR_DESC_MODE`. The next layer's descriptor, weights and first input tile are not prefetched while a layer runs.
 - The DRAM activation read target is not measured.
