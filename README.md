@@ -58,7 +58,7 @@ The test command is
 make lint elab test mutants
 ```
 
-`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`.
+`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. On an 8-core machine `.ci/run` takes about 21 minutes from a clean clone, most of it in the 184 top-level cases of `make top` and the mutants.
 
 | target | what it runs |
 |---|---|
@@ -79,9 +79,9 @@ make lint elab test mutants
 |---|---|---|---|
 | multiplier utilization, 56x56 64-to-64 3x3 stride 1, 50 % sparsity | at least 80 % | 92.5 % | `make top-target_56x56` |
 | multiplier utilization, 56x56 64-to-160 1x1, E = 3, G = 5, 50 % sparsity | at least 75 % | 74.5 % (missed) | `make top-target_pw_64x160` |
-| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 21,390 (missed) | `make top-target_dw` |
-| the same at stride 2 | at most 10,492 | 16,368 (missed) | `make top-target_dw_s2` |
-| the same with 16 channels | at most 7,568 | 13,052 (missed) | `make top-target_dw_c16` |
+| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 21,390, worst tile 1,088 against 703 (missed) | `make top-target_dw` |
+| the same at stride 2 | at most 10,492 | 16,503, worst tile 1,676 against 1,108 (missed) | `make top-target_dw_s2` |
+| the same with 16 channels | at most 7,568 | 13,052, worst tile 698 against 401 (missed) | `make top-target_dw_c16` |
 | dispatcher with hazard logic plus fire compaction, share of logic area | at most 15 % | 5.75 % at 2 PEs | `make synth NUM_PE=2` |
 | worst setup slack at 384 MHz, slow corner, after synthesis | no negative slack | +83 ps by synthesis's layout estimate at 2 PEs | `make synth NUM_PE=2` |
 
