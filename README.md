@@ -97,7 +97,7 @@ Utilization is the layer's effectual multiply-accumulates over 576 times its cyc
 - Streamed weights are not built and are refused with `ERR_DESC_MODE`. The next layer's descriptor, weights and first input tile are not prefetched while a layer runs.
 - The DRAM activation read target is not measured.
 - INT4 depthwise kernels are refused, because the specification's pairing of channels c and c + 1 in one word puts them in different PEs. Depthwise layers on dense input are refused, because the dense path does not scatter.
-- Dense ingest writes 8 events per cycle, so one beat per cycle holds only up to about 8 events per beat on average. A merge handles one storage tile at a time with fixed bank placement, so it is bound by load latency, and each list of a storage tile holds at most 16,384 events.
+- Dense ingest writes 8 events per cycle, so it keeps up with one beat per cycle only while beats average 8 nonzero bytes or fewer. A merge handles one storage tile at a time with fixed bank placement, so it is bound by load latency, and each list of a storage tile holds at most 16,384 events.
 - `make synth` does not finish at 16 PEs on this machine (see above), so the area share and slack are measured at 2 PEs only.
 - A reduced array (2 PEs) does not run depthwise layers, because the dispatcher keeps the 16-PE channel mapping there.
 - Line and branch coverage and the formal proofs are not run yet. The Verilator build of the top-level testbench is not part of CI.
