@@ -590,6 +590,46 @@ def case_requant_saturation(case):
     single_layer(case, layer)
 
 
+def inject_input_read_error(case, layer, row=12):
+    """SLVERR on the first packet beat of input row `row` (strip 0, slice 0) of the layer's list."""
+    layout = layer.desc.input_layout()
+    entry = case.memory.read(layer.desc.in_ptab + 16 * layout.entry_index(0, 0, row), 16)
+    address = int.from_bytes(entry[0:8], "little")
+    case.inject(address, address + 15, False, RESP_SLVERR, CHAN_EVT_RD)
+
+
+def inject_output_write_error(case, layer):
+    """DECERR on the first beat of the middle storage tile that the layer writes."""
+    stored = store_list(layer.codes, layer.layout, layer.desc.out_region, 0, layer.desc.fire_order())
+    written = [tile for tile in stored.tiles if tile[4]]
+    address = written[len(written) // 2][3]
+    case.inject(address, address + 15, True, RESP_DECERR, CHAN_EVT_WR)
+
+
+def clear_after_error(case):
+    """Wait for the error interrupt, let the AXI port drain, CLEAR, and wait for the ring to finish."""
+    case.wait_irq("error")
+    if not case.block.halted:
+        raise ValueError(f"{case.name}: the injected error is never met")
+    case.script.append("axi_idle")
+    case.clear()
+    case.wait_irq("after_clear")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+
+
+def layer_error_then_clean(case, failing, clean):
+    """The failing layer meets the injected error, and after CLEAR the clean one runs to the end."""
+    case.program()
+    case.push(OP_LAYER, failing)
+    case.push(OP_LAYER, clean)
+    case.push(OP_INTERRUPT)
+    case.go()
+    clear_after_error(case)
+    case.compare_layer(clean, "clean")
+    case.counters("clean", outcome_of(case, clean))
+
+
 def dma_error_case(case, is_write):
     """A layer meets an AXI error mid-way. After CLEAR the same layer runs clean into its own region."""
     inputs = random_codes(case.rng, (24, 16, 16), 0.35)
@@ -601,28 +641,10 @@ def dma_error_case(case, is_write):
     clean = case.conv(in_w=16, in_h=24, in_c=16, out_c=32, tile_w=16, tile_h=3, carry=True, act=ACT_RELU,
                       inputs=inputs, weights=weights, params=params)
     if is_write:
-        stored = store_list(failing.codes, failing.layout, failing.desc.out_region, 0, failing.desc.fire_order())
-        written = [tile for tile in stored.tiles if tile[4]]
-        address = written[len(written) // 2][3]
-        case.inject(address, address + 15, True, RESP_DECERR, CHAN_EVT_WR)
+        inject_output_write_error(case, failing)
     else:
-        layout = failing.desc.input_layout()
-        entry = case.memory.read(failing.desc.in_ptab + 16 * layout.entry_index(0, 0, 12), 16)
-        address = int.from_bytes(entry[0:8], "little")
-        case.inject(address, address + 15, False, RESP_SLVERR, CHAN_EVT_RD)
-    case.program()
-    case.push(OP_LAYER, failing)
-    case.push(OP_LAYER, clean)
-    case.push(OP_INTERRUPT)
-    case.go()
-    case.wait_irq("error")
-    case.script.append("axi_idle")
-    case.clear()
-    case.wait_irq("after_clear")
-    case.acknowledge(IRQ_CMD)
-    case.wait_idle("idle")
-    case.compare_layer(clean, "clean")
-    case.counters("clean", outcome_of(case, clean))
+        inject_input_read_error(case, failing)
+    layer_error_then_clean(case, failing, clean)
 
 
 def case_dma_read_error(case):
@@ -1236,23 +1258,8 @@ def case_pw_dma_error(case):
                     pe_filters=16, inputs=inputs, weights=weights, params=params)
     failing = case.pw(**settings)
     clean = case.pw(**settings)
-    layout = failing.desc.input_layout()
-    entry = case.memory.read(failing.desc.in_ptab + 16 * layout.entry_index(0, 0, 12), 16)
-    address = int.from_bytes(entry[0:8], "little")
-    case.inject(address, address + 15, False, RESP_SLVERR, CHAN_EVT_RD)
-    case.program()
-    case.push(OP_LAYER, failing)
-    case.push(OP_LAYER, clean)
-    case.push(OP_INTERRUPT)
-    case.go()
-    case.wait_irq("error")
-    case.script.append("axi_idle")
-    case.clear()
-    case.wait_irq("after_clear")
-    case.acknowledge(IRQ_CMD)
-    case.wait_idle("idle")
-    case.compare_layer(clean, "clean")
-    case.counters("clean", outcome_of(case, clean))
+    inject_input_read_error(case, failing)
+    layer_error_then_clean(case, failing, clean)
 
 
 def case_pw_reset_mid_traffic(case):

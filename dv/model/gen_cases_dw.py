@@ -2,10 +2,9 @@ import numpy as np
 
 import gen_cases_more as more
 from cmb_model import (
-    ACT_NONE, ACT_RELU, ACT_RELU6, CHAN_EVT_RD, CHAN_EVT_WR, CTRL_ABORT, CTRL_ENABLE, ERR_NONE, ID_VALUE,
-    IRQ_ABORTED, IRQ_CMD, MODE_CONV, MODE_DW, MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_3X3,
-    POOL_NONE, REG_CNT_LAYERS, REG_CTRL, REG_ID, REG_RING_TAIL, REG_STATUS, RESP_DECERR, RESP_SLVERR, ceil_div,
-    depthwise_sums, store_list,
+    ACT_NONE, ACT_RELU, ACT_RELU6, CTRL_ABORT, CTRL_ENABLE, ERR_NONE, ID_VALUE, IRQ_ABORTED, IRQ_CMD,
+    MODE_CONV, MODE_DW, MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_3X3, POOL_NONE,
+    REG_CNT_LAYERS, REG_CTRL, REG_ID, REG_RING_TAIL, REG_STATUS, ceil_div, depthwise_sums,
 )
 
 # Filled in by cases() with the module that defines Case and the shared helpers.
@@ -331,22 +330,14 @@ def twin_layers(case, **settings):
 
 def case_dw_dma_read_error(case):
     failing, clean = twin_layers(case, in_w=16, in_h=24, channels=64, tile_w=16, tile_h=3, carry=True)
-    layout = failing.desc.input_layout()
-    entry = case.memory.read(failing.desc.in_ptab + 16 * layout.entry_index(0, 0, 12), 16)
-    address = int.from_bytes(entry[0:8], "little")
-    case.inject(address, address + 15, False, RESP_SLVERR, CHAN_EVT_RD)
-    more.error_then_clean(case, failing, clean, "clean")
-    case.counters("clean", base.outcome_of(case, clean))
+    base.inject_input_read_error(case, failing)
+    base.layer_error_then_clean(case, failing, clean)
 
 
 def case_dw_dma_write_error(case):
     failing, clean = twin_layers(case, in_w=20, in_h=18, channels=32, tile_w=10, tile_h=2, stride=2, out_band=1)
-    stored = store_list(failing.codes, failing.layout, failing.desc.out_region, 0, failing.desc.fire_order())
-    written = [tile for tile in stored.tiles if tile[4]]
-    address = written[len(written) // 2][3]
-    case.inject(address, address + 15, True, RESP_DECERR, CHAN_EVT_WR)
-    more.error_then_clean(case, failing, clean, "clean")
-    case.counters("clean", base.outcome_of(case, clean))
+    base.inject_output_write_error(case, failing)
+    base.layer_error_then_clean(case, failing, clean)
 
 
 def case_dw_reset_mid_traffic(case):

@@ -789,14 +789,7 @@ def error_then_clean(case, failing, clean, label):
         case.push(OP_MERGE if isinstance(item, Merge) else OP_LAYER, item)
     case.push(OP_INTERRUPT)
     case.go()
-    case.wait_irq("error")
-    if not case.block.halted:
-        raise ValueError(f"{case.name}: the injected error is never met")
-    case.script.append("axi_idle")
-    case.clear()
-    case.wait_irq("after_clear")
-    case.acknowledge(IRQ_CMD)
-    case.wait_idle("idle")
+    base.clear_after_error(case)
     compare_all(case, [(label, clean)])
 
 
