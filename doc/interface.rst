@@ -330,6 +330,21 @@ Ordering
 - Two commands that write overlapping DRAM regions leave the later command's data.
 - When ``IRQ_STATUS.CMD`` is set and ``irq`` rises, ``RING_TAIL`` and ``LAST_TAG`` already show the INTERRUPT command as completed and every earlier write has been acknowledged.
 
+Prefetch
+~~~~~~~~
+
+While a LAYER command runs, the block reads ahead for the command in the next slot, so that the next layer's weights load while this one computes:
+
+- Once the running layer has loaded its own weights and parameters, the block fetches the next slot, if the ring holds one.
+- When that slot holds a LAYER, it fetches the descriptor and checks it.
+- When the descriptor passes its check, neither layer streams its weights and the two layers name different weight sub-banks, it loads the next layer's weights and parameters into the next layer's sub-bank.
+
+Nothing else is read ahead. The block never reads past the next slot, reads nothing ahead while a MERGE, BARRIER or INTERRUPT is in progress, and never reads a layer's input (pointer table, event list or dense tensor) before every earlier command has completed, because an earlier command may have written it. A layer that names the sub-bank of the layer before it, or that follows or has streamed weights, loads its weights once the layer before it has completed.
+
+Reading ahead changes no register. An error found while reading ahead is held: an AXI error on the slot, descriptor, weight or parameter reads, a bad opcode or a failed descriptor check. The command in progress completes normally, and then the error is reported as an error of the next command, with the cause, channel and address it would have had without prefetch. An error or an abort of the command in progress, and clearing ``CTRL.ENABLE``, discard what was read ahead, and the next command is fetched again when it starts.
+
+Software must not change the descriptor, weights or parameters of a command from the time it writes ``RING_HEAD`` past that command until the command completes.
+
 Layer descriptor
 ----------------
 
@@ -714,6 +729,8 @@ Streamed weights
 
 A layer whose weights do not fit in one sub-bank streams them. With ``blocks`` above zero, the weight image is ``blocks`` images one after another, block b holding the words of input channels ``b * block_channels`` to ``(b + 1) * block_channels - 1`` in the order of the table above, with ``weight_words`` words per image PE each. For every work unit the blocks are loaded in turn, alternating between the two sub-banks (block b into sub-bank ``weight_sub`` xor ``b mod 2``), and the tile's events are read once per block. Only the events whose channel lies in the resident block are issued. The accumulator half stays open until the last block has been issued, and the parameters stay in sub-bank ``weight_sub``. A layer with streamed weights uses both sub-banks, so it waits for the previous layer's last fire.
 
+Block b's image starts ``b * ceil(36 * weight_words * P / 16) * 16`` bytes after ``weight_addr``, where P is the number of image PEs, so every block starts 16-byte aligned. In a block the word index of the table above takes ``block_channels`` in place of ``in_c`` and ``c - b * block_channels`` in place of c (with INT4, half of each). The last block may hold fewer channels, and its missing words are never read. An event is issued once, in the block of its channel, so ``CNT_EVENTS`` and ``CNT_MACS`` are the same as with resident weights. Streamed weights apply to CONV and PW layers in halo tiling. The descriptor check refuses them in DW and FC mode (``ERR_DESC_MODE``), with carry tiling (``ERR_DESC_CARRY``), and with ``block_channels`` of zero, odd ``block_channels`` with INT4 weights, ``blocks * block_channels`` below ``in_c`` or ``(blocks - 1) * block_channels`` at or above ``in_c`` (``ERR_DESC_WEIGHTS``).
+
 Fully connected layers
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -895,7 +912,7 @@ For an AXI error the channel is the AXI ID of the failing burst and the address 
      - an opcode not in the table
    * - 0x10
      - ``ERR_DESC_MODE``
-     - a mode, kernel size, stride, padding, pooling or activation value not listed, INT4, stride 2, pooling, carry tiling or dense input with FC, INT4 or dense input with DW, a nonzero reserved field, or ``relu6_code`` of zero or above 127 under ReLU6
+     - a mode, kernel size, stride, padding, pooling or activation value not listed, INT4, stride 2, pooling, carry tiling or dense input with FC, INT4 or dense input with DW, streamed weights with DW or FC, a nonzero reserved field, or ``relu6_code`` of zero or above 127 under ReLU6
    * - 0x11
      - ``ERR_DESC_SHAPE``
      - ``out_h`` or ``out_w`` not equal to ``floor((in + 2 pad - K) / S) + 1``, a size of zero, ``in_c`` or ``out_c`` above 4096, or in DW mode ``out_c`` other than ``in_c``
@@ -907,13 +924,13 @@ For an AXI error the channel is the AXI ID of the failing burst and the address 
      - an input tile over 32 rows or 128 columns
    * - 0x14
      - ``ERR_DESC_CARRY``
-     - carry tiling that breaks a rule of section Input tile
+     - carry tiling that breaks a rule of section Input tile, or carry tiling with streamed weights
    * - 0x15
      - ``ERR_DESC_STRIP``
      - ``tile_w * S`` not equal to ``in_join * in_strip_w``, ``in_band`` below a halo the layer needs, or a list of more than one strip whose strips are narrower than two bands (``in_strip_w < 2 in_band`` for the input, ``tile_w`` divided by the pooling stride below ``2 out_band`` for the output)
    * - 0x16
      - ``ERR_DESC_WEIGHTS``
-     - weights or parameters past word 255 of the sub-bank, or overlapping each other
+     - weights or parameters past word 255 of the sub-bank, overlapping each other, or weight blocks that break a rule of section Streamed weights
    * - 0x17
      - ``ERR_DESC_BUFFER``
      - input buffers or output ring outside banks 0 to 27, overlapping each other, a DW ring that overlaps banks 0 to 15 (DW does not read the input buffer fields), a ring of more than 8 banks, or a ring of fewer than ``ceil(W C / 8) + 3`` words, where W is the output strip width and C the channels of one slice. With channel-major output the ring must also hold ``C * (ceil(wL / 8) + ceil(wB / 8) + ceil(wR / 8))`` words, where wL, wB and wR are the column counts of the output strip's left band, body and right band
@@ -955,6 +972,11 @@ Shared resources
 Counters
 --------
 
-``CNT_CYCLES`` counts the cycles from the one in which the LAYER command's fetch is issued to the one in which the layer completes, which follows its last B response and its last fire, both included. ``CNT_EVENTS`` counts event issues to the array, once per event and per filter group and pass in CONV mode. ``CNT_MACS`` counts effectual products: for each issue, the products whose output lies in the work unit's tile (or, under carry, in the next tile) times the filters of the issue that exist (below ``out_c``). An event read again as halo by a second tile counts again there. An issue that reaches no output of its work unit under its pass (nor, under carry, of the next tile) is dropped before the array and not counted. The dispatcher issues up to 4 events per cycle in PW mode, and each counts once. In DW mode every PE issues up to one event per cycle, and an event counts once, in the work unit of its channel's slice. The events of a DW input tile, as used for its cycle target, are the events loaded into its per-PE banks, halo included. In FC mode an event with an index below ``fc_inputs`` counts once, and its products are the valid entries of its lists over all PEs. Multiplier utilization is ``CNT_MACS / (576 * CNT_CYCLES)``.
+``CNT_CYCLES`` counts the cycles from the one in which the LAYER command starts to the one in which the layer completes. A command starts in the cycle in which its fetch is issued, or, when it was fetched ahead (section Prefetch), in the cycle after the command before it completed. The last counted cycle follows the layer's last B response and its last fire, both included. ``CNT_EVENTS`` counts event issues to the array, once per event and per filter group and pass in CONV mode. ``CNT_MACS`` counts effectual products: for each issue, the products whose output lies in the work unit's tile (or, under carry, in the next tile) times the filters of the issue that exist (below ``out_c``). An event read again as halo by a second tile counts again there. An issue that reaches no output of its work unit under its pass (nor, under carry, of the next tile) is dropped before the array and not counted. The dispatcher issues up to 4 events per cycle in PW mode, and each counts once. In DW mode every PE issues up to one event per cycle, and an event counts once, in the work unit of its channel's slice. The events of a DW input tile, as used for its cycle target, are the events loaded into its per-PE banks, halo included. In FC mode an event with an index below ``fc_inputs`` counts once, and its products are the valid entries of its lists over all PEs. Multiplier utilization is ``CNT_MACS / (576 * CNT_CYCLES)``.
+
+DRAM activation reads
+~~~~~~~~~~~~~~~~~~~~~
+
+The activation reads of a layer are the bytes of its AXI read bursts with the IDs of input pointer entries (2) and input event packets (3), 16 bytes per beat. Its input event bytes plus halo are, for every input tile of the layer, the bytes of the storage segments that section Loading an input tile lists for the tile (4 bytes per word of the segment lengths in the pointer entries), summed over the tiles, so a segment that two tiles load counts twice. The activation read ratio is the first over the second. It is defined for layers that read an event list. The target is a ratio of at most 1.1, so that every nonzero activation is read once apart from the halo.
 
 A MERGE command is counted the same way from its fetch to its completion. ``CNT_EVENTS`` then counts the input events that the merge unit reads from both lists, and ``CNT_MACS`` its rescaling products, one per input event in a residual add and one per channel in global average pooling. ``CNT_STALL_INPUT`` counts the cycles in which the merge unit waited for an input load and ``CNT_STALL_OUTPUT`` those in which it waited for output ring space. ``CNT_STALL_HAZARD`` and ``CNT_STALL_WEIGHT`` stay zero.

@@ -93,7 +93,8 @@ module cmb_dispatch_seq
   // The layer start is read from the offered job.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_first;
-  assign unused_first = job_q.first_of_layer;
+  assign unused_first = job_q.first_of_layer ^ job_q.wsub ^ job_q.unit_open
+                        ^ (|job_q.block_first) ^ (|job_q.block_channels);
   // verilator lint_on UNUSEDSIGNAL
 
   // JOB VALUES

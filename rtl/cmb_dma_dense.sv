@@ -263,8 +263,16 @@ module cmb_dma_dense
     end
   end
 
-  assign busy       = (state_q != S_IDLE);
+  assign busy = (state_q != S_IDLE);
   assign done_valid = (state_q == S_DONE);
-  assign done       = '{kind: JOB_DLOAD, tag: tag_q, events: dense.events, error: failed_q};
+  assign done = '{
+          kind: JOB_DLOAD,
+          tag: tag_q,
+          events: dense.events,
+          error: failed_q,
+          err_cause: ERR_NONE,
+          err_chan: CHAN_NONE,
+          err_addr: '0
+      };
 
 endmodule

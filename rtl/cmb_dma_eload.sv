@@ -361,7 +361,10 @@ module cmb_dma_eload
           kind: JOB_ELOAD,
           tag: tag_q,
           events: dw_q ? scatter_events : buf_events,
-          error: failed_q
+          error: failed_q,
+          err_cause: ERR_NONE,
+          err_chan: CHAN_NONE,
+          err_addr: '0
       };
 
 endmodule

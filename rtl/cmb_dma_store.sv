@@ -164,13 +164,16 @@ module cmb_dma_store
     end
   end
 
-  assign done_valid  = done_pend_q;
-  assign done.kind   = JOB_ESTORE;
-  assign done.tag    = slot_tag_q[done_slot_q];
-  assign done.events = '0;
-  assign done.error  = 1'b0;
+  assign done_valid     = done_pend_q;
+  assign done.kind      = JOB_ESTORE;
+  assign done.tag       = slot_tag_q[done_slot_q];
+  assign done.events    = '0;
+  assign done.error     = 1'b0;
+  assign done.err_cause = ERR_NONE;
+  assign done.err_chan  = CHAN_NONE;
+  assign done.err_addr  = '0;
 
-  assign idle        = writes_idle && reader_quiet && ((slot_valid_q == '0) || halt);
+  assign idle           = writes_idle && reader_quiet && ((slot_valid_q == '0) || halt);
 
   // Jobs and responses are refused in reset and in the cycle it ends. A flush leaves bready up.
   always_ff @(posedge clk) begin
@@ -320,7 +323,7 @@ module cmb_dma_store
                           job.sub, job.dst_addr, job.row_first, job.row_last, job.strip_first,
                           job.strip_join, job.strips, job.slices, job.rows, job.frame_row,
                           job.frame_col, job.left_band, job.right_band, job.buf_bank,
-                          job.buf_banks_log2, job.col_first, job.col_last, job.bytes};
+                          job.buf_banks_log2, job.col_first, job.col_last, job.bytes, job.deferred};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

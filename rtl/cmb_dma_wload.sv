@@ -253,8 +253,16 @@ module cmb_dma_wload
     end
   end
 
-  assign busy       = (state_q != S_IDLE);
+  assign busy = (state_q != S_IDLE);
   assign done_valid = (state_q == S_DONE);
-  assign done       = '{kind: JOB_WLOAD, tag: job_q.tag, events: '0, error: failed_q};
+  assign done = '{
+          kind: JOB_WLOAD,
+          tag: job_q.tag,
+          events: '0,
+          error: failed_q,
+          err_cause: ERR_NONE,
+          err_chan: CHAN_NONE,
+          err_addr: '0
+      };
 
 endmodule

@@ -275,6 +275,8 @@ package cmb_pkg;
     logic             first_of_layer;                    // restart the running output address
     // dense store
     logic [15:0]      bytes;
+    // prefetch
+    logic             deferred;                          // an AXI error ends the job in its done, the DMA runs on
   } cmb_dma_job_t;
 
   typedef struct packed {
@@ -282,6 +284,10 @@ package cmb_pkg;
     logic [3:0]       tag;
     logic [15:0]      events;                            // events written by an event load
     logic             error;
+    // first AXI error of a deferred job
+    cmb_err_e         err_cause;
+    cmb_chan_e        err_chan;
+    logic [AXI_AW-1:0] err_addr;
   } cmb_dma_done_t;
 
   // Output storage tile record from fire to the store engine
@@ -431,6 +437,11 @@ package cmb_pkg;
     logic [3:0]        groups;                           // filter groups in this slice
     logic              spill;                            // carry into the next half allowed
     logic [NUM_PE-1:0][10:0] pe_events;                  // DW: events in each PE bank's buffer
+    // streamed weights
+    logic              wsub;                             // sub-bank that holds this job's weights
+    logic [11:0]       block_first;                      // first input channel of the resident block
+    logic [11:0]       block_channels;                   // input channels of the block, 0 for resident weights
+    logic              unit_open;                        // later block of a unit whose half is already held
   } cmb_tile_job_t;
 
   // Fire job from the sequencer to fire
