@@ -13,9 +13,8 @@ module cmb_dma_eload
 
     // JOB
     input  logic          start,
-    // verilator lint_off UNUSEDSIGNAL
-    input  cmb_dma_job_t  job,         // the engine reads its own fields only
-    // verilator lint_on UNUSEDSIGNAL
+    input  cmb_dma_job_t  job,
+    output logic          job_ready,   // room for a job beside the one in flight
     output logic          busy,
     output logic          done_valid,
     input  logic          done_ready,
@@ -57,12 +56,7 @@ module cmb_dma_eload
 
   localparam int UNPACK_LANES = 16;
   localparam int COUNT_W = $clog2(UNPACK_LANES + 1);
-
-  typedef enum logic [1:0] {
-    S_IDLE,
-    S_RUN,
-    S_DONE
-  } state_e;
+  localparam int JOBS = 2;  // one in the pointer reader, one in the writer
 
   // Range as the unpacker sees it: where the data starts and ends in its beats.
   typedef struct packed {
@@ -72,58 +66,84 @@ module cmb_dma_eload
     logic [31:0]         last_beat;   // beats less one
     logic [EV_ROW_W-1:0] row;
     logic                row_ok;
+    logic [15:0]         frame_col;   // signed
   } range_t;
 
-  state_e                               state_q;
-  logic        [             3:0]       tag_q;
-  logic                                 failed_q;
-  logic signed [            15:0]       frame_row_q;
-  logic signed [            15:0]       frame_col_q;
+  // What the writer needs of a job once its pointer walk is over.
+  typedef struct packed {
+    logic [3:0]            tag;
+    logic                  dw;
+    logic [EVT_BANK_W-1:0] buf_bank;
+    logic [2:0]            buf_banks_log2;
+  } job_rec_t;
 
-  logic                                 seg_valid;
-  logic                                 seg_ready;
-  logic        [      AXI_AW-1:2]       seg_addr;
-  logic        [            32:0]       seg_words;
-  logic        [            15:0]       seg_row;
-  logic                                 seg_end;
-  logic                                 ptr_busy;
+  logic signed   [            15:0]       frame_row_q;  // of the job in the pointer reader
+  logic signed   [            15:0]       frame_col_q;
 
-  logic                                 span_valid_q;
-  logic                                 span_end_q;
-  logic        [      AXI_AW-5:0]       span_first_q;
-  logic        [      AXI_AW-5:0]       span_before_q;  // the beat before the first
-  logic        [      AXI_AW-1:2]       span_last_q;  // last word of the segment
-  logic        [             1:0]       span_first_word_q;
-  logic        [    EV_ROW_W-1:0]       span_row_q;
-  logic                                 span_row_ok_q;
-  logic                                 span_ready;
-  logic        [            31:0]       span_last_beat;
-  logic        [            31:0]       span_beats;
-  logic signed [            16:0]       seg_frame_row;
-  logic                                 run_valid;
-  logic                                 run_ready;
-  logic                                 range_in_ready;
-  range_t                               range_in;
-  logic                                 range_valid;
-  logic                                 range_ready;
-  range_t                               range;
+  logic                                   seg_valid;
+  logic                                   seg_ready;
+  logic          [      AXI_AW-1:2]       seg_addr;
+  logic          [            32:0]       seg_words;
+  logic          [            15:0]       seg_row;
+  logic                                   seg_end;
+  logic                                   ptr_busy;
 
-  logic                                 unpack_valid;
-  logic                                 unpack_ready;
-  cmb_event_t  [UNPACK_LANES-1:0]       unpack_events;
-  logic        [     COUNT_W-1:0]       unpack_count;
-  logic                                 unpack_end;
-  logic                                 buf_ready;
-  logic                                 buf_complete;
-  logic                                 buf_overflow;
-  logic        [            15:0]       buf_events;
-  logic                                 dw_q;
-  logic                                 scatter_ready;
-  logic                                 scatter_complete;
-  logic                                 scatter_drained;
-  logic                                 scatter_overflow;
-  logic        [            15:0]       scatter_events;
-  logic        [    PE_BANKS-1:0][10:0] scatter_bank_events;
+  logic                                   span_valid_q;
+  logic                                   span_end_q;
+  logic          [      AXI_AW-5:0]       span_first_q;
+  logic          [      AXI_AW-5:0]       span_before_q;  // the beat before the first
+  logic          [      AXI_AW-1:2]       span_last_q;  // last word of the segment
+  logic          [             1:0]       span_first_word_q;
+  logic          [    EV_ROW_W-1:0]       span_row_q;
+  logic                                   span_row_ok_q;
+  logic          [            15:0]       span_col_q;
+  logic                                   span_ready;
+  logic          [            31:0]       span_last_beat;
+  logic          [            31:0]       span_beats;
+  logic signed   [            16:0]       seg_frame_row;
+  logic                                   run_valid;
+  logic                                   run_ready;
+  logic                                   range_in_ready;
+  range_t                                 range_in;
+  logic                                   range_valid;
+  logic                                   range_ready;
+  range_t                                 range;
+
+  logic                                   unpack_valid;
+  logic                                   unpack_ready;
+  cmb_event_t    [UNPACK_LANES-1:0]       unpack_events;
+  logic          [     COUNT_W-1:0]       unpack_count;
+  logic                                   unpack_end;
+  logic                                   buf_ready;
+  logic                                   buf_complete;
+  logic                                   buf_overflow;
+  logic          [            15:0]       buf_events;
+  logic                                   scatter_ready;
+  logic                                   scatter_complete;
+  logic                                   scatter_drained;
+  logic                                   scatter_overflow;
+  logic          [            15:0]       scatter_events;
+  logic          [    PE_BANKS-1:0][10:0] scatter_bank_events;
+
+  // JOBS IN FLIGHT
+  logic                                   pending_q;  // taken, waiting for the pointer reader
+  cmb_dma_job_t                           pending_job_q;
+  logic                                   pending_ahead_q;  // taken while another job was in flight
+  logic                                   ptr_start;
+  cmb_dma_job_t                           ptr_job;
+  logic                                   ptr_ahead;
+  logic                                   job_in_ready;
+  logic                                   head_valid;
+  job_rec_t                               job_in;
+  job_rec_t                               head;
+  logic                                   writing_q;  // the head job's writer has been started
+  logic                                   write_start;
+  logic                                   head_complete;
+  logic                                   head_drained;
+  logic                                   finish;
+  logic                                   done_valid_q;
+  cmb_dma_done_t                          done_q;
+  logic          [    PE_BANKS-1:0][10:0] done_pe_events_q;
 
   // POINTER TABLE
   cmb_dma_ptr u_ptr (
@@ -131,8 +151,10 @@ module cmb_dma_eload
       .rst_n     (rst_n),
       .clear     (clear),
       .stop      (stop),
-      .start     (start),
-      .job       (job),
+      .start     (ptr_start),
+      .job       (ptr_job),
+      .read_ahead(ptr_ahead),
+      .forget    (!head_valid && !pending_q),
       .busy      (ptr_busy),
       .ar_valid  (ptr_ar_valid),
       .ar_ready  (ptr_ar_ready),
@@ -163,6 +185,7 @@ module cmb_dma_eload
       span_first_word_q <= '0;
       span_row_q        <= '0;
       span_row_ok_q     <= 1'b0;
+      span_col_q        <= '0;
     end else if (seg_ready) begin
       span_valid_q <= seg_valid;
       if (seg_valid) begin
@@ -173,6 +196,7 @@ module cmb_dma_eload
         span_first_word_q <= seg_addr[3:2];
         span_row_q        <= seg_frame_row[EV_ROW_W-1:0];
         span_row_ok_q     <= (seg_frame_row >= 17'sd0) && (seg_frame_row < 17'sd32);
+        span_col_q        <= frame_col_q;
       end
     end
   end
@@ -191,7 +215,8 @@ module cmb_dma_eload
           last_word: span_last_q[3:2],
           last_beat: span_last_beat,
           row: span_row_q,
-          row_ok: span_row_ok_q
+          row_ok: span_row_ok_q,
+          frame_col: span_col_q
       };
 
   cmb_dma_burst #(
@@ -236,7 +261,6 @@ module cmb_dma_eload
       .rst_n           (rst_n),
       .clear           (clear),
       .chan_major      (chan_major),
-      .frame_col       (frame_col_q),
       .range_valid     (range_valid),
       .range_ready     (range_ready),
       .range_end       (range.end_of_job),
@@ -245,6 +269,7 @@ module cmb_dma_eload
       .range_last_beat (range.last_beat),
       .range_row       (range.row),
       .range_row_ok    (range.row_ok),
+      .range_frame_col (range.frame_col),
       .beat_valid      (evt_beat_valid),
       .beat_ready      (evt_beat_ready),
       .beat_data       (evt_beat_data),
@@ -263,13 +288,13 @@ module cmb_dma_eload
       .rst_n         (rst_n),
       .clear         (clear),
       .stop          (stop),
-      .start         (start && !depthwise),
-      .buf_bank      (job.buf_bank),
-      .buf_banks_log2(job.buf_banks_log2),
+      .start         (write_start && !head.dw),
+      .buf_bank      (head.buf_bank),
+      .buf_banks_log2(head.buf_banks_log2),
       .complete      (buf_complete),
       .overflow      (buf_overflow),
       .events        (buf_events),
-      .in_valid      (unpack_valid && !dw_q),
+      .in_valid      (unpack_valid && writing_q && !head.dw),
       .in_ready      (buf_ready),
       .in_events     (unpack_events),
       .in_count      (unpack_count),
@@ -291,14 +316,14 @@ module cmb_dma_eload
       .rst_n      (rst_n),
       .clear      (clear),
       .stop       (stop),
-      .start      (start && depthwise),
-      .half       (job.buf_bank[0]),
+      .start      (write_start && head.dw),
+      .half       (head.buf_bank[0]),
       .complete   (scatter_complete),
       .drained    (scatter_drained),
       .overflow   (scatter_overflow),
       .events     (scatter_events),
       .bank_events(scatter_bank_events),
-      .in_valid   (unpack_valid && dw_q),
+      .in_valid   (unpack_valid && writing_q && head.dw),
       .in_ready   (scatter_ready),
       .in_events  (unpack_events),
       .in_count   (unpack_count),
@@ -309,62 +334,107 @@ module cmb_dma_eload
       .wr_data    (pe_wr_data)
   );
 
-  assign unpack_ready = dw_q ? scatter_ready : buf_ready;
-  assign pe_events    = dw_q ? scatter_bank_events : '0;
-
+  // Events of the next job wait in the unpacker until its writer has been started.
+  assign unpack_ready = writing_q && (head.dw ? scatter_ready : buf_ready);
   assign error = buf_overflow || scatter_overflow;
 
-  // JOB STATE
+  // JOBS IN FLIGHT
+  // A second job is taken while the first is still loading, so that its pointer entries and
+  // packets are read while the first one's packets stream. The writers take jobs in order.
+  // A job goes straight to an idle pointer reader, and otherwise waits in the pending register.
+  assign job_ready = job_in_ready && !pending_q && !stop;
+  assign ptr_start = (pending_q || start) && !ptr_busy && !stop;
+  assign ptr_job = pending_q ? pending_job_q : job;
+  assign ptr_ahead = pending_q ? pending_ahead_q : head_valid;
+  assign job_in = '{
+          tag: job.tag,
+          dw: depthwise,
+          buf_bank: job.buf_bank,
+          buf_banks_log2: job.buf_banks_log2
+      };
+
+  // verilator lint_off PINCONNECTEMPTY
+  cmb_fifo #(
+      .WIDTH($bits(job_rec_t)),
+      .DEPTH(JOBS)
+  ) u_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n && !clear),
+      .in_valid (start),
+      .in_ready (job_in_ready),
+      .in_data  (job_in),
+      .out_valid(head_valid),
+      .out_ready(finish),
+      .out_data (head),
+      .count    ()                  // ready alone tells when there is space
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      state_q     <= S_IDLE;
-      tag_q       <= '0;
-      failed_q    <= 1'b0;
-      frame_row_q <= '0;
-      frame_col_q <= '0;
-      dw_q        <= 1'b0;
+      pending_q       <= 1'b0;
+      pending_job_q   <= '0;
+      pending_ahead_q <= 1'b0;
+      frame_row_q     <= '0;
+      frame_col_q     <= '0;
     end else begin
-      case (state_q)
-        S_IDLE: begin
-          if (start) begin
-            state_q     <= S_RUN;
-            tag_q       <= job.tag;
-            failed_q    <= 1'b0;
-            frame_row_q <= job.frame_row;
-            frame_col_q <= job.frame_col;
-            dw_q        <= depthwise;
-          end
-        end
-        S_RUN: begin
-          if (stop) begin
-            if (!dw_q || scatter_drained) begin
-              state_q  <= S_DONE;
-              failed_q <= 1'b1;
-            end
-          end else if ((dw_q ? scatter_complete : buf_complete) && !ptr_busy) begin
-            state_q <= S_DONE;
-          end
-        end
-        S_DONE: begin
-          if (done_ready) begin
-            state_q <= S_IDLE;
-          end
-        end
-        default: state_q <= S_IDLE;
-      endcase
+      if (start && !ptr_start) begin
+        pending_q       <= 1'b1;
+        pending_job_q   <= job;
+        pending_ahead_q <= head_valid;
+      end else if (ptr_start) begin
+        pending_q <= 1'b0;
+      end
+      if (ptr_start) begin
+        frame_row_q <= ptr_job.frame_row;
+        frame_col_q <= ptr_job.frame_col;
+      end
     end
   end
 
-  assign busy = (state_q != S_IDLE);
-  assign done_valid = (state_q == S_DONE);
-  assign done = '{
-          kind: JOB_ELOAD,
-          tag: tag_q,
-          events: dw_q ? scatter_events : buf_events,
-          error: failed_q,
-          err_cause: ERR_NONE,
-          err_chan: CHAN_NONE,
-          err_addr: '0
-      };
+  // WRITER
+  // On a stop the head job ends once its queued words are written, and a job behind it ends
+  // at once, each with a failed completion.
+  assign write_start = head_valid && !writing_q && !stop;
+  assign head_complete = writing_q && (head.dw ? scatter_complete : buf_complete);
+  assign head_drained = !writing_q || !head.dw || scatter_drained;
+  assign finish        = head_valid && (!done_valid_q || done_ready)
+                         && (stop ? head_drained : head_complete);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      writing_q        <= 1'b0;
+      done_valid_q     <= 1'b0;
+      done_q           <= '0;
+      done_pe_events_q <= '0;
+    end else begin
+      if (finish) begin
+        writing_q <= 1'b0;
+      end else if (write_start) begin
+        writing_q <= 1'b1;
+      end
+
+      if (finish) begin
+        done_valid_q <= 1'b1;
+        done_q <= '{
+            kind: JOB_ELOAD,
+            tag: head.tag,
+            events: !writing_q ? '0 : (head.dw ? scatter_events : buf_events),
+            error: stop,
+            err_cause: ERR_NONE,
+            err_chan: CHAN_NONE,
+            err_addr: '0
+        };
+        done_pe_events_q <= (writing_q && head.dw) ? scatter_bank_events : '0;
+      end else if (done_ready) begin
+        done_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign busy       = head_valid || done_valid_q;
+  assign done_valid = done_valid_q;
+  assign done       = done_q;
+  assign pe_events  = done_pe_events_q;
 
 endmodule

@@ -10,6 +10,8 @@ module cmb_dma_ptr
     // JOB
     input  logic         start,
     input  cmb_dma_job_t job,
+    input  logic         read_ahead,  // with start: keep entries of the rows after the job's
+    input  logic         forget,      // no job in flight, so entries read ahead are dropped
     output logic         busy,
 
     // READS
@@ -54,6 +56,7 @@ module cmb_dma_ptr
     S_PRODUCT,
     S_ENTRY,
     S_PLAN,
+    S_AHEAD,
     S_RUN
   } state_e;
 
@@ -97,6 +100,18 @@ module cmb_dma_ptr
   logic         [         5:0]       chunk_rows;
   logic         [         2:0]       chunk_log2;
   logic                              nothing;
+
+  // ENTRIES READ AHEAD
+  logic                              ahead_wanted_q;  // the job may read ahead
+  logic         [         5:0]       ahead_rows_q;  // rows of the table from the job's first on
+  logic                              ahead_valid_q;  // half 0 holds entries from ahead_base_q on
+  logic         [ ENTRY_W-1:0]       ahead_base_q;
+  logic         [         5:0]       ahead_count_q;
+  logic         [ ENTRY_W-1:0]       ahead_offset_q;
+  logic                              ahead_mode_q;  // the job keeps half 0 when it is done
+  logic                              single;
+  logic                              hit;
+  logic                              drop_ahead;
 
   // PRODUCER
   logic                              prod_active_q;
@@ -211,12 +226,16 @@ module cmb_dma_ptr
       rows_q           <= '0;
       grouped_q        <= 1'b0;
       chunk_log2_q     <= '0;
+      ahead_wanted_q   <= 1'b0;
+      ahead_rows_q     <= '0;
+      ahead_offset_q   <= '0;
     end else begin
       case (state_q)
         S_IDLE: begin
           if (start) begin
-            state_q <= S_SPAN;
-            job_q   <= job;
+            state_q        <= S_SPAN;
+            job_q          <= job;
+            ahead_wanted_q <= read_ahead;
           end
         end
         S_SPAN: begin
@@ -229,6 +248,9 @@ module cmb_dma_ptr
                           : row_hi - job_q.row_first + 1'b1;
           slice_rows_q <= 24'(job_q.slices) * 24'(job_q.rows);
           rows_q <= job_q.rows;
+          ahead_rows_q <= (job_q.row_first >= job_q.rows) ? '0
+                          : ((job_q.rows - job_q.row_first > 16'(HALF)) ? 6'(HALF)
+                             : 6'(job_q.rows - job_q.row_first));
         end
         S_BASE: begin
           state_q    <= S_SIZE;
@@ -267,9 +289,13 @@ module cmb_dma_ptr
                      + job_q.addr[AXI_AW-1:4] + 1'b1;
         end
         S_PLAN: begin
-          state_q      <= S_RUN;
-          grouped_q    <= (nblock_q > BLK_W'(HALF));
-          chunk_log2_q <= chunk_log2;
+          state_q        <= S_AHEAD;
+          grouped_q      <= (nblock_q > BLK_W'(HALF));
+          chunk_log2_q   <= chunk_log2;
+          ahead_offset_q <= base_q - ahead_base_q;
+        end
+        S_AHEAD: begin
+          state_q <= S_RUN;
         end
         S_RUN: begin
           if (!prod_active_q && !cons_active_q && !cons_done_q && !out_valid_q) begin
@@ -283,6 +309,34 @@ module cmb_dma_ptr
 
   assign busy = (state_q != S_IDLE);
 
+  // ENTRIES READ AHEAD
+  // A job of one strip and slice whose rows fit one chunk may read the entries of up to HALF rows
+  // from its first on into half 0 and keep them. A later job of the same kind whose entries all
+  // lie there takes them without a pointer read. The table does not change while jobs follow
+  // each other, but it may between layers, so the entries are dropped once no job is in flight.
+  assign single = (nblock_q == BLK_W'(1)) && !grouped_q && !nothing && (nrows_q <= 16'(chunk_rows));
+  assign hit = ahead_valid_q && single && (ahead_offset_q < ENTRY_W'(HALF))
+               && (7'(ahead_offset_q[5:0]) + 7'(nrows_q[5:0]) <= 7'(ahead_count_q));
+  assign drop_ahead = ((state_q == S_AHEAD) && !hit) || ((state_q == S_IDLE) && forget);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ahead_valid_q <= 1'b0;
+      ahead_base_q  <= '0;
+      ahead_count_q <= '0;
+      ahead_mode_q  <= 1'b0;
+    end else if (state_q == S_AHEAD) begin
+      ahead_mode_q <= hit || (single && ahead_wanted_q);
+      if (!hit) begin
+        ahead_valid_q <= single && ahead_wanted_q;
+        ahead_base_q  <= base_q;
+        ahead_count_q <= ahead_rows_q;
+      end
+    end else if (drop_ahead) begin
+      ahead_valid_q <= 1'b0;
+    end
+  end
+
   // PRODUCER
   // Runs go out in table order: per chunk of rows every block (strip and
   // slice) in turn, or in grouped mode one entry per run in load order.
@@ -292,7 +346,8 @@ module cmb_dma_ptr
   assign prod_rows_left = nrows_q - prod_row_q;
   assign prod_last_row   = grouped_q ? (prod_rows_left == 16'd1) : (prod_rows_left <= 16'(chunk_rows));
   assign prod_count      = grouped_q ? 6'd1
-                         : ((prod_rows_left < 16'(chunk_rows)) ? prod_rows_left[5:0] : chunk_rows);
+                         : (ahead_mode_q ? ahead_count_q
+                            : ((prod_rows_left < 16'(chunk_rows)) ? prod_rows_left[5:0] : chunk_rows));
   assign prod_chunk_last = grouped_q ? ((prod_k_q == 5'(HALF - 1)) || (prod_last_strip && prod_last_slice))
                          : prod_last_block;
 
@@ -348,8 +403,8 @@ module cmb_dma_ptr
       prod_row_base_q   <= '0;
       prod_slice_base_q <= '0;
       prod_entry_q      <= '0;
-    end else if (state_q == S_PLAN) begin
-      prod_active_q     <= !nothing;
+    end else if (state_q == S_AHEAD) begin
+      prod_active_q     <= !nothing && !hit;
       prod_half_q       <= 1'b0;
       prod_row_q        <= '0;
       prod_block_q      <= '0;
@@ -496,7 +551,7 @@ module cmb_dma_ptr
       filled_q  <= '0;
     end else begin
       for (int h = 0; h < 2; h++) begin
-        if (release_half[h]) begin
+        if (release_half[h] || (drop_ahead && (h == 0))) begin
           claimed_q[h] <= 1'b0;
           filled_q[h]  <= 1'b0;
         end else begin
@@ -518,12 +573,14 @@ module cmb_dma_ptr
   assign cons_last_row = (cons_row_q == nrows_q - 1'b1);
   assign cons_chunk_end  = grouped_q ? ((cons_k_q == 5'(HALF - 1)) || (cons_last_strip && cons_last_slice))
                          : (cons_last_strip && cons_last_slice
-                            && ((cons_row_off_q == 5'(chunk_rows - 1'b1)) || cons_last_row));
+                            && (((cons_row_off_q == 5'(chunk_rows - 1'b1)) && !ahead_mode_q)
+                                || cons_last_row));
   assign cons_fire = cons_active_q && filled_q[cons_half_q] && !stop && (!out_valid_q || seg_ready);
   assign read_addr = half_base(
       cons_half_q
   ) + 6'(grouped_q ? cons_k_q : 5'((cons_index_q << chunk_log2_q) | BLK_W'(cons_row_off_q)));
-  assign release_half = (cons_fire && cons_chunk_end) ? (2'b01 << cons_half_q) : 2'b00;
+  assign release_half = (cons_fire && cons_chunk_end && !ahead_mode_q) ? (2'b01 << cons_half_q)
+                        : 2'b00;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -536,12 +593,12 @@ module cmb_dma_ptr
       cons_slice_q   <= '0;
       cons_index_q   <= '0;
       cons_k_q       <= '0;
-    end else if (state_q == S_PLAN) begin
+    end else if (state_q == S_AHEAD) begin
       cons_active_q  <= !nothing;
       cons_done_q    <= nothing;
       cons_half_q    <= 1'b0;
       cons_row_q     <= '0;
-      cons_row_off_q <= '0;
+      cons_row_off_q <= hit ? ahead_offset_q[4:0] : '0;
       cons_strip_q   <= '0;
       cons_slice_q   <= '0;
       cons_index_q   <= '0;
@@ -560,11 +617,12 @@ module cmb_dma_ptr
           cons_slice_q <= cons_slice_q + 1'b1;
           cons_index_q <= BLK_W'(cons_slice_q) + 1'b1;
         end else begin
-          cons_strip_q   <= '0;
-          cons_slice_q   <= '0;
-          cons_index_q   <= '0;
-          cons_row_q     <= cons_row_q + 1'b1;
-          cons_row_off_q <= (cons_row_off_q == 5'(chunk_rows - 1'b1)) ? '0 : cons_row_off_q + 1'b1;
+          cons_strip_q <= '0;
+          cons_slice_q <= '0;
+          cons_index_q <= '0;
+          cons_row_q <= cons_row_q + 1'b1;
+          cons_row_off_q <= ((cons_row_off_q == 5'(chunk_rows - 1'b1)) && !ahead_mode_q) ? '0
+                            : cons_row_off_q + 1'b1;
           if (cons_last_row) begin
             cons_active_q <= 1'b0;
             cons_done_q   <= 1'b1;

@@ -10,8 +10,7 @@ module cmb_dma_unpack
     input logic clear,
 
     // LAYOUT
-    input logic               chan_major,
-    input logic signed [15:0] frame_col,
+    input logic chan_major,
 
     // RANGES
     input  logic                range_valid,
@@ -22,6 +21,7 @@ module cmb_dma_unpack
     input  logic [        31:0] range_last_beat,   // beats less one
     input  logic [EV_ROW_W-1:0] range_row,
     input  logic                range_row_ok,      // the row lies in the frame
+    input  logic [        15:0] range_frame_col,   // first column of the job's frame, signed
 
     // BEATS
     input  logic              beat_valid,
@@ -96,6 +96,7 @@ module cmb_dma_unpack
   logic                                    s1_end_q;
   logic       [ EV_ROW_W-1:0]              s1_row_q;
   logic                                    s1_row_ok_q;
+  logic       [         15:0]              s1_col_q;
   slot_t      [    WORDS-1:0]              s1_slots_q;
 
   // RANK
@@ -104,6 +105,7 @@ module cmb_dma_unpack
   logic                                    rank_end_q;
   logic       [ EV_ROW_W-1:0]              rank_row_q;
   logic                                    rank_row_ok_q;
+  logic       [         15:0]              rank_col_q;
   ranked_t    [    WORDS-1:0]              rank_slots_q;
 
   // SELECT
@@ -187,8 +189,7 @@ module cmb_dma_unpack
 
   always_comb begin
     for (int w = 0; w < WORDS; w++) begin
-      word_valid[w] = (!first_beat || (w >= int'(range_first_word)))
-                      && (!last_beat || (w <= int'(range_last_word)));
+      word_valid[w] = (!first_beat || (w >= int'(range_first_word))) && (!last_beat || (w <= int'(range_last_word)));
     end
   end
 
@@ -281,12 +282,14 @@ module cmb_dma_unpack
       s1_end_q    <= 1'b0;
       s1_row_q    <= '0;
       s1_row_ok_q <= 1'b0;
+      s1_col_q    <= '0;
       s1_slots_q  <= '0;
     end else if (pipe_en) begin
       s1_valid_q  <= take_beat || take_end;
       s1_end_q    <= take_end;
       s1_row_q    <= range_row;
       s1_row_ok_q <= range_row_ok;
+      s1_col_q    <= range_frame_col;
       s1_slots_q  <= take_beat ? slots : '0;
     end
   end
@@ -305,8 +308,7 @@ module cmb_dma_unpack
       ranked[w].header = s1_slots_q[w].header;
       for (int b = 0; b < BYTES; b++) begin
         for (int i = 0; i < 32; i++) begin
-          ranked[w].pick[b][i] = s1_slots_q[w].mask[i]
-                                 && (rank[i] == {1'b0, s1_slots_q[w].index, 2'(b)});
+          ranked[w].pick[b][i] = s1_slots_q[w].mask[i] && (rank[i] == {1'b0, s1_slots_q[w].index, 2'(b)});
         end
       end
     end
@@ -318,12 +320,14 @@ module cmb_dma_unpack
       rank_end_q    <= 1'b0;
       rank_row_q    <= '0;
       rank_row_ok_q <= 1'b0;
+      rank_col_q    <= '0;
       rank_slots_q  <= '0;
     end else if (pipe_en) begin
       rank_valid_q  <= s1_valid_q;
       rank_end_q    <= s1_end_q;
       rank_row_q    <= s1_row_q;
       rank_row_ok_q <= s1_row_ok_q;
+      rank_col_q    <= s1_col_q;
       rank_slots_q  <= ranked;
     end
   end
@@ -365,7 +369,7 @@ module cmb_dma_unpack
       s2_lanes_q <= lanes;
       for (int w = 0; w < WORDS; w++) begin
         s2_chan_q[w] <= rank_slots_q[w].header.chan;
-        s2_col_q[w]  <= {5'b0, rank_slots_q[w].header.col} - 17'(signed'(frame_col));
+        s2_col_q[w]  <= {5'b0, rank_slots_q[w].header.col} - 17'(signed'(rank_col_q));
       end
     end
   end

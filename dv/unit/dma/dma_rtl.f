@@ -10,3 +10,4 @@ rtl/if/cmb_pebank_if.sv
 -f rtl/dma.f
 rtl/chk/cmb_fifo_chk.sv
 rtl/chk/cmb_dma_chk.sv
+rtl/chk/cmb_dma_eload_chk.sv

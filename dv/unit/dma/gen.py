@@ -831,6 +831,180 @@ def test_dw_rate(t):
     t.say("pkt_rate_end", 950)
 
 
+# TWO JOBS IN FLIGHT
+def test_two_tiles(t):
+    # Two input tiles of a 1x1 layer offered back to back at a latency of 200 cycles. Both jobs are taken at
+    # once, so the second tile's pointer entries and packets are read while the first one's stream. The buffer
+    # writes take about 850 cycles at 8 events a cycle, and the two loads end within 1,450 cycles, where one
+    # load after the other needs two more round trips of about 420 cycles.
+    t.say("latency", 200, 200)
+    lst = EventList(t.rng, width=56, strip_w=28, band=0, slices=1, slice_chans=64, rows=8, density=0.5,
+                    chan_major=False)
+    lst.place(t.mem, 0x100000, 0x0FF000)
+    t.say("rate_begin")
+    first, first_words = t.eload(1, lst, row_first=0, row_last=2, strip_first=1, join=1, left=0, right=0,
+                                 frame_row=0, frame_col=28, buf_bank=0, buf_log2=2)
+    second, second_words = t.eload(2, lst, row_first=3, row_last=6, strip_first=0, join=1, left=0, right=0,
+                                   frame_row=2, frame_col=-1, buf_bank=4, buf_log2=2)
+    t.say("hold", 20)
+    t.say("expect_queued", 0)
+    t.say("wait")
+    t.say("time_end", 1450)
+    t.say("expect_done", 1, len(first), 0)
+    t.say("expect_done", 2, len(second), 0)
+    t.expect_file("evt", first_words + second_words)
+    t.say("expect_no_error")
+
+
+def test_dw_two_tiles(t):
+    # Two tiles of the depthwise target layer (64 channels at half density, 56 columns) back to back, one in
+    # each half, with different frames. The packet beats of both stream at 850 per mille or more, where one
+    # load after the other leaves a gap of two round trips (about 700 per mille).
+    t.say("dw", 1)
+    t.say("latency", 150, 250)
+    t.say("pe_stall", 10)
+    lst = dw_list(t, 64, 0.5, rows=8, width=56)
+    lst.place(t.mem, 0x200000, 0x1FF000)
+    t.say("pkt_rate_begin")
+    first, first_counts = dw_load(t, 1, lst, 0, row_first=0, row_last=2, strip_first=0, join=1, left=0,
+                                  right=0, frame_row=0, frame_col=0)
+    second, second_counts = dw_load(t, 2, lst, 1, row_first=3, row_last=6, strip_first=0, join=1, left=0,
+                                    right=0, frame_row=2, frame_col=-1)
+    t.say("hold", 20)
+    t.say("expect_queued", 0)
+    t.say("wait")
+    t.say("pkt_rate_end", 850)
+    t.say("expect_done", 1, len(first), 0)
+    t.say("expect_done", 2, len(second), 0)
+    t.say("expect_pe_events", 1, *first_counts)
+    t.say("expect_pe_events", 2, *second_counts)
+    t.expect_file("pe", dw_words(first, 0) + dw_words(second, 1))
+    t.say("clear")
+    # a third tile into the first half once both are done
+    check_dw(t, 3, lst, 0, row_first=5, row_last=7, strip_first=0, join=1, left=0, right=0,
+             frame_row=5, frame_col=0)
+    t.say("expect_no_error")
+
+
+def test_dw_two_error(t):
+    # SLVERR in the first tile's packets while the second tile is taken: both complete with the error flag,
+    # the reads drain, and a clean tile follows the flush.
+    t.say("dw", 1)
+    t.say("latency", 40, 120)
+    t.say("pe_stall", 20)
+    lst = dw_list(t, 64, 0.5, rows=10, width=24)
+    lst.place(t.mem, 0x300000, 0x2FF000)
+    dw_load(t, 1, lst, 0, row_first=0, row_last=5, strip_first=0, join=1, left=0, right=0,
+            frame_row=0, frame_col=0)
+    dw_load(t, 2, lst, 1, row_first=6, row_last=9, strip_first=0, join=1, left=0, right=0,
+            frame_row=6, frame_col=0)
+    start = lst.tiles[(0, 0, 4)][0]
+    t.say("slverr", start, start + 0xF)
+    t.say("wait")
+    t.say("expect_queued", 0)
+    t.say("expect_error", ERR_AXI_SLVERR, CHAN_EVT_RD, start)
+    t.say("expect_done", 1, "x", 1)
+    t.say("expect_done", 2, "x", 1)
+    t.say("expect_drained")
+    t.say("flush")
+    t.say("clear_errors")
+    t.say("clear")
+    check_dw(t, 3, lst, 1, row_first=6, row_last=9, strip_first=0, join=1, left=0, right=0,
+             frame_row=6, frame_col=0)
+    t.say("expect_no_error")
+
+
+def test_dw_two_overflow(t):
+    # The second of two tiles overflows a bank. The first completes whole, because the second one's writes
+    # start only after it, and the second stops the layer with the overflow.
+    t.say("dw", 1)
+    t.say("latency", 10, 60)
+    t.say("pe_stall", 10)
+    lst = dw_list(t, 32, 0.05, rows=12, width=128)
+    fill_bank(t, lst, 9, 1.0)
+    lst.place(t.mem, 0x400000, 0x3FF000)
+    first, first_counts = dw_load(t, 1, lst, 0, row_first=0, row_last=2, strip_first=0, join=1, left=0,
+                                  right=0, frame_row=0, frame_col=0)
+    second, second_counts = dw_load(t, 2, lst, 1, row_first=3, row_last=11, strip_first=0, join=1,
+                                    left=0, right=0, frame_row=3, frame_col=0)
+    assert max(first_counts) <= DW_BANK_LIMIT and second_counts[9] > DW_BANK_LIMIT
+    t.say("wait")
+    t.say("expect_error", ERR_IBUF_OVERFLOW, CHAN_NONE, 0)
+    t.say("expect_done", 1, len(first), 0)
+    t.say("expect_pe_events", 1, *first_counts)
+    t.say("expect_done", 2, "x", 1)
+    t.say("expect_drained")
+    t.say("flush")
+    t.say("clear")
+    check_dw(t, 3, lst, 1, row_first=0, row_last=3, strip_first=0, join=1, left=0, right=0,
+             frame_row=0, frame_col=0)
+    t.say("expect_no_error")
+
+
+def test_dw_two_reset(t):
+    # Reset with two tiles in flight, then two more back to back from the first cycle after it.
+    t.say("dw", 1)
+    t.say("latency", 60, 160)
+    t.say("pe_stall", 20)
+    lst = dw_list(t, 64, 0.5, rows=8, width=40)
+    lst.place(t.mem, 0x500000, 0x4FF000)
+    dw_load(t, 1, lst, 0, row_first=0, row_last=3, strip_first=0, join=1, left=0, right=0,
+            frame_row=0, frame_col=0)
+    dw_load(t, 2, lst, 1, row_first=4, row_last=7, strip_first=0, join=1, left=0, right=0,
+            frame_row=4, frame_col=0)
+    t.say("hold", 400)
+    t.say("reset", 3)
+    first, first_counts = dw_load(t, 3, lst, 1, row_first=1, row_last=4, strip_first=0, join=1, left=0,
+                                  right=0, frame_row=1, frame_col=3)
+    second, second_counts = dw_load(t, 4, lst, 0, row_first=5, row_last=7, strip_first=0, join=1, left=0,
+                                    right=0, frame_row=5, frame_col=0)
+    t.say("wait")
+    t.say("expect_done", 3, len(first), 0)
+    t.say("expect_done", 4, len(second), 0)
+    t.say("expect_pe_events", 3, *first_counts)
+    t.say("expect_pe_events", 4, *second_counts)
+    t.expect_file("pe", dw_words(first, 1) + dw_words(second, 0))
+    t.say("expect_no_error")
+
+
+def test_ahead(t):
+    # Four tiles of one strip back to back, each in its own buffer banks. A tile taken behind another
+    # reads the entries of the rows after its own, and the tiles after it take theirs from there, so no
+    # entry of the table is read twice.
+    t.say("latency", 60, 160)
+    lst = EventList(t.rng, width=28, strip_w=28, band=0, slices=1, slice_chans=64, rows=16, density=0.4,
+                    chan_major=False)
+    lst.place(t.mem, 0x100000, 0x0FF000)
+    t.say("clear_counters")
+    loads = []
+    for tag, first in ((1, 0), (2, 3), (3, 6), (4, 9)):
+        loads.append(t.eload(tag, lst, row_first=first, row_last=first + 2, strip_first=0, join=1, left=0,
+                             right=0, frame_row=first, frame_col=tag - 2, buf_bank=4 * tag, buf_log2=2))
+    t.say("wait")
+    t.say("expect_ptr_bytes", 16 * lst.rows)
+    for tag, (events, _) in enumerate(loads, start=1):
+        t.say("expect_done", tag, len(events), 0)
+    t.expect_file("evt", [word for _, words in loads for word in words])
+    t.say("clear")
+
+    # With no job in flight the entries read ahead are dropped: the table is rewritten, as by a later
+    # layer, so that rows 12 to 14 point to the storage tiles of another list, and the next tile loads those.
+    other = EventList(t.rng, width=28, strip_w=28, band=0, slices=1, slice_chans=64, rows=16, density=0.4,
+                      chan_major=False)
+    other.place(t.mem, 0x300000, 0x2FF000)
+    for row in range(12, 15):
+        index = 1 + row
+        entry = int.from_bytes(t.mem.read(other.table + 16 * index, 16), "little")
+        t.say("poke", lst.table + 16 * index, entry >> 64, entry & ((1 << 64) - 1))
+    t.eload(5, lst, row_first=12, row_last=14, strip_first=0, join=1, left=0, right=0, frame_row=12,
+            frame_col=0, buf_bank=0, buf_log2=2)
+    expected = other.load(12, 14, 0, 1, 0, 0, 12, 0)
+    t.say("wait")
+    t.say("expect_done", 5, len(expected), 0)
+    t.expect_file("evt", buffer_words(expected, 0, 2))
+    t.say("expect_no_error")
+
+
 TESTS = {
     "fetch_4k": test_fetch_4k,
     "outstanding": test_outstanding,
@@ -857,6 +1031,12 @@ TESTS = {
     "dw_overflow": test_dw_overflow,
     "dw_error": test_dw_error,
     "dw_rate": test_dw_rate,
+    "two_tiles": test_two_tiles,
+    "dw_two_tiles": test_dw_two_tiles,
+    "dw_two_error": test_dw_two_error,
+    "dw_two_overflow": test_dw_two_overflow,
+    "dw_two_reset": test_dw_two_reset,
+    "ahead": test_ahead,
 }
 
 

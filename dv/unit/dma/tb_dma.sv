@@ -771,6 +771,18 @@ module tb_dma
                    cycles, beats, mem.max_reads);
           if (cycles > v[0]) fail($sformatf("load took over %0d cycles", v[0]));
         end
+        "poke": begin
+          void'($fscanf(script, "%h %h", v[0], v[1]));
+          void'($fscanf(script, "%h", v[2]));
+          mem.lines[v[0] >> 4] = {v[1], v[2]};
+        end
+        "expect_ptr_bytes": begin
+          void'($fscanf(script, "%h", v[0]));
+          $display("pointer entry bytes read: %0d", mem.read_bytes[CHAN_PTR_RD]);
+          if (mem.read_bytes[CHAN_PTR_RD] > v[0])
+            fail($sformatf("%0d pointer entry bytes read, at most %0d expected",
+                           mem.read_bytes[CHAN_PTR_RD], v[0]));
+        end
         "expect_max_reads": begin
           void'($fscanf(script, "%h", v[0]));
           $display("most reads outstanding: %0d", mem.max_reads);

@@ -1,0 +1,150 @@
+// Assertions of the event loader: jobs in flight, completion order and the entries read ahead.
+module cmb_dma_eload_chk
+  import cmb_pkg::cmb_dma_done_t, cmb_pkg::JOB_ELOAD;
+#(
+    parameter int PE_BANKS = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // JOBS AND COMPLETIONS
+    input logic                               start,
+    input logic          [         3:0]       start_tag,
+    input logic                               depthwise,
+    input logic                               job_ready,
+    input logic                               busy,
+    input logic                               done_valid,
+    input logic                               done_ready,
+    input cmb_dma_done_t                      done,
+    input logic          [PE_BANKS-1:0][10:0] pe_events,
+
+    // POINTER READER
+    input logic ptr_start,
+    input logic ptr_busy,
+    input logic ptr_ar_valid,
+    input logic ahead_hit,     // with the job's plan: it takes its entries from those read ahead
+    input logic ahead_valid
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || clear);
+
+  // Tags and modes of the jobs taken and not yet completed, oldest first.
+  logic [1:0][3:0] tag_q;
+  logic [1:0]      dw_q;
+  logic [1:0]      open_q;
+  logic            done_take;
+
+  assign done_take = done_valid && done_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      tag_q  <= '0;
+      dw_q   <= '0;
+      open_q <= '0;
+    end else begin
+      if (done_take) begin
+        tag_q[0] <= tag_q[1];
+        dw_q[0]  <= dw_q[1];
+      end
+      if (start) begin
+        tag_q[1'(open_q-2'(done_take))] <= start_tag;
+        dw_q[1'(open_q-2'(done_take))]  <= depthwise;
+      end
+      open_q <= open_q + 2'(start) - 2'(done_take);
+    end
+  end
+
+  // JOBS IN FLIGHT
+  a_start_ready :
+  assert property (start |-> job_ready);
+
+  a_two_jobs :
+  assert property (open_q <= 2'd2);
+
+  a_busy_with_jobs :
+  assert property ((open_q != '0) |-> busy);
+
+  a_ptr_one_job :
+  assert property (ptr_start |-> !ptr_busy);
+
+  // COMPLETIONS
+  // Completions come in the order of the jobs, and a depthwise load reports as many events as
+  // its banks received.
+  a_done_open :
+  assert property (done_valid |-> (open_q != '0));
+
+  a_done_kind :
+  assert property (done_valid |-> (done.kind == JOB_ELOAD));
+
+  a_done_order :
+  assert property (done_valid |-> (done.tag == tag_q[0]));
+
+  a_done_held :
+  assert property (done_valid && !done_ready |=> done_valid && $stable({done, pe_events}));
+
+  logic [15:0] bank_sum;
+
+  always_comb begin
+    bank_sum = '0;
+    for (int b = 0; b < PE_BANKS; b++) begin
+      bank_sum = bank_sum + 16'(pe_events[b]);
+    end
+  end
+
+  a_bank_events :
+  assert property (done_valid && !done.error && dw_q[0] |-> (bank_sum == done.events));
+
+  a_no_bank_events :
+  assert property (done_valid && !dw_q[0] |-> (pe_events == '0));
+
+  // ENTRIES READ AHEAD
+  // A job served from the entries read ahead reads no entry, and with no job in flight nothing
+  // is kept, because the next one may belong to a layer whose table has been rewritten.
+  logic hit_job_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) hit_job_q <= 1'b0;
+    else if (ahead_hit) hit_job_q <= 1'b1;
+    else if (!ptr_busy) hit_job_q <= 1'b0;
+  end
+
+  a_hit_reads_nothing :
+  assert property (hit_job_q |-> !ptr_ar_valid);
+
+  a_nothing_kept_idle :
+  assert property ((open_q == '0) && !ptr_busy |=> !ahead_valid);
+
+  // Not for the simulator's own use: both points are seen in the loader's unit tests.
+  c_two_open :
+  cover property (open_q == 2'd2);
+
+  c_hit :
+  cover property (ahead_hit);
+
+endmodule
+
+bind cmb_dma_eload cmb_dma_eload_chk #(
+    .PE_BANKS(PE_BANKS)
+) u_cmb_dma_eload_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (clear),
+    .start       (start),
+    .start_tag   (job.tag),
+    .depthwise   (depthwise),
+    .job_ready   (job_ready),
+    .busy        (busy),
+    .done_valid  (done_valid),
+    .done_ready  (done_ready),
+    .done        (done),
+    .pe_events   (pe_events),
+    .ptr_start   (ptr_start),
+    .ptr_busy    (ptr_busy),
+    .ptr_ar_valid(ptr_ar_valid),
+    .ahead_hit   ((u_ptr.state_q == u_ptr.S_AHEAD) && u_ptr.hit),
+    .ahead_valid (u_ptr.ahead_valid_q)
+);
