@@ -46,6 +46,7 @@ module cmb_dma
   logic                                     fetch_busy;
   logic                                     wload_busy;
   logic                                     eload_busy;
+  logic                                     eload_job_ready;
   logic                                     dload_start;
   logic                                     dload_busy;
   logic                                     dstore_start;
@@ -59,6 +60,10 @@ module cmb_dma
   logic          [  NUM_CH-1:0]             beat_valid;
   logic          [  NUM_CH-1:0]             beat_ready;
   logic          [  AXI_DW-1:0]             beat_data;
+  logic                                     beat_error;
+  logic          [  NUM_CH-1:0]             rd_deferred;
+  logic                                     fetch_deferred;
+  logic                                     wload_deferred;
   logic                                     rd_error;
   cmb_err_e                                 rd_error_cause;
   cmb_chan_e                                rd_error_chan;
@@ -105,7 +110,7 @@ module cmb_dma
     case (job.kind)
       JOB_FETCH:  job_taken = !fetch_busy;
       JOB_WLOAD:  job_taken = !wload_busy;
-      JOB_ELOAD:  job_taken = !eload_busy;
+      JOB_ELOAD:  job_taken = eload_job_ready;
       JOB_ESTORE: job_taken = store_job_ready && !dstore_busy;
       JOB_DLOAD:  job_taken = !dload_busy;
       JOB_DSTORE: job_taken = !dstore_busy && store_idle;
@@ -123,7 +128,13 @@ module cmb_dma
   assign store_job_valid = ctl.job_valid && (job.kind == JOB_ESTORE) && !halt && !flush && !dstore_busy;
 
   // READ ARBITER
+  // Only read-ahead jobs of the fetch and weight engines are deferred.
   assign rd_stop = halt || eload_error || dload_error || store_error || dstore_error;
+  always_comb begin
+    rd_deferred         = '0;
+    rd_deferred[CH_CMD] = fetch_deferred;
+    rd_deferred[CH_WGT] = wload_deferred;
+  end
 
   cmb_dma_rd #(
       .NUM_CH(NUM_CH)
@@ -132,6 +143,7 @@ module cmb_dma
       .rst_n      (rst_n),
       .clear      (flush),
       .stop       (rd_stop),
+      .deferred   (rd_deferred),
       .req_valid  (req_valid),
       .req_ready  (req_ready),
       .req_addr   (req_addr),
@@ -139,6 +151,7 @@ module cmb_dma
       .beat_valid (beat_valid),
       .beat_ready (beat_ready),
       .beat_data  (beat_data),
+      .beat_error (beat_error),
       .arid       (axi.arid),
       .araddr     (axi.araddr),
       .arlen      (axi.arlen),
@@ -196,6 +209,7 @@ module cmb_dma
       .start      (fetch_start),
       .job        (job),
       .busy       (fetch_busy),
+      .deferred   (fetch_deferred),
       .done_valid (done_req[0]),
       .done_ready (done_grant[0]),
       .done       (done_src[0]),
@@ -206,6 +220,10 @@ module cmb_dma
       .beat_valid (beat_valid[CH_CMD]),
       .beat_ready (beat_ready[CH_CMD]),
       .beat_data  (beat_data),
+      .beat_error (beat_error),
+      .beat_cause (rd_error_cause),
+      .beat_chan  (rd_error_chan),
+      .beat_addr  (rd_error_addr),
       .fetch_valid(ctl.fetch_valid),
       .fetch_data (ctl.fetch_data),
       .fetch_last (ctl.fetch_last)
@@ -222,6 +240,7 @@ module cmb_dma
       .start      (wload_start),
       .job        (job),
       .busy       (wload_busy),
+      .deferred   (wload_deferred),
       .done_valid (done_req[1]),
       .done_ready (done_grant[1]),
       .done       (done_src[1]),
@@ -232,6 +251,10 @@ module cmb_dma
       .beat_valid (beat_valid[CH_WGT]),
       .beat_ready (beat_ready[CH_WGT]),
       .beat_data  (beat_data),
+      .beat_error (beat_error),
+      .beat_cause (rd_error_cause),
+      .beat_chan  (rd_error_chan),
+      .beat_addr  (rd_error_addr),
       .wgt_valid  (wgt_wr.valid),
       .wgt_ready  (wgt_wr.ready),
       .wgt_pe_mask(wgt_wr.pe_mask),
@@ -254,6 +277,7 @@ module cmb_dma
       .depthwise     (!merge.active && (desc.ctrl.mode == MODE_DW)),
       .start         (eload_start),
       .job           (job),
+      .job_ready     (eload_job_ready),
       .busy          (eload_busy),
       .done_valid    (done_req[2]),
       .done_ready    (done_grant[2]),

@@ -11,6 +11,9 @@ module cmb_dma_rd
     input logic clear,  // flush
     input logic stop,   // an error elsewhere: issue nothing more
 
+    // Channels whose job keeps its AXI errors to itself
+    input logic [NUM_CH-1:0] deferred,
+
     // BURST REQUESTS
     input  logic [NUM_CH-1:0]             req_valid,
     output logic [NUM_CH-1:0]             req_ready,
@@ -21,6 +24,7 @@ module cmb_dma_rd
     output logic [NUM_CH-1:0] beat_valid,
     input  logic [NUM_CH-1:0] beat_ready,
     output logic [AXI_DW-1:0] beat_data,
+    output logic              beat_error,  // the beat offered carries SLVERR or DECERR
 
     // AXI READ
     output logic [AXI_IDW-1:0] arid,
@@ -36,7 +40,7 @@ module cmb_dma_rd
     output logic               rready,
 
     // ERROR
-    output logic                   error,        // a failing beat, one cycle
+    output logic                   error,        // a failing beat of a channel not deferred
     output cmb_err_e               error_cause,
     output cmb_chan_e              error_chan,
     output logic      [AXI_AW-1:0] error_addr,
@@ -77,6 +81,8 @@ module cmb_dma_rd
   rbeat_t                                   skid_in;
   rbeat_t                                   head;
   logic                                     head_known;  // the head's ID belongs to a channel
+  logic                                     head_failed;  // SLVERR or DECERR
+  logic                                     head_deferred;
   logic                                     head_error;
   logic                                     head_done;  // last beat of a burst leaves
   logic   [         NUM_CH-1:0]             slot_fifo_push;
@@ -257,9 +263,20 @@ module cmb_dma_rd
   // verilator lint_on PINCONNECTEMPTY
 
   // BEAT ROUTING
-  // After an error every beat is taken and dropped, so the bursts in flight drain.
-  assign head_known = (head.id < AXI_IDW'(NUM_CH));
-  assign head_error = skid_valid && head.resp[1];
+  // After an error every beat is taken and dropped, so the bursts in flight drain. A failing
+  // beat of a deferred channel goes to its engine like any other, marked with beat_error.
+  assign head_known  = (head.id < AXI_IDW'(NUM_CH));
+  assign head_failed = skid_valid && head.resp[1];
+  assign head_error  = head_failed && !head_deferred;
+
+  always_comb begin
+    head_deferred = 1'b0;
+    for (int c = 0; c < NUM_CH; c++) begin
+      if (head.id == AXI_IDW'(c)) begin
+        head_deferred = deferred[c];
+      end
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
@@ -270,8 +287,11 @@ module cmb_dma_rd
   assign skid_pop = skid_valid && (stop || head_error || !head_known || |(beat_valid & beat_ready));
   assign head_done = skid_pop && head.last;
   assign beat_data = head.data;
+  assign beat_error = head_failed;
 
   // ERROR REPORT
+  // The cause, channel and address follow the head beat, so an engine that takes a failing
+  // beat of a deferred job reads them with it.
   assign error = head_error && !stop;
   assign error_cause = head.resp[0] ? ERR_AXI_DECERR : ERR_AXI_SLVERR;
   assign error_chan = cmb_chan_e'(head.id);

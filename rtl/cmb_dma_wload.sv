@@ -1,7 +1,7 @@
 // Weight and parameter load: 16-byte beats to 36-byte words, multicast to the PE weight banks.
 module cmb_dma_wload
   import cmb_pkg::AXI_AW, cmb_pkg::AXI_DW, cmb_pkg::WGT_AW, cmb_pkg::WGT_WORD_W;
-  import cmb_pkg::cmb_dma_job_t, cmb_pkg::cmb_dma_done_t;
+  import cmb_pkg::cmb_dma_job_t, cmb_pkg::cmb_dma_done_t, cmb_pkg::cmb_err_e, cmb_pkg::cmb_chan_e;
 #(
     parameter int NUM_PE = cmb_pkg::NUM_PE
 ) (
@@ -14,18 +14,23 @@ module cmb_dma_wload
     input  logic          start,
     input  cmb_dma_job_t  job,
     output logic          busy,
+    output logic          deferred,    // the running job keeps its AXI errors to its done
     output logic          done_valid,
     input  logic          done_ready,
     output cmb_dma_done_t done,
 
     // READS
-    output logic              ar_valid,
-    input  logic              ar_ready,
-    output logic [AXI_AW-1:0] ar_addr,
-    output logic [       7:0] ar_len,
-    input  logic              beat_valid,
-    output logic              beat_ready,
-    input  logic [AXI_DW-1:0] beat_data,
+    output logic                   ar_valid,
+    input  logic                   ar_ready,
+    output logic      [AXI_AW-1:0] ar_addr,
+    output logic      [       7:0] ar_len,
+    input  logic                   beat_valid,
+    output logic                   beat_ready,
+    input  logic      [AXI_DW-1:0] beat_data,
+    input  logic                   beat_error,
+    input  cmb_err_e               beat_cause,
+    input  cmb_chan_e              beat_chan,
+    input  logic      [AXI_AW-1:0] beat_addr,   // start of the beat's burst
 
     // WEIGHT BANKS
     output logic                  wgt_valid,
@@ -63,6 +68,9 @@ module cmb_dma_wload
   cmb_dma_job_t                  job_q;  // the engine reads its own fields only
   // verilator lint_on UNUSEDSIGNAL
   logic                          failed_q;
+  cmb_err_e                      err_cause_q;  // first failing burst of a deferred job
+  cmb_chan_e                     err_chan_q;
+  logic         [    AXI_AW-1:0] err_addr_q;
   logic         [IMAGE_PE_W-1:0] image_pes;
   logic         [   WORDS_W-1:0] total_words_q;
   logic         [   BEATS_W-1:0] total_beats_q;
@@ -206,22 +214,37 @@ module cmb_dma_wload
   end
 
   // JOB STATE
+  // A deferred job that meets an error still issues its remaining bursts and takes every beat,
+  // and its words are written as they come. The layer they belong to is reported as failed
+  // before it runs, so they are never read.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       state_q       <= S_IDLE;
       job_q         <= '0;
       failed_q      <= 1'b0;
+      err_cause_q   <= ERR_NONE;
+      err_chan_q    <= CHAN_NONE;
+      err_addr_q    <= '0;
       run_sent_q    <= 1'b0;
       total_words_q <= '0;
       total_beats_q <= '0;
     end else begin
+      if (beat_taken && beat_error && (err_cause_q == ERR_NONE)) begin
+        err_cause_q <= beat_cause;
+        err_chan_q  <= beat_chan;
+        err_addr_q  <= beat_addr;
+      end
+
       case (state_q)
         S_IDLE: begin
           if (start) begin
-            state_q    <= S_WORDS;
-            job_q      <= job;
-            failed_q   <= 1'b0;
-            run_sent_q <= 1'b0;
+            state_q     <= S_WORDS;
+            job_q       <= job;
+            failed_q    <= 1'b0;
+            err_cause_q <= ERR_NONE;
+            err_chan_q  <= CHAN_NONE;
+            err_addr_q  <= '0;
+            run_sent_q  <= 1'b0;
           end
         end
         S_WORDS: begin
@@ -254,15 +277,16 @@ module cmb_dma_wload
   end
 
   assign busy = (state_q != S_IDLE);
+  assign deferred = busy && job_q.deferred;
   assign done_valid = (state_q == S_DONE);
   assign done = '{
           kind: JOB_WLOAD,
           tag: job_q.tag,
           events: '0,
-          error: failed_q,
-          err_cause: ERR_NONE,
-          err_chan: CHAN_NONE,
-          err_addr: '0
+          error: failed_q || (err_cause_q != ERR_NONE),
+          err_cause: err_cause_q,
+          err_chan: err_chan_q,
+          err_addr: err_addr_q
       };
 
 endmodule

@@ -1,7 +1,8 @@
 // Assertions of the DMA: AXI manager rules, handshakes and error behaviour.
 module cmb_dma_chk
   import cmb_pkg::AXI_IDW, cmb_pkg::AXI_AW, cmb_pkg::EVT_BANK_W, cmb_pkg::EVT_AW, cmb_pkg::EVT_WORD_W;
-  import cmb_pkg::WGT_AW, cmb_pkg::WGT_WORD_W, cmb_pkg::cmb_dma_job_t, cmb_pkg::cmb_err_e;
+  import cmb_pkg::WGT_AW, cmb_pkg::WGT_WORD_W, cmb_pkg::cmb_dma_job_t, cmb_pkg::cmb_dma_done_t;
+  import cmb_pkg::cmb_err_e;
   import cmb_pkg::cmb_chan_e, cmb_pkg::AXI_DW, cmb_pkg::AXI_STRBW;
 #(
     parameter int NUM_PE = 16,
@@ -42,12 +43,16 @@ module cmb_dma_chk
     input logic [AXI_DW-1:0] dense_data,
 
     // JOBS AND COMPLETIONS
-    input logic         job_valid,
-    input logic         job_ready,
-    input cmb_dma_job_t job,
-    input logic         done_valid,
-    input logic         fetch_valid,
-    input logic         fetch_last,
+    input logic          job_valid,
+    input logic          job_ready,
+    input cmb_dma_job_t  job,
+    input logic          done_valid,
+    // The checks read the error fields of a done only.
+    // verilator lint_off UNUSEDSIGNAL
+    input cmb_dma_done_t done,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic          fetch_valid,
+    input logic          fetch_last,
 
     // ERRORS
     input logic                   error_q,      // first error taken, not yet flushed
@@ -140,6 +145,14 @@ module cmb_dma_chk
 
   a_error_cause :
   assert property (error |-> (error_cause != ERR_NONE));
+
+  // Only the fetch and weight engines run deferred jobs, and a failing one names an AXI error
+  // and the aligned start of its burst.
+  a_deferred_error :
+  assert property (done_valid && (done.err_cause != ERR_NONE)
+                   |-> done.error && (done.err_cause inside {ERR_AXI_SLVERR, ERR_AXI_DECERR})
+                       && (done.err_chan inside {CHAN_CMD, CHAN_WEIGHT})
+                       && (done.err_addr[3:0] == '0));
 
   a_idle_quiet :
   assert property (idle |-> (outstanding == '0) && !done_valid);
@@ -277,6 +290,7 @@ bind cmb_dma cmb_dma_chk #(
     .job_ready  (ctl.job_ready),
     .job        (ctl.job),
     .done_valid (ctl.done_valid),
+    .done       (ctl.done),
     .fetch_valid(ctl.fetch_valid),
     .fetch_last (ctl.fetch_last),
     .error_q    (error_q),
