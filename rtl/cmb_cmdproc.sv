@@ -1,4 +1,4 @@
-// Command processor: registers, command ring, descriptor checks, layer sequencing, merge hook.
+// Command processor: registers, ring, read-ahead, descriptor checks, layer sequencing, merge hook.
 module cmb_cmdproc
   import cmb_pkg::cmb_desc_t, cmb_pkg::cmb_geom_t;
 #(
@@ -23,6 +23,7 @@ module cmb_cmdproc
 
   localparam logic [7:0] CMD_BEATS = 8'd1;
   localparam logic [7:0] LAYER_BEATS = 8'(DESC_BEATS);
+  localparam int AHEAD_TAG_BIT = 3;  // set in the tags of read-ahead jobs only
 
   typedef enum logic [3:0] {
     CP_IDLE,
@@ -35,6 +36,8 @@ module cmb_cmdproc
     CP_RUN,
     CP_MERGE,
     CP_COMPLETE,
+    CP_NEXT,
+    CP_START,
     CP_DRAIN,
     CP_HALTED
   } ring_state_e;
@@ -46,6 +49,7 @@ module cmb_cmdproc
   logic         [AXI_AW-1:0] ring_base;
   logic         [      15:0] ring_head;
   logic         [      15:0] ring_tail;
+  logic         [      15:0] ring_next;
   logic                      abort_req;
   logic                      clear_req;
   logic                      busy;
@@ -73,6 +77,7 @@ module cmb_cmdproc
   // The flags and the words past the address are not read.
   // verilator lint_off UNUSEDSIGNAL
   cmb_command_t              cmd_q;
+  cmb_command_t              next_cmd;  // command of the slot after the tail
   // verilator lint_on UNUSEDSIGNAL
 
   cmb_cmdproc_regs u_regs (
@@ -83,6 +88,7 @@ module cmb_cmdproc
       .ring_base       (ring_base),
       .ring_head       (ring_head),
       .ring_tail       (ring_tail),
+      .ring_next       (ring_next),
       .abort_req       (abort_req),
       .clear_req       (clear_req),
       .irq             (irq),
@@ -111,21 +117,53 @@ module cmb_cmdproc
       .cnt_layers      (cnt_layers)
   );
 
+  // DMA DONES AND BEATS
+  // Read-ahead jobs carry the tag bit, so their dones never reach the sequencers, which match
+  // dones by kind. Fetched beats belong to whichever fetch job the port took last.
+  logic         own_done_valid;
+  logic         ahead_done;
+  logic         fetch_ahead_q;
+  logic         own_fetch_valid;
+  logic         ahead_beat;
+  logic         ahead_job_valid;
+  cmb_dma_job_t ahead_job;
+  logic         ahead_idle;
+  logic         ahead_ready;
+  logic         ahead_slot_fetched;
+  logic         ahead_slot_taken;
+  logic         ahead_loaded;
+
+  assign own_done_valid  = dma.done_valid && !dma.done.tag[AHEAD_TAG_BIT];
+  assign ahead_done      = dma.done_valid && dma.done.tag[AHEAD_TAG_BIT];
+  assign own_fetch_valid = dma.fetch_valid && !fetch_ahead_q;
+  assign ahead_beat      = dma.fetch_valid && fetch_ahead_q;
+
   // DESCRIPTOR CHECK
+  // The check takes the next descriptor while a layer runs, so the running layer's geometry is
+  // kept in its own register.
   logic      check_start;
   logic      check_done;
   cmb_err_e  check_err;
+  cmb_desc_t check_desc;
+  cmb_geom_t check_geom;
   cmb_desc_t desc_q;
+  cmb_desc_t next_desc;
+  cmb_geom_t geom_q;
+  cmb_geom_t next_geom;
+  logic      ahead_check;
+  logic      ahead_check_start;
+
+  assign check_desc = ahead_check ? next_desc : desc_q;
 
   cmb_cmdproc_check u_check (
       .clk  (clk),
       .rst_n(rst_n),
       .flush(flush),
-      .start(check_start),
-      .desc (desc_q),
+      .start(check_start || ahead_check_start),
+      .desc (check_desc),
       .done (check_done),
       .err  (check_err),
-      .geom (geom)
+      .geom (check_geom)
   );
 
   // SEQUENCER
@@ -134,8 +172,11 @@ module cmb_cmdproc
   logic         seq_finish;
   logic         seq_layer_done;
   logic         seq_fire_error;
+  logic         seq_weights_in;
   logic         seq_job_valid;
   cmb_dma_job_t seq_job;
+  logic         own_job_ready;
+  logic         preloaded_q;
 
   cmb_cmdproc_seq #(
       .NUM_PE(NUM_PE)
@@ -144,16 +185,18 @@ module cmb_cmdproc
       .rst_n         (rst_n),
       .flush         (flush),
       .desc          (desc_q),
-      .geom          (geom),
+      .geom          (geom_q),
       .start         (seq_start),
+      .preloaded     (preloaded_q),
       .stop          (seq_stop),
       .finish        (seq_finish),
       .layer_done    (seq_layer_done),
       .fire_error    (seq_fire_error),
+      .weights_in    (seq_weights_in),
       .job_valid     (seq_job_valid),
-      .job_ready     (dma.job_ready),
+      .job_ready     (own_job_ready),
       .job           (seq_job),
-      .done_valid    (dma.done_valid),
+      .done_valid    (own_done_valid),
       .done          (dma.done),
       .done_pe_events(done_pe_events),
       .tile          (tile),
@@ -184,11 +227,11 @@ module cmb_cmdproc
       .error            (merge_error),
       .error_code       (merge_error_code),
       .job_valid        (merge_job_valid),
-      .job_ready        (dma.job_ready),
+      .job_ready        (own_job_ready),
       .job              (merge_job),
-      .done_valid       (dma.done_valid),
+      .done_valid       (own_done_valid),
       .dma_done         (dma.done),
-      .fetch_valid      (dma.fetch_valid),
+      .fetch_valid      (own_fetch_valid),
       .fetch_data       (dma.fetch_data),
       .fetch_last       (dma.fetch_last),
       .merge            (merge),
@@ -199,13 +242,22 @@ module cmb_cmdproc
   );
 
   // COUNTERS
+  // A command read ahead starts in the cycle after the one before it completed, or when its
+  // slot fetch is taken, if that comes later.
   logic fetch_taken;
   logic layer_complete;
+  logic count_start;
+  logic next_first_q;  // first cycle after a completion
+  logic ahead_taken;
+
+  assign count_start   = (fetch_taken && (state_q == CP_CMD))
+                         || ((state_q == CP_NEXT)
+                             && ((next_first_q && ahead_slot_fetched) || ahead_slot_taken));
 
   cmb_cmdproc_count u_count (
       .clk               (clk),
       .rst_n             (rst_n),
-      .start             (fetch_taken && (state_q == CP_CMD)),
+      .start             (count_start),
       .stop              (seq_finish || merge_done),
       .latch             (layer_complete),
       .stat_events       (tile.stat_events),
@@ -230,24 +282,34 @@ module cmb_cmdproc
   );
 
   // ERRORS
-  logic     active;
-  logic     error_now;
-  logic     error_dma;
-  cmb_err_e error_code;
-  logic     err_pending_q;
-  logic     err_dma_q;
-  cmb_err_e err_code_q;
-  logic     bad_opcode;
+  logic                   active;
+  logic                   error_now;
+  logic                   error_dma;
+  cmb_err_e               error_code;
+  cmb_chan_e              error_chan;
+  logic      [AXI_AW-1:0] error_addr;
+  logic                   err_pending_q;
+  logic                   err_dma_q;
+  cmb_err_e               err_code_q;
+  cmb_chan_e              err_chan_q;
+  logic      [AXI_AW-1:0] err_addr_q;
+  logic                   bad_opcode;
+  logic                   adopt;
+  cmb_err_e               ahead_err;  // error held for the next command
+  cmb_chan_e              ahead_chan;
+  logic      [AXI_AW-1:0] ahead_addr;
 
   assign active = (state_q != CP_IDLE) && (state_q != CP_DRAIN) && (state_q != CP_HALTED);
   assign bad_opcode = (state_q == CP_DECODE) && !((cmd_q.opcode == OP_LAYER)
                                                  || (cmd_q.opcode == OP_MERGE)
                                                  || (cmd_q.opcode == OP_BARRIER)
                                                  || (cmd_q.opcode == OP_INTERRUPT));
-  assign error_dma = dma.error || (dma.done_valid && dma.done.error);
+  assign error_dma = dma.error || (own_done_valid && dma.done.error);
 
   always_comb begin
     error_code = ERR_NONE;
+    error_chan = CHAN_NONE;
+    error_addr = '0;
     if (bad_opcode) begin
       error_code = ERR_BAD_OPCODE;
     end else if ((state_q == CP_CHECK) && check_done && (check_err != ERR_NONE)) begin
@@ -256,6 +318,10 @@ module cmb_cmdproc
       error_code = ERR_PARAM;
     end else if ((state_q == CP_MERGE) && merge_error) begin
       error_code = merge_error_code;
+    end else if (adopt && (ahead_err != ERR_NONE)) begin
+      error_code = ahead_err;
+      error_chan = ahead_chan;
+      error_addr = ahead_addr;
     end
   end
 
@@ -270,8 +336,8 @@ module cmb_cmdproc
 
   assign slot_addr = ring_base + {20'd0, ring_tail, 4'd0};
   assign desc_addr = {cmd_q.addr_hi[7:0], cmd_q.addr_lo};
-  assign fetch_taken = fetch_valid_q && dma.job_ready;
-  assign fetch_done  = dma.done_valid && (dma.done.kind == JOB_FETCH)
+  assign fetch_taken = fetch_valid_q && own_job_ready;
+  assign fetch_done  = own_done_valid && (dma.done.kind == JOB_FETCH)
                        && (dma.done.tag == fetch_job_q.tag);
 
   always_ff @(posedge clk) begin
@@ -280,30 +346,35 @@ module cmb_cmdproc
       fetch_job_q   <= '0;
     end else begin
       if (fetch_taken) fetch_valid_q <= 1'b0;
-      if ((state_q == CP_IDLE) && enable && (ring_head != ring_tail) && !abort_req) begin
+      if ((state_q == CP_IDLE) && enable && (ring_head != ring_tail) && !abort_req
+          && ahead_idle) begin
         fetch_valid_q     <= 1'b1;
         fetch_job_q       <= '0;
         fetch_job_q.kind  <= JOB_FETCH;
-        fetch_job_q.tag   <= fetch_job_q.tag + 4'd1;
+        fetch_job_q.tag   <= {1'b0, fetch_job_q.tag[2:0] + 3'd1};
         fetch_job_q.addr  <= slot_addr;
         fetch_job_q.beats <= CMD_BEATS;
       end else if ((state_q == CP_DECODE) && !error_now && !abort_req
                    && (cmd_q.opcode == OP_LAYER)) begin
         fetch_valid_q     <= 1'b1;
-        fetch_job_q.tag   <= fetch_job_q.tag + 4'd1;
+        fetch_job_q.tag   <= {1'b0, fetch_job_q.tag[2:0] + 3'd1};
         fetch_job_q.addr  <= desc_addr;
         fetch_job_q.beats <= LAYER_BEATS;
       end
     end
   end
 
-  // Fetched beats, the command word first, then the descriptor
+  // Fetched beats, the command word first, then the descriptor. An adopted command brings
+  // its own.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cmd_q  <= '0;
       desc_q <= '0;
       beat_q <= '0;
-    end else if (dma.fetch_valid) begin
+    end else if (adopt) begin
+      cmd_q <= next_cmd;
+      if ((next_cmd.opcode == OP_LAYER) && (ahead_err == ERR_NONE)) desc_q <= next_desc;
+    end else if (own_fetch_valid) begin
       if (state_q == CP_CMD_WAIT) begin
         cmd_q <= cmb_command_t'(dma.fetch_data);
       end else if (state_q == CP_DESC_WAIT) begin
@@ -315,14 +386,103 @@ module cmb_cmdproc
     end
   end
 
-  // DMA JOB PORT
-  // One command runs at a time, so the fetch and the two sequencers never offer a job together.
-  assign dma.job_valid = fetch_valid_q || seq_job_valid || merge_job_valid;
-  always_comb begin
-    if (fetch_valid_q) dma.job = fetch_job_q;
-    else if (merge_job_valid) dma.job = merge_job;
-    else dma.job = seq_job;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      geom_q <= '0;
+    end else if ((state_q == CP_CHECK) && check_done) begin
+      geom_q <= check_geom;
+    end else if (adopt && (next_cmd.opcode == OP_LAYER) && (ahead_err == ERR_NONE)) begin
+      geom_q <= next_geom;
+    end
   end
+
+  // READ-AHEAD
+  cmb_cmdproc_ahead #(
+      .NUM_PE(NUM_PE)
+  ) u_ahead (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .enable      (enable),
+      .stop        (abort_req || aborting_q || (state_q == CP_DRAIN)),
+      .layer_in    ((state_q == CP_RUN) && seq_weights_in),
+      .ring_base   (ring_base),
+      .ring_next   (ring_next),
+      .ring_head   (ring_head),
+      .desc        (desc_q),
+      .job_valid   (ahead_job_valid),
+      .job_taken   (ahead_taken),
+      .job         (ahead_job),
+      .done_valid  (ahead_done),
+      .done        (dma.done),
+      .beat_valid  (ahead_beat),
+      .beat_data   (dma.fetch_data),
+      .check_select(ahead_check),
+      .check_start (ahead_check_start),
+      .check_done  (check_done),
+      .check_err   (check_err),
+      .check_geom  (check_geom),
+      .adopt       (adopt),
+      .idle        (ahead_idle),
+      .ready       (ahead_ready),
+      .slot_fetched(ahead_slot_fetched),
+      .slot_taken  (ahead_slot_taken),
+      .next_cmd    (next_cmd),
+      .next_desc   (next_desc),
+      .next_geom   (next_geom),
+      .loaded      (ahead_loaded),
+      .err         (ahead_err),
+      .err_chan    (ahead_chan),
+      .err_addr    (ahead_addr)
+  );
+
+  // DMA JOB PORT
+  // The command fetch and the two sequencers never offer a job together. The read-ahead
+  // shares the port with the layer sequencer: a job offered and not taken keeps the port, and
+  // otherwise the two take turns.
+  logic         own_valid;
+  cmb_dma_job_t own_job;
+  logic         grant_ahead;
+  logic         held_q;
+  logic         held_ahead_q;
+  logic         prefer_ahead_q;
+  logic         port_taken;
+
+  assign own_valid = fetch_valid_q || seq_job_valid || merge_job_valid;
+
+  always_comb begin
+    if (fetch_valid_q) own_job = fetch_job_q;
+    else if (merge_job_valid) own_job = merge_job;
+    else own_job = seq_job;
+    own_job.tag[AHEAD_TAG_BIT] = 1'b0;
+  end
+
+  always_comb begin
+    if (held_q) grant_ahead = held_ahead_q;
+    else if (ahead_job_valid && own_valid) grant_ahead = prefer_ahead_q;
+    else grant_ahead = ahead_job_valid;
+  end
+
+  assign dma.job_valid = grant_ahead ? ahead_job_valid : own_valid;
+  assign dma.job       = grant_ahead ? ahead_job : own_job;
+  assign port_taken    = dma.job_valid && dma.job_ready;
+  assign ahead_taken   = grant_ahead && port_taken;
+  assign own_job_ready = !grant_ahead && dma.job_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      held_q         <= 1'b0;
+      held_ahead_q   <= 1'b0;
+      prefer_ahead_q <= 1'b0;
+      fetch_ahead_q  <= 1'b0;
+    end else begin
+      held_q       <= dma.job_valid && !dma.job_ready;
+      held_ahead_q <= grant_ahead;
+      if (port_taken) prefer_ahead_q <= !grant_ahead;
+      if (port_taken && (dma.job.kind == JOB_FETCH)) fetch_ahead_q <= grant_ahead;
+    end
+  end
+
   // Every unit stops issuing while an error or abort drains, so that the DMA can reach idle.
   assign dma.stop = seq_stop;
 
@@ -330,13 +490,16 @@ module cmb_cmdproc
   logic flush_q;
 
   // BUSY also covers the idle cycle between two commands, so that it never drops while the
-  // ring still holds work for an enabled block.
+  // ring still holds work for an enabled block, and a read-ahead still running after ENABLE
+  // was cleared.
   assign busy           = ((state_q != CP_IDLE) && (state_q != CP_HALTED))
                           || ((state_q == CP_IDLE) && enable && (ring_head != ring_tail))
-                          || !dma.idle;
+                          || !ahead_idle || !dma.idle;
   assign halted = (state_q == CP_HALTED);
   assign check_start = (state_q == CP_DESC_WAIT) && fetch_done && !error_now;
-  assign seq_start = (state_q == CP_CHECK) && check_done && !error_now && !abort_req;
+  assign adopt = (state_q == CP_NEXT) && ahead_ready;
+  assign seq_start      = (((state_q == CP_CHECK) && check_done) || (state_q == CP_START))
+                          && !error_now && !abort_req;
   assign seq_stop = (state_q == CP_DRAIN);
   assign merge_start    = (state_q == CP_DECODE) && (cmd_q.opcode == OP_MERGE) && !error_now
                           && !abort_req;
@@ -348,18 +511,27 @@ module cmb_cmdproc
       state_q       <= CP_IDLE;
       aborting_q    <= 1'b0;
       flush_q       <= 1'b0;
+      next_first_q  <= 1'b0;
+      preloaded_q   <= 1'b0;
       err_pending_q <= 1'b0;
       err_dma_q     <= 1'b0;
       err_code_q    <= ERR_NONE;
+      err_chan_q    <= CHAN_NONE;
+      err_addr_q    <= '0;
     end else begin
-      flush_q <= 1'b0;
+      flush_q      <= 1'b0;
+      next_first_q <= (state_q == CP_COMPLETE);
       if (abort_req) aborting_q <= 1'b1;
+      if (adopt) preloaded_q <= ahead_loaded;
+      else if (state_q != CP_START) preloaded_q <= 1'b0;
 
       // first error of the command
       if (error_now && !err_pending_q) begin
         err_pending_q <= 1'b1;
         err_dma_q     <= error_dma;
         err_code_q    <= error_code;
+        err_chan_q    <= error_chan;
+        err_addr_q    <= error_addr;
       end
 
       if ((abort_req || error_now) && (state_q != CP_DRAIN)) begin
@@ -367,7 +539,9 @@ module cmb_cmdproc
       end else begin
         unique case (state_q)
           CP_IDLE: begin
-            if (enable && (ring_head != ring_tail)) state_q <= CP_CMD;
+            if (enable && (ring_head != ring_tail) && ahead_idle) begin
+              state_q <= CP_CMD;
+            end
           end
           CP_CMD: if (fetch_taken) state_q <= CP_CMD_WAIT;
           CP_CMD_WAIT: if (fetch_done) state_q <= CP_DECODE;
@@ -381,7 +555,18 @@ module cmb_cmdproc
           CP_CHECK: if (check_done) state_q <= CP_RUN;
           CP_RUN: if (seq_layer_done) state_q <= CP_COMPLETE;
           CP_MERGE: if (merge_done) state_q <= CP_COMPLETE;
-          CP_COMPLETE: state_q <= CP_IDLE;
+          CP_COMPLETE: state_q <= CP_NEXT;
+
+          // The next command takes over what was read ahead for it once the read-ahead has
+          // settled. A checked LAYER starts at once, and any other command is decoded.
+          CP_NEXT: begin
+            if (ahead_idle) begin
+              state_q <= CP_IDLE;
+            end else if (adopt) begin
+              state_q <= (next_cmd.opcode == OP_LAYER) ? CP_START : CP_DECODE;
+            end
+          end
+          CP_START: state_q <= CP_RUN;
 
           // Nothing new is offered here, so the DMA stays idle into the flush cycle. A job
           // offered just before the stop can never be taken, so the flush drops it.
@@ -418,11 +603,12 @@ module cmb_cmdproc
   assign err_cause = {
     ring_tail,
     4'd0,
-    err_dma_q ? dma.error_chan : CHAN_NONE,
+    err_dma_q ? dma.error_chan : err_chan_q,
     err_dma_q ? dma.error_cause : err_code_q
   };
-  assign err_addr = err_dma_q ? dma.error_addr : '0;
+  assign err_addr = err_dma_q ? dma.error_addr : err_addr_q;
 
   assign desc = desc_q;
+  assign geom = geom_q;
 
 endmodule

@@ -2,7 +2,7 @@
 module cmb_cmdproc_count (
     input  logic        clk,
     input  logic        rst_n,
-    input  logic        start,               // command fetch accepted
+    input  logic        start,               // command fetch accepted, or a read-ahead command taken over
     input  logic        stop,                // layer or merge finished
     input  logic        latch,               // layer or merge completed
     input  logic [ 4:0] stat_events,

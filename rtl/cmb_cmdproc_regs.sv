@@ -11,6 +11,7 @@ module cmb_cmdproc_regs
     output logic [AXI_AW-1:0] ring_base,
     output logic [      15:0] ring_head,
     output logic [      15:0] ring_tail,
+    output logic [      15:0] ring_next,  // slot after the tail, a cycle late
     output logic              abort_req,  // pulse
     output logic              clear_req,  // pulse
     output logic              irq,
@@ -108,6 +109,7 @@ module cmb_cmdproc_regs
   logic [      31:0] err_cause_q;
   logic [AXI_AW-1:0] err_addr_q;
   logic [      15:0] last_tag_q;
+  logic [      15:0] ring_next_q;
   logic [      31:0] write_value;
   logic [       2:0] irq_set;
   logic [       2:0] irq_clear;
@@ -128,6 +130,7 @@ module cmb_cmdproc_regs
       err_cause_q  <= '0;
       err_addr_q   <= '0;
       last_tag_q   <= '0;
+      ring_next_q  <= '0;
       abort_req    <= 1'b0;
       clear_req    <= 1'b0;
     end else begin
@@ -163,6 +166,9 @@ module cmb_cmdproc_regs
       if (write && (word == A_RING_HEAD) && (write_value[15:0] < ring_size_q)) begin
         ring_head_q <= write_value[15:0];
       end
+      // The slot after the tail lags the tail by a cycle. Only the read-ahead uses it, and that
+      // starts well after a tail move.
+      ring_next_q  <= (ring_tail_q + 16'd1 >= ring_size_q) ? '0 : ring_tail_q + 16'd1;
 
       // interrupts
       // A new status event wins over a clearing write to the same bit.
@@ -222,6 +228,7 @@ module cmb_cmdproc_regs
   assign ring_base   = {ring_base_q, 4'd0};
   assign ring_head   = ring_head_q;
   assign ring_tail   = ring_tail_q;
+  assign ring_next   = ring_next_q;
   assign irq         = |(irq_status_q & irq_enable_q);
 
 endmodule

@@ -15,6 +15,7 @@ module cmdproc_dma_model
 
   localparam int KINDS = 6;
   localparam int STORE_SLOTS = 2;
+  localparam int LOAD_SLOTS = 2;
 
   typedef struct {
     cmb_dma_job_t   job;
@@ -87,9 +88,11 @@ module cmdproc_dma_model
   endfunction
 
   // STATE
-  // Stores are held in order in their own queue, as the store engine takes two jobs.
+  // Stores and event loads are held in order in their own queues, as their engines take two
+  // jobs each.
   slot_t                      slots                                    [KINDS];
   slot_t                      stores                                   [    $];
+  slot_t                      loads                                    [    $];
   cmb_dma_done_t              done_list                                [    $];
   cmb_pe_counts_t               done_counts                              [    $];
   int                         done_entry                               [    $];
@@ -131,15 +134,27 @@ module cmdproc_dma_model
       slots[k].fail     = 1'b0;
     end
     stores.delete();
+    loads.delete();
     done_list.delete();
     done_counts.delete();
     done_entry.delete();
     error_pending = 1'b0;
   endfunction
 
+  // A deferred job that fails still completes, and its done carries the error.
   function automatic void finish_job(input cmb_job_e kind, input slot_t slot);
-    done_list.push_back('{kind: kind, tag: slot.job.tag,
-                        events: (kind == JOB_ELOAD) ? slot.events : '0, error: 1'b0});
+    cmb_dma_done_t done;
+    done        = '0;
+    done.kind   = kind;
+    done.tag    = slot.job.tag;
+    done.events = (kind == JOB_ELOAD) ? slot.events : '0;
+    if (slot.fail) begin
+      done.error     = 1'b1;
+      done.err_cause = fail_cause;
+      done.err_chan  = fail_chan;
+      done.err_addr  = fail_addr;
+    end
+    done_list.push_back(done);
     done_counts.push_back((kind == JOB_ELOAD) ? slot.pe_events : '0);
     done_entry.push_back(slot.entry);
   endfunction
@@ -176,6 +191,7 @@ module cmdproc_dma_model
       end
     end
     if (job.kind == JOB_ESTORE) stores.push_back(slot);
+    else if (job.kind == JOB_ELOAD) loads.push_back(slot);
     else slots[job.kind] = slot;
     log_q.push_back(entry);
   endfunction
@@ -230,7 +246,7 @@ module cmdproc_dma_model
       if (slots[JOB_FETCH].busy) begin
         if (slots[JOB_FETCH].delay > 0) begin
           slots[JOB_FETCH].delay--;
-        end else if (slots[JOB_FETCH].fail) begin
+        end else if (slots[JOB_FETCH].fail && !slots[JOB_FETCH].job.deferred) begin
           slots[JOB_FETCH].busy = 1'b0;
           fail_job();
         end else if (slots[JOB_FETCH].beat < int'(slots[JOB_FETCH].job.beats)) begin
@@ -252,7 +268,7 @@ module cmdproc_dma_model
         if (slots[k].busy) begin
           if (slots[k].delay > 0) begin
             slots[k].delay--;
-          end else if (slots[k].fail) begin
+          end else if (slots[k].fail && !slots[k].job.deferred) begin
             slots[k].busy = 1'b0;
             fail_job();
           end else begin
@@ -260,6 +276,16 @@ module cmdproc_dma_model
             slots[k].busy = 1'b0;
           end
         end
+      end
+
+      // event loads complete in order, the second one counting down behind the first
+      foreach (loads[i]) begin
+        if (loads[i].delay > 0) loads[i].delay--;
+      end
+      if ((loads.size() > 0) && (loads[0].delay == 0)) begin
+        if (loads[0].fail) fail_job();
+        else finish_job(JOB_ELOAD, loads[0]);
+        void'(loads.pop_front());
       end
 
       // stores wait for fire's records and complete in order
@@ -302,6 +328,7 @@ module cmdproc_dma_model
     foreach (stores[i]) unreleased |= !stores[i].released;
     for (int k = 0; k < KINDS; k++) busy_q[k] <= slots[k].busy;
     busy_q[JOB_ESTORE] <= (stores.size() >= STORE_SLOTS);
+    busy_q[JOB_ELOAD] <= (loads.size() >= LOAD_SLOTS);
     store_active_q <= unreleased;
     error_q <= error_shown;
     ready_q <= rst_n && !flush && !dma.stop && !error_pending && !error_shown && ($urandom_range(
@@ -309,6 +336,7 @@ module cmdproc_dma_model
     ) < ready_percent);
     idle_q  <= rst_n && (flush || (!slots[0].busy && !slots[1].busy && !slots[2].busy
                                         && !slots[4].busy && !slots[5].busy && (stores.size() == 0)
+                                        && (loads.size() == 0)
                                         && (done_list.size() == 0) && !error_pending
                                         && !show_done));
   end

@@ -809,6 +809,7 @@ module tb_cmdproc;
           tj.slice          = 8'(sl);
           tj.groups         = 4'(slice_groups(l, sl));
           tj.spill          = l.carry && (t != tiles - 1);
+          tj.wsub           = 1'(l.weight_sub);
           e.tile_q.push_back(tj);
           e.unit_tile.push_back(itile);
 
@@ -841,6 +842,8 @@ module tb_cmdproc;
   // Overlap seen over all layers: event loads issued before the previous tile's last dispatch
   // done, and tile jobs given before the previous unit's fire done.
   int prefetched_loads;
+  // Event loads taken while the one before them was still open
+  int queued_loads;
   int early_dispatches;
   // Units that found their half, or a store slot, still held by the unit two back.
   int half_waits;
@@ -987,13 +990,15 @@ module tb_cmdproc;
       end
     end
 
+    // The event loader holds two loads.
     foreach (load_cycle[t]) begin
       if (t > 0) begin
-        check(load_cycle[t] > load_done[t-1], $sformatf(
-              "input load %0d before the previous load done", t));
+        if (load_cycle[t] < load_done[t-1]) queued_loads++;
         if (load_cycle[t] < u_disp.log_q[last_unit[t-1]].done_cycle) prefetched_loads++;
       end
       if (t > 1) begin
+        check(load_cycle[t] > load_done[t-2], $sformatf(
+              "input load %0d while two loads were open", t));
         check(load_cycle[t] > u_disp.log_q[last_unit[t-2]].done_cycle, $sformatf(
               "input load %0d before its buffer was free", t));
       end
@@ -1335,9 +1340,10 @@ module tb_cmdproc;
       if (u_dma.log_q[i].job.kind == JOB_FETCH && u_dma.log_q[i].job.addr == slot_addr(slot_irq))
         irq_fetch = u_dma.log_q[i].cycle;
     end
-    check(barrier_fetch > u_dma.last_store_done_cycle,
-          "BARRIER fetched before the layer completed");
-    check(irq_fetch > barrier_fetch, "INTERRUPT fetched before the BARRIER completed");
+    // The BARRIER may be read ahead while the layer runs, but nothing past it.
+    check(barrier_fetch >= 0, "BARRIER never fetched");
+    check(irq_fetch > u_dma.last_store_done_cycle, "INTERRUPT fetched before the layer completed");
+    check(irq_fetch > barrier_fetch, "INTERRUPT fetched before the BARRIER");
     end_test();
   endtask
 
@@ -1842,11 +1848,29 @@ module tb_cmdproc;
     l = d;
     l.in_slices = 0;
     add_case(cases, "DW in_slices zero", l, ERR_DESC_GROUPS);
-    // features that pass the checks but are not built
+    // streamed weights refused with carry tiling and in DW mode
     l = b;
     l.blocks = 2;
     l.block_channels = 8;
-    add_case(cases, "streamed weights", l, ERR_DESC_MODE);
+    add_case(cases, "streamed weights with carry", l, ERR_DESC_CARRY);
+    l = d;
+    l.blocks = 2;
+    l.block_channels = 32;
+    add_case(cases, "DW streamed weights", l, ERR_DESC_MODE);
+    l = b;
+    l.carry = 0;
+    l.blocks = 2;
+    l.block_channels = 0;
+    add_case(cases, "weight blocks of no channels", l, ERR_DESC_WEIGHTS);
+    l.block_channels = 7;
+    add_case(cases, "weight blocks short of in_c", l, ERR_DESC_WEIGHTS);
+    l.blocks = 3;
+    l.block_channels = 8;
+    add_case(cases, "weight block past in_c", l, ERR_DESC_WEIGHTS);
+    l.blocks = 2;
+    l.int4 = 1;
+    l.block_channels = 9;
+    add_case(cases, "odd INT4 weight blocks", l, ERR_DESC_WEIGHTS);
     // A channel-major row takes 128 x (1 + 1 + 1) words, over a one-bank ring of 256. The
     // row-major rule asks for only ceil(6 x 128 / 8) + 3 = 99 words.
     l = b;
@@ -1913,6 +1937,7 @@ module tb_cmdproc;
     begin_test("layers");
     do_reset();
     prefetched_loads = 0;
+    queued_loads     = 0;
     early_dispatches = 0;
     half_waits       = 0;
     store_waits      = 0;
@@ -2110,6 +2135,7 @@ module tb_cmdproc;
 
     // the layers above overlap loads with dispatch, and dispatch with fire
     check(prefetched_loads > 0, "no input load was issued ahead of the previous tile's dispatch");
+    check(queued_loads > 0, "no event load was queued behind an open one");
     check(early_dispatches > 0, "no tile job was given ahead of the previous unit's fire");
     check(early_tiles > 0, "no tile job was given while the parameters were loading");
 
@@ -2145,10 +2171,10 @@ module tb_cmdproc;
 
     // abort in the middle of the first layer, while an event load is in flight
     u_dma.max_delay = 40;
-    for (int i = 0; i < 20000 && !(u_disp.log_q.size() >= 2 && u_dma.busy_q[JOB_ELOAD]); i++) begin
+    for (int i = 0; i < 20000 && !(u_disp.log_q.size() >= 2 && (u_dma.loads.size() > 0)); i++) begin
       @(negedge clk);
     end
-    check(u_disp.log_q.size() >= 2 && u_dma.busy_q[JOB_ELOAD], "no event load in flight to abort");
+    check(u_disp.log_q.size() >= 2 && (u_dma.loads.size() > 0), "no event load in flight to abort");
     wr(R_CTRL, CTRL_ENABLE | CTRL_ABORT);
     u_dma.max_delay = 12;
     fetches = 0;
@@ -2327,10 +2353,14 @@ module tb_cmdproc;
     end_test();
   endtask
 
-  // ENABLE cleared during a layer lets the layer finish and fetches nothing more.
+  // ENABLE cleared during a layer lets the layer finish and fetches nothing more. A BARRIER
+  // read ahead before that is dropped and fetched again once the block is enabled.
   task automatic t_disable();
     layer_t l;
     int     fetches;
+    longint disabled_cycle;
+    longint enabled_cycle;
+    int     refetched;
     begin_test("disable");
     do_reset();
     ring_init(RING_ADDR, 8);
@@ -2351,17 +2381,31 @@ module tb_cmdproc;
     expect_reg(R_RING_SIZE, 32'd8, "RING_SIZE written while busy");
     expect_reg(R_RING_HEAD, 32'(ring_head), "RING_HEAD written while busy");
     wr(R_CTRL, 32'h0);
+    disabled_cycle = u_dma.cycle;
     wait_tail(1, 100000);
     wait_status(ST_BUSY, 0, 2000);
     repeat (100) @(negedge clk);
     expect_reg(R_RING_TAIL, 1, "RING_TAIL while disabled");
     expect_reg(R_LAST_TAG, 16'h6001, "LAST_TAG of the layer that finished");
     fetches = 0;
-    foreach (u_dma.log_q[i]) if (u_dma.log_q[i].job.kind == JOB_FETCH) fetches++;
-    check_eq(fetches, 2, "fetches while disabled");
+    foreach (u_dma.log_q[i]) begin
+      if ((u_dma.log_q[i].job.kind == JOB_FETCH) && (u_dma.log_q[i].cycle > disabled_cycle)) begin
+        fetches++;
+      end
+    end
+    check_eq(fetches, 0, "fetches while disabled");
     wr(R_CTRL, CTRL_ENABLE);
+    enabled_cycle = u_dma.cycle;
     wait_tail(2, 2000);
     expect_reg(R_LAST_TAG, 16'h6002, "LAST_TAG after re-enabling");
+    refetched = 0;
+    foreach (u_dma.log_q[i]) begin
+      if ((u_dma.log_q[i].job.kind == JOB_FETCH) && (u_dma.log_q[i].cycle > enabled_cycle)
+          && (u_dma.log_q[i].job.addr == slot_addr(1))) begin
+        refetched++;
+      end
+    end
+    check_eq(refetched, 1, "BARRIER fetches after re-enabling");
     end_test();
   endtask
 
@@ -2718,6 +2762,330 @@ module tb_cmdproc;
     end_test();
   endtask
 
+  // READ-AHEAD
+  // Completions as the testbench sees them: the cycle of each, the later of the last store and
+  // last fire done seen by then, and CNT_CYCLES as latched by it.
+  longint completion_cycle    [$];
+  longint completion_last_done[$];
+  longint completion_count    [$];
+  bit     completed;
+
+  // Cycles in which a read-ahead job and a job of the layer were offered together
+  int     contended;
+
+  always @(negedge clk) begin
+    if (rst_n && dut.ahead_job_valid && dut.seq_job_valid) contended++;
+    if (completed) completion_count.push_back(longint'(dut.cnt_cycles));
+    completed = rst_n && dut.tag_write;
+    if (completed) begin
+      completion_cycle.push_back(u_dma.cycle + 1);
+      completion_last_done.push_back(imax64(u_dma.last_store_done_cycle, u_fire.last_done_cycle));
+    end
+  end
+
+  function automatic void clear_completions();
+    completion_cycle.delete();
+    completion_last_done.delete();
+    completion_count.delete();
+  endfunction
+
+  // Deferred jobs of the log from an index on, with their tags cleared
+  function automatic void ahead_jobs(input int from, ref cmb_dma_job_t jobs[$]);
+    jobs.delete();
+    for (int i = from; i < u_dma.log_q.size(); i++) begin
+      if (u_dma.log_q[i].job.deferred) begin
+        cmb_dma_job_t j;
+        j     = u_dma.log_q[i].job;
+        j.tag = '0;
+        jobs.push_back(j);
+      end
+    end
+  endfunction
+
+  // A layer read ahead: its slot and descriptor, and its weights and parameters when loaded
+  function automatic void expect_ahead(input layer_t l, input int slot,
+                                       input logic [39:0] desc_addr, input bit weights,
+                                       ref cmb_dma_job_t jobs[$]);
+    expect_t e;
+    expect_layer(l, slot_addr(slot), desc_addr, e);
+    for (int i = 0; i < (weights ? 4 : 2); i++) begin
+      cmb_dma_job_t j;
+      j          = e.dma_q[i];
+      j.deferred = 1'b1;
+      jobs.push_back(j);
+    end
+  endfunction
+
+  // Log index of the first job from an index on that matches, or -1
+  function automatic int find_job(input int from, input cmb_job_e kind, input bit deferred,
+                                  input logic [39:0] addr);
+    for (int i = from; i < u_dma.log_q.size(); i++) begin
+      if ((u_dma.log_q[i].job.kind == kind) && (u_dma.log_q[i].job.deferred == deferred)
+          && (u_dma.log_q[i].job.addr == addr)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Three layers with no barrier: B, on the other sub-bank, is read ahead with its weights while
+  // A runs, and C, on B's sub-bank, only up to its descriptor check while B runs.
+  task automatic t_prefetch();
+    layer_t              a;
+    layer_t              b;
+    layer_t              c;
+    expect_t             ea;
+    expect_t             eb;
+    int                  slot_a;
+    int                  slot_b;
+    int                  slot_c;
+    int                  dma_from;
+    int                  fetches;
+    int                  index;
+    cmb_dma_job_t        got      [$];
+    cmb_dma_job_t        want     [$];
+    cmb_dma_job_t        own      [$];
+    words_t              w;
+    logic         [31:0] data;
+    begin_test("prefetch");
+    do_reset();
+    ring_init(RING_ADDR, 8);
+    wr(R_CTRL, CTRL_ENABLE);
+    clear_completions();
+    u_disp.log_q.delete();
+    u_fire.log_q.delete();
+    dma_from            = u_dma.log_q.size();
+    contended           = 0;
+    // a slow job port, so that read-ahead jobs meet jobs of the layer
+    u_dma.ready_percent = 25;
+
+    a                   = base_layer();
+    b                   = pw_layer();
+    b.weight_sub        = 1;
+    b.weight_addr       = 40'h03_0002_0000;
+    b.param_addr        = 40'h03_0003_0000;
+    c                   = base_layer();
+    c.weight_sub        = 1;
+    c.weight_addr       = 40'h03_0004_0000;
+    c.param_addr        = 40'h03_0005_0000;
+    w                   = pack_layer(c);
+    place_words(DESC_AREA, pack_layer(a), 8);
+    place_words(DESC_AREA + 40'h100, pack_layer(b), 8);
+    place_words(DESC_AREA + 40'h200, w, 8);
+    slot_a = put_cmd(OP_LAYER, 16'hE001, DESC_AREA);
+    slot_b = put_cmd(OP_LAYER, 16'hE002, DESC_AREA + 40'h100);
+    slot_c = put_cmd(OP_LAYER, 16'hE003, DESC_AREA + 40'h200);
+    wr(R_RING_HEAD, 32'(ring_head));
+    wait_tail(slot_c + 1, 400000);
+    wait_status(ST_BUSY, 0, 2000);
+    u_dma.ready_percent = 70;
+    expect_reg(R_LAST_TAG, 32'hE003, "LAST_TAG after the chain");
+    expect_reg(R_CNT_LAYERS, 3, "CNT_LAYERS after the chain");
+    check_eq(completion_cycle.size(), 3, "completions");
+    check_eq(completion_count.size(), 3, "counter latches");
+    if ((completion_cycle.size() != 3) || (completion_count.size() != 3)) begin
+      end_test();
+      return;
+    end
+
+    // B's slot, descriptor, weights and parameters, then C's slot and descriptor
+    ahead_jobs(dma_from, got);
+    expect_ahead(b, slot_b, DESC_AREA + 40'h100, 1'b1, want);
+    expect_ahead(c, slot_c, DESC_AREA + 40'h200, 1'b0, want);
+    check_eq(got.size(), want.size(), "read-ahead jobs");
+    foreach (want[i]) begin
+      if ((i < got.size()) && (got[i] !== want[i])) begin
+        check(0, $sformatf("read-ahead job %0d: got %p, expected %p", i, got[i], want[i]));
+      end
+    end
+    index = find_job(dma_from, JOB_WLOAD, 1'b1, b.param_addr);
+    check((index >= 0) && (u_dma.log_q[index].cycle < completion_cycle[0]),
+          "B's parameters were not read ahead while A ran");
+    index = find_job(dma_from, JOB_FETCH, 1'b1, slot_addr(slot_c));
+    check(
+        (index >= 0) && (u_dma.log_q[index].cycle > completion_cycle[0])
+          && (u_dma.log_q[index].cycle < completion_cycle[1]),
+        "C's slot was not read ahead while B ran");
+
+    // Only A fetches its slot and descriptor itself, B loads no weights of its own, and C loads
+    // its weights once B, on the same sub-bank, has completed.
+    expect_layer(a, slot_addr(slot_a), DESC_AREA, ea);
+    expect_layer(b, slot_addr(slot_b), DESC_AREA + 40'h100, eb);
+    fetches = 0;
+    own.delete();
+    for (int i = dma_from; i < u_dma.log_q.size(); i++) begin
+      if (!u_dma.log_q[i].job.deferred && (u_dma.log_q[i].job.kind == JOB_FETCH)) fetches++;
+      if (!u_dma.log_q[i].job.deferred && (u_dma.log_q[i].job.kind == JOB_WLOAD)) begin
+        own.push_back(u_dma.log_q[i].job);
+        if (u_dma.log_q[i].job.sub) begin
+          check(u_dma.log_q[i].cycle > completion_cycle[1], "C's weights before B completed");
+        end
+      end
+    end
+    check_eq(fetches, 2, "fetches not read ahead");
+    check_eq(own.size(), 4, "weight and parameter loads not read ahead");
+    if (own.size() == 4) begin
+      check(
+          (own[0].addr == a.weight_addr) && (own[1].addr == a.param_addr)
+            && (own[2].addr == c.weight_addr) && (own[3].addr == c.param_addr),
+          "weight loads of the layers that were not loaded ahead");
+    end
+
+    // B's units start after A completed, C's after B
+    check_eq(u_disp.log_q.size(), 2 * ea.tile_q.size() + eb.tile_q.size(),
+             "tile jobs of the chain");
+    if (u_disp.log_q.size() > ea.tile_q.size() + eb.tile_q.size()) begin
+      check(u_disp.log_q[ea.tile_q.size()].cycle > completion_cycle[0],
+            "B's first tile job before A completed");
+      check(
+          u_disp.log_q[ea.tile_q.size()].job.first_of_layer && u_disp.log_q[ea.tile_q.size()].job.wsub,
+          "B's first tile job");
+      check(u_disp.log_q[ea.tile_q.size()+eb.tile_q.size()].cycle > completion_cycle[1],
+            "C's first tile job before B completed");
+    end
+
+    // A counts from its slot fetch, B and C from the cycle after the layer before them completed
+    check_eq(completion_count[0], completion_last_done[0] - u_dma.log_q[dma_from].cycle + 1,
+             "A's CNT_CYCLES");
+    check_eq(completion_count[1], completion_last_done[1] - completion_cycle[0], "B's CNT_CYCLES");
+    check_eq(completion_count[2], completion_last_done[2] - completion_cycle[1], "C's CNT_CYCLES");
+
+    check(
+        desc === cmb_desc_t'({w[31], w[30], w[29], w[28], w[27], w[26], w[25], w[24], w[23],
+                                w[22], w[21], w[20], w[19], w[18], w[17], w[16], w[15], w[14],
+                                w[13], w[12], w[11], w[10], w[9], w[8], w[7], w[6], w[5], w[4],
+                                w[3], w[2], w[1], w[0]}),
+        "desc output after the chain");
+    check(geom === expect_geom(c), $sformatf("geom %p, expected %p", geom, expect_geom(c)));
+    rd(R_STATUS, data);
+    check_eq(data, 0, "STATUS after the chain");
+    $display("[%0t] prefetch: %0d cycles with a read-ahead job and a layer job offered together",
+             $time, contended);
+    check(contended > 0, "no read-ahead job met a job of the layer at the port");
+    end_test();
+  endtask
+
+  // Errors met while reading ahead are reported on the next command once the layer before it
+  // has completed. An error of the running layer, and an abort, drop what was read ahead.
+  task automatic t_prefetch_errors();
+    layer_t        a;
+    layer_t        b;
+    layer_t        bad;
+    int            slot_a;
+    int            slot_b;
+    int            dma_from;
+    int            index;
+    int            polls;
+    logic   [31:0] layers_before;
+    logic   [31:0] data;
+    begin_test("prefetch_errors");
+    do_reset();
+    ring_init(RING_ADDR, 16);
+    wr(R_IRQ_ENABLE, IRQ_ERROR);
+    wr(R_CTRL, CTRL_ENABLE);
+    a             = base_layer();
+    b             = base_layer();
+    b.weight_sub  = 1;
+    b.weight_addr = 40'h03_0002_0000;
+    b.param_addr  = 40'h03_0003_0000;
+    bad           = b;
+    bad.out_w     = 11;
+    place_words(DESC_AREA, pack_layer(a), 8);
+    place_words(DESC_AREA + 40'h100, pack_layer(b), 8);
+    place_words(DESC_AREA + 40'h200, pack_layer(bad), 8);
+
+    // SLVERR on the weights read ahead: A completes, then B halts the ring
+    dma_from = u_dma.log_q.size();
+    u_dma.arm_error(JOB_WLOAD, 2, ERR_AXI_SLVERR, CHAN_WEIGHT, 40'h03_0002_0040);
+    rd(R_CNT_LAYERS, layers_before);
+    slot_a = put_cmd(OP_LAYER, 16'hE101, DESC_AREA);
+    slot_b = put_cmd(OP_LAYER, 16'hE102, DESC_AREA + 40'h100);
+    wr(R_RING_HEAD, 32'(ring_head));
+    wait_tail(slot_b, 200000);
+    expect_halt(slot_b, ERR_AXI_SLVERR, CHAN_WEIGHT, 40'h03_0002_0040, "weights read ahead");
+    expect_reg(R_LAST_TAG, 32'hE101, "LAST_TAG once the weights read ahead failed");
+    expect_reg(R_CNT_LAYERS, layers_before + 1, "CNT_LAYERS once the weights read ahead failed");
+    check(find_job(dma_from, JOB_WLOAD, 1'b1, b.weight_addr) >= 0,
+          "B's weights were not read ahead");
+    check(find_job(dma_from, JOB_WLOAD, 1'b1, b.param_addr) < 0,
+          "parameters read after the failing weights");
+    clear_error(slot_b, "weights read ahead");
+
+    // DECERR on the slot read ahead
+    u_dma.arm_error(JOB_FETCH, 2, ERR_AXI_DECERR, CHAN_CMD, slot_addr(ring_head + 1));
+    slot_a = put_cmd(OP_LAYER, 16'hE103, DESC_AREA);
+    slot_b = put_cmd(OP_LAYER, 16'hE104, DESC_AREA + 40'h100);
+    wr(R_RING_HEAD, 32'(ring_head));
+    wait_tail(slot_b, 200000);
+    expect_halt(slot_b, ERR_AXI_DECERR, CHAN_CMD, slot_addr(slot_b), "slot read ahead");
+    expect_reg(R_LAST_TAG, 32'hE103, "LAST_TAG once the slot read ahead failed");
+    clear_error(slot_b, "slot read ahead");
+
+    // a descriptor that fails its check ahead
+    slot_a = put_cmd(OP_LAYER, 16'hE105, DESC_AREA);
+    slot_b = put_cmd(OP_LAYER, 16'hE106, DESC_AREA + 40'h200);
+    wr(R_RING_HEAD, 32'(ring_head));
+    wait_tail(slot_b, 200000);
+    expect_halt(slot_b, ERR_DESC_SHAPE, CHAN_NONE, '0, "descriptor checked ahead");
+    expect_reg(R_LAST_TAG, 32'hE105, "LAST_TAG once the descriptor checked ahead failed");
+    clear_error(slot_b, "descriptor checked ahead");
+
+    // a bad opcode read ahead
+    slot_a = put_cmd(OP_LAYER, 16'hE107, DESC_AREA);
+    slot_b = put_cmd(8'h07, 16'hE108, '0);
+    wr(R_RING_HEAD, 32'(ring_head));
+    wait_tail(slot_b, 200000);
+    expect_halt(slot_b, ERR_BAD_OPCODE, CHAN_NONE, '0, "opcode read ahead");
+    expect_reg(R_LAST_TAG, 32'hE107, "LAST_TAG once the opcode read ahead failed");
+    clear_error(slot_b, "opcode read ahead");
+
+    // an error of the running layer: B is fetched again after CLEAR
+    dma_from = u_dma.log_q.size();
+    u_dma.arm_error(JOB_ELOAD, 6, ERR_AXI_SLVERR, CHAN_EVT_RD, 40'hA5_0000_0100);
+    slot_a = put_cmd(OP_LAYER, 16'hE109, DESC_AREA);
+    slot_b = put_cmd(OP_LAYER, 16'hE10A, DESC_AREA + 40'h100);
+    wr(R_RING_HEAD, 32'(ring_head));
+    expect_halt(slot_a, ERR_AXI_SLVERR, CHAN_EVT_RD, 40'hA5_0000_0100,
+                "error of the running layer");
+    check(find_job(dma_from, JOB_FETCH, 1'b1, slot_addr(slot_b)) >= 0,
+          "B's slot was not read ahead before the error");
+    dma_from = u_dma.log_q.size();
+    clear_error(slot_a, "error of the running layer");
+    wait_tail(slot_b + 1, 200000);
+    expect_reg(R_LAST_TAG, 32'hE10A, "LAST_TAG of the layer after the failing one");
+    check(find_job(dma_from, JOB_FETCH, 1'b0, slot_addr(slot_b)) >= 0,
+          "B's slot was not fetched again");
+    check(find_job(dma_from, JOB_WLOAD, 1'b0, b.weight_addr) >= 0,
+          "B's weights were not loaded again");
+
+    // an abort while B's weights are read ahead
+    dma_from = u_dma.log_q.size();
+    slot_a   = put_cmd(OP_LAYER, 16'hE10B, DESC_AREA);
+    slot_b   = put_cmd(OP_LAYER, 16'hE10C, DESC_AREA + 40'h100);
+    wr(R_RING_HEAD, 32'(ring_head));
+    index = -1;
+    polls = 0;
+    while (index < 0 && polls < 200000) begin
+      @(negedge clk);
+      index = find_job(dma_from, JOB_WLOAD, 1'b1, b.weight_addr);
+      polls++;
+    end
+    check(index >= 0, "B's weights were not read ahead before the abort");
+    wr(R_CTRL, CTRL_ENABLE | CTRL_ABORT);
+    wait_status(ST_BUSY, 0, 20000);
+    rd(R_IRQ_STATUS, data);
+    check(data[2], "IRQ_STATUS.ABORTED after the abort");
+    expect_reg(R_RING_TAIL, 32'(ring_head), "RING_TAIL after the abort");
+    expect_reg(R_CTRL, 32'h0, "CTRL.ENABLE after the abort");
+    expect_reg(R_LAST_TAG, 32'hE10A, "LAST_TAG after the abort");
+    wr(R_IRQ_STATUS, 32'h7);
+    wr(R_CTRL, CTRL_ENABLE);
+    u_disp.log_q.delete();
+    u_fire.log_q.delete();
+    run_layer(b, 16'hE10D, DESC_AREA + 40'h100);
+    end_test();
+  endtask
+
   // MAIN
   string only;
   string skip;
@@ -2751,6 +3119,8 @@ module tb_cmdproc;
     if (selected("merge")) t_merge();
     if (selected("mode_errors")) t_mode_errors();
     if (selected("dw")) t_dw();
+    if (selected("prefetch")) t_prefetch();
+    if (selected("prefetch_errors")) t_prefetch_errors();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "cmdproc unit tests failed");
