@@ -49,7 +49,6 @@ module cmb_cmdproc_check
     F_BUFFER,
     F_ORDER,
     F_GROUPS,
-    F_UNBUILT,
     F_COUNT
   } fail_e;
 
@@ -68,6 +67,7 @@ module cmb_cmdproc_check
   logic                       pooled;
   logic                       pool3;
   logic                       dense;
+  logic                       streamed;
   logic         [        2:0] groups_e;  // E, with zero taken as one for the capacity check
 
   assign ksize    = desc.ctrl.ksize;
@@ -81,6 +81,7 @@ module cmb_cmdproc_check
   assign pooled   = (desc.ctrl.pool != POOL_NONE);
   assign pool3    = (desc.ctrl.pool == POOL_3X3);
   assign dense    = desc.ctrl.in_dense;
+  assign streamed = (desc.blocks != '0);
   assign groups_e = (desc.groups_e == '0) ? 3'd1 : desc.groups_e;
 
   // BASIC STAGE
@@ -123,7 +124,7 @@ module cmb_cmdproc_check
 
   assign mode_bad = !kernel_ok || ({1'b0, pad} >= ksize) || (desc.ctrl.pool == 2'd3)
                     || (desc.ctrl.act == 2'd3) || fc_mode_bad || dw_mode_bad || relu6_bad
-                    || reserved_set;
+                    || reserved_set || (streamed && (is_dw || is_fc));
 
   assign size_bad = (desc.in_w == '0) || (desc.in_h == '0) || (desc.in_c == '0)
                     || (desc.out_c == '0) || (desc.in_c > CH_LIMIT) || (desc.out_c > CH_LIMIT)
@@ -161,6 +162,8 @@ module cmb_cmdproc_check
   logic        [ 8:0] tile_h_ext_q;  // conv rows including the 3x3 pooling overlap
   logic        [ 8:0] tile_w_ext_q;
   logic signed [ 3:0] right_halo_q;  // K - 1 - pad - (S - 1)
+  logic        [19:0] block_span_q;  // blocks x block_channels
+  logic               blocks_bad_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -180,6 +183,8 @@ module cmb_cmdproc_check
       tile_h_ext_q   <= '0;
       tile_w_ext_q   <= '0;
       right_halo_q   <= '0;
+      block_span_q   <= '0;
+      blocks_bad_q   <= 1'b0;
     end else if (state_q == CK_BASIC) begin
       mode_bad_q     <= mode_bad;
       size_bad_q     <= size_bad;
@@ -197,6 +202,8 @@ module cmb_cmdproc_check
       tile_h_ext_q   <= 9'(desc.tile_h) + 9'(pool3);
       tile_w_ext_q   <= 9'(desc.tile_w) + 9'(pool3);
       right_halo_q   <= 4'(ksize) - 4'(pad) - 4'(stride);
+      block_span_q   <= desc.blocks * desc.block_channels;
+      blocks_bad_q   <= (desc.block_channels == '0) || (desc.ctrl.int4 && desc.block_channels[0]);
     end
   end
 
@@ -420,6 +427,7 @@ module cmb_cmdproc_check
   logic in_strip_narrow;
   logic out_strip_narrow;
   logic weights_overlap;
+  logic blocks_bad;
   logic weights_bad;
   logic buffers_overlap;
   logic buffer_bad;
@@ -453,7 +461,7 @@ module cmb_cmdproc_check
   assign carry_bad = desc.ctrl.carry
                      && ((slices_q != 8'd1) || rows_mod3_q
                          || ({5'd0, desc.tile_h} < 13'(ksize) - 13'd1)
-                         || (pooled && desc.tile_h[0]) || pool3);
+                         || (pooled && desc.tile_h[0]) || pool3 || streamed);
 
   // A strip narrower than two bands keeps its right band empty, so its neighbours would miss
   // halo columns. Such strips are refused wherever a list has more than one.
@@ -486,8 +494,13 @@ module cmb_cmdproc_check
   assign weights_overlap = (desc.weight_words != '0) && (desc.param_words != '0)
                            && (17'(desc.weight_base) < param_end_q)
                            && (17'(desc.param_base) < weight_end_q);
+  // The blocks cover every input channel, and the last one holds at least one.
+  assign blocks_bad = streamed
+                      && (blocks_bad_q || (block_span_q < 20'(desc.in_c))
+                          || (block_span_q - 20'(desc.block_channels) >= 20'(desc.in_c)));
   assign weights_bad = (weight_end_q > WGT_LIMIT) || (param_end_q > WGT_LIMIT) || weights_overlap
-                       || (is_fc && (fc_ptr_over_q || (fc_ptr_end_q > 10'(WGT_DEPTH))));
+                       || (is_fc && (fc_ptr_over_q || (fc_ptr_end_q > 10'(WGT_DEPTH))))
+                       || blocks_bad;
 
   assign buffers_overlap = (9'(desc.ibuf_bank) < ring_end_q) && (9'(desc.ring_bank) < ibuf_end_q);
   // Fire hands a storage tile to the store only when its whole row is in the ring, so the ring
@@ -537,9 +550,6 @@ module cmb_cmdproc_check
       fail_q[F_BUFFER] <= buffer_bad;
       fail_q[F_ORDER] <= order_bad;
       fail_q[F_GROUPS] <= groups_bad;
-      // Streamed weights are not built. They pass the checks above and then halt as an
-      // unsupported mode, so that they never run wrongly.
-      fail_q[F_UNBUILT] <= (desc.blocks != '0);
     end
   end
 
@@ -558,7 +568,6 @@ module cmb_cmdproc_check
     else if (fail_q[F_BUFFER]) first_fail = ERR_DESC_BUFFER;
     else if (fail_q[F_ORDER]) first_fail = ERR_DESC_ORDER;
     else if (fail_q[F_GROUPS]) first_fail = ERR_DESC_GROUPS;
-    else if (fail_q[F_UNBUILT]) first_fail = ERR_DESC_MODE;
     else first_fail = ERR_NONE;
   end
 

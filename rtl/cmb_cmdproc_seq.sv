@@ -14,10 +14,12 @@ module cmb_cmdproc_seq
     input  cmb_geom_t geom,
     // verilator lint_on UNUSEDSIGNAL
     input  logic      start,
+    input  logic      preloaded,   // with start: weights and parameters are already in the sub-bank
     input  logic      stop,        // issue nothing more and wait for the flush
     output logic      finish,      // the layer's last store and last fire are done in this cycle
     output logic      layer_done,
     output logic      fire_error,
+    output logic      weights_in,  // own weight and parameter loads done, until the next start
 
     // DMA JOBS
     output logic                    job_valid,
@@ -89,6 +91,7 @@ module cmb_cmdproc_seq
   logic                     is_fc;
   logic                     is_dw;
   logic                     dense;
+  logic                     streamed;
   logic        [       3:0] right_halo;  // K - 1 - pad - (S - 1), signed
   logic        [AXI_AW-1:0] weight_addr;
   logic        [AXI_AW-1:0] param_addr;
@@ -106,6 +109,7 @@ module cmb_cmdproc_seq
   assign is_fc           = (desc.ctrl.mode == MODE_FC);
   assign is_dw           = (desc.ctrl.mode == MODE_DW);
   assign dense           = desc.ctrl.in_dense;
+  assign streamed        = (desc.blocks != '0);
   assign right_halo      = 4'(ksize) - 4'(pad) - (stride2 ? 4'd2 : 4'd1);
   assign weight_addr     = {desc.weight_hi[7:0], desc.weight_lo};
   assign param_addr      = {desc.param_hi[7:0], desc.param_lo};
@@ -300,8 +304,8 @@ module cmb_cmdproc_seq
   logic       [1:0] half_fired_q;  // fire done has pulsed
   logic       [1:0] half_stored_q;  // store queued
   logic       [1:0] half_retire;
-  logic             eload_busy_q;  // event load queued, done not yet seen
-  logic             eload_buffer_q;
+  logic       [1:0] eloads_q;  // input loads queued whose done has not been seen
+  logic             eload_buffer_q;  // buffer of the oldest of them
   logic       [1:0] dispatch_open_q;  // tile jobs given whose done has not pulsed
   logic             dispatch_full;
   logic       [7:0] done_slice_q;  // slice, half and buffer of the oldest open tile job
@@ -312,9 +316,11 @@ module cmb_cmdproc_seq
   logic       [1:0] stores_q;  // stores queued and not done, at most two
   tile_info_t [1:0] tile_info_q;
   unit_info_t [1:0] unit_info_q;
+  tile_info_t       dispatch_tile;
   logic             weights_free;
   logic             layer_start;
 
+  assign dispatch_tile = tile_info_q[dispatch_buffer_q];
   assign weights_free = !wsub_busy_q[desc.weight_sub];
   assign layer_start = (state_q == SQ_IDLE) && start;
 
@@ -324,14 +330,25 @@ module cmb_cmdproc_seq
   assign done_last_slice = (16'(done_slice_q) + 16'd1 == 16'(geom.slices));
   assign half_retire = half_fired_q & half_stored_q;
 
+  // STREAMED WEIGHT BLOCKS
+  logic              block_load_sub;
+  logic [AXI_AW-1:0] block_load_addr;
+  logic              block_ready;
+  logic              block_sub;
+  logic [      11:0] block_first;
+  logic              unit_open;
+  logic              last_block;
+  logic              unit_given;
+  logic              unit_done;
+
   // DMA DONES
-  logic wload_done;
-  logic eload_done;
-  logic store_done;
+  logic              wload_done;
+  logic              eload_done;
+  logic              store_done;
 
   // Dones count only while a layer runs, because the merge sequencer's jobs complete on the
   // same port.
-  logic layer_done_valid;
+  logic              layer_done_valid;
 
   assign layer_done_valid = done_valid && (state_q != SQ_IDLE);
   assign wload_done = layer_done_valid && (done.kind == JOB_WLOAD);
@@ -349,10 +366,13 @@ module cmb_cmdproc_seq
   // Weights go first, then stores ahead of loads, because fire's records wait for their store
   // while a load has the rest of a tile's dispatch to finish in.
   logic port_free;
+  logic weights_loaded;
   logic want_store;
   logic want_load;
   logic issue_weights;
   logic issue_params;
+  logic want_block;
+  logic issue_block;
   logic issue_store;
   logic issue_load;
   logic issue_tile;
@@ -363,22 +383,78 @@ module cmb_cmdproc_seq
   assign port_free = !job_valid_q && !stop;
   assign want_store = half_firing_q[store_half_q] && !half_stored_q[store_half_q]
                       && (stores_q != 2'd2);
-  assign want_load = (load_state_q == LD_ISSUE) && !buffer_busy_q[load_buffer_q] && !eload_busy_q;
+  // An event load may be queued behind the one in flight, so that the DMA reads its pointer
+  // entries and packets while the other's packets stream. The second one waits for the layer's
+  // weights, which it would otherwise delay. The dense loader takes one load at a time.
+  assign want_load = (load_state_q == LD_ISSUE) && !buffer_busy_q[load_buffer_q]
+                     && ((eloads_q == '0) || (!dense && (eloads_q == 2'd1) && weights_loaded));
   assign issue_weights = port_free && (state_q == SQ_WEIGHTS) && weights_free
                          && (desc.weight_words != '0);
   assign issue_params = port_free && (state_q == SQ_PARAMS) && (desc.param_words != '0);
-  assign issue_store = port_free && want_store;
-  assign issue_load = port_free && want_load && !issue_weights && !issue_params && !want_store;
+  assign issue_block = port_free && want_block;
+  assign issue_store = port_free && want_store && !want_block;
+  assign issue_load = port_free && want_load && !issue_weights && !issue_params && !want_block
+                      && !want_store;
 
   // Only fire reads the parameters, so dispatch starts once the weights are in and the
   // parameter load overlaps the first work units.
-  logic weights_in;
   logic params_in;
+  logic params_done;
 
-  assign weights_in = (state_q == SQ_PARAMS) || (state_q == SQ_PARAMS_WAIT) || (state_q == SQ_RUN);
+  assign params_done = ((state_q == SQ_PARAMS) && (desc.param_words == '0))
+                       || ((state_q == SQ_PARAMS_WAIT) && wload_done);
+
+  assign weights_loaded = (state_q == SQ_PARAMS) || (state_q == SQ_PARAMS_WAIT)
+                          || (state_q == SQ_RUN);
   assign params_in = (state_q == SQ_RUN);
-  assign issue_tile = !stop && weights_in && !units_given_q && !dispatch_full && !tile_valid_q
-                      && buffer_loaded_q[dispatch_buffer_q] && !half_busy_q[dispatch_half_q];
+  logic unit_ready;
+
+  assign unit_ready = !units_given_q && buffer_loaded_q[dispatch_buffer_q]
+                      && !half_busy_q[dispatch_half_q];
+
+  // A later block of a unit waits until the earlier one has drained, so that no half ever counts
+  // operations of two blocks at once.
+  always_comb begin
+    if (stop || dispatch_full || tile_valid_q) begin
+      issue_tile = 1'b0;
+    end else if (streamed) begin
+      issue_tile = block_ready && (unit_open || unit_ready);
+    end else begin
+      issue_tile = weights_loaded && unit_ready;
+    end
+  end
+  assign unit_given = issue_tile && last_block;
+
+  cmb_cmdproc_blocks u_blocks (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .flush         (flush),
+      .layer_start   (layer_start),
+      .run           (state_q == SQ_RUN),
+      .weight_sub    (desc.weight_sub),
+      .blocks        (desc.blocks),
+      .block_channels(desc.block_channels),
+      .weight_words  (desc.weight_words),
+      .image_pes     (image_pes),
+      .weight_addr   (weight_addr),
+      .want_load     (want_block),
+      .issue_load    (issue_block),
+      .load_sub      (block_load_sub),
+      .load_addr     (block_load_addr),
+      .load_done     (wload_done && (state_q == SQ_RUN)),
+      .units_given   (units_given_q),
+      .last_unit     (dispatch_tile.last && last_slice),
+      .dispatch_half (dispatch_half_q),
+      .block_ready   (block_ready),
+      .block_sub     (block_sub),
+      .block_first   (block_first),
+      .unit_open     (unit_open),
+      .last_block    (last_block),
+      .issue_tile    (issue_tile),
+      .tile_done     (tile.done),
+      .drained       (tile.drained),
+      .unit_done     (unit_done)
+  );
   assign issue_fire = !stop && params_in && !fire_busy_q && half_dispatched_q[fire_half_q]
                       && !half_firing_q[fire_half_q];
 
@@ -392,7 +468,6 @@ module cmb_cmdproc_seq
   logic                tile_taken;
   logic                fire_taken;
   cmb_dma_job_t        next_job;
-  tile_info_t          dispatch_tile;
   logic          [7:0] store_records;
   logic                store_first;
   logic                store_last;
@@ -400,7 +475,6 @@ module cmb_cmdproc_seq
   assign job_taken     = job_valid_q && job_ready;
   assign tile_taken    = tile_valid_q && tile.job_ready;
   assign fire_taken    = fire_valid_q && fire.job_ready;
-  assign dispatch_tile = tile_info_q[dispatch_buffer_q];
   assign store_records = unit_info_q[store_half_q].records;
   assign store_first   = unit_info_q[store_half_q].first;
   assign store_last    = unit_info_q[store_half_q].last;
@@ -416,6 +490,14 @@ module cmb_cmdproc_seq
       next_job.copies    = copies;
       next_job.sub       = desc.weight_sub;
       next_job.dst_addr  = issue_weights ? desc.weight_base : desc.param_base;
+    end else if (issue_block) begin
+      next_job.kind      = JOB_WLOAD;
+      next_job.addr      = block_load_addr;
+      next_job.words     = desc.weight_words;
+      next_job.image_pes = image_pes;
+      next_job.copies    = copies;
+      next_job.sub       = block_load_sub;
+      next_job.dst_addr  = desc.weight_base;
     end else if (issue_store) begin
       next_job.kind           = JOB_ESTORE;
       next_job.addr           = out_region_addr;
@@ -461,7 +543,7 @@ module cmb_cmdproc_seq
       fire_valid_q <= 1'b0;
       fire_job_q   <= '0;
     end else begin
-      if (issue_weights || issue_params || issue_store || issue_load) begin
+      if (issue_weights || issue_params || issue_block || issue_store || issue_load) begin
         job_valid_q <= 1'b1;
         job_q       <= next_job;
         tag_q       <= tag_q + 4'd1;
@@ -486,6 +568,10 @@ module cmb_cmdproc_seq
         tile_job_q.slice          <= slice_q;
         tile_job_q.groups         <= last_slice ? geom.groups_last : geom.groups;
         tile_job_q.spill          <= dispatch_tile.spill;
+        tile_job_q.wsub           <= streamed ? block_sub : desc.weight_sub;
+        tile_job_q.block_first    <= block_first;
+        tile_job_q.block_channels <= streamed ? desc.block_channels : '0;
+        tile_job_q.unit_open      <= unit_open;
       end else if (tile_taken) begin
         tile_valid_q <= 1'b0;
       end
@@ -534,7 +620,7 @@ module cmb_cmdproc_seq
         tile_info_q[eload_buffer_q].pe_events <= done_pe_events;
       end
 
-      if (issue_tile) begin
+      if (issue_tile && !unit_open) begin
         unit_info_q[dispatch_half_q] <= '{
             fire: '{
                 half: dispatch_half_q,
@@ -565,7 +651,7 @@ module cmb_cmdproc_seq
       half_firing_q     <= '0;
       half_fired_q      <= '0;
       half_stored_q     <= '0;
-      eload_busy_q      <= 1'b0;
+      eloads_q          <= '0;
       eload_buffer_q    <= 1'b0;
       dispatch_open_q   <= '0;
       done_slice_q      <= '0;
@@ -576,19 +662,21 @@ module cmb_cmdproc_seq
     end else begin
       // weight sub-banks
       if ((state_q == SQ_WEIGHTS) && !stop) wsub_busy_q[desc.weight_sub] <= 1'b1;
+      if (layer_start && preloaded) wsub_busy_q[desc.weight_sub] <= 1'b1;
       if (finish) wsub_busy_q <= '0;
 
       // input buffers
-      if (issue_load) begin
-        buffer_busy_q[load_buffer_q] <= 1'b1;
-        eload_busy_q                 <= 1'b1;
-        eload_buffer_q               <= load_buffer_q;
-      end
+      // Loads alternate between the buffers and complete in order.
+      eloads_q <= eloads_q + 2'(issue_load) - 2'(eload_done);
       if (eload_done) begin
-        eload_busy_q <= 1'b0;
+        eload_buffer_q <= !eload_buffer_q;
         if (!done.error) buffer_loaded_q[eload_buffer_q] <= 1'b1;
       end
-      if (tile.done && done_last_slice) begin
+      if (issue_load) begin
+        buffer_busy_q[load_buffer_q] <= 1'b1;
+        if ((eloads_q == '0) || ((eloads_q == 2'd1) && eload_done)) eload_buffer_q <= load_buffer_q;
+      end
+      if (unit_done && done_last_slice) begin
         buffer_busy_q[done_buffer_q]   <= 1'b0;
         buffer_loaded_q[done_buffer_q] <= 1'b0;
       end
@@ -600,7 +688,7 @@ module cmb_cmdproc_seq
         done_slice_q  <= '0;
         done_half_q   <= 1'b0;
         done_buffer_q <= 1'b0;
-      end else if (tile.done) begin
+      end else if (unit_done) begin
         half_dispatched_q[done_half_q] <= 1'b1;
         done_half_q                    <= !done_half_q;
         done_slice_q                   <= done_last_slice ? '0 : done_slice_q + 8'd1;
@@ -655,8 +743,12 @@ module cmb_cmdproc_seq
       final_store_q     <= 1'b0;
       stored_all_q      <= 1'b0;
       layer_done        <= 1'b0;
+      weights_in        <= 1'b0;
     end else begin
       layer_done <= 1'b0;
+
+      if (layer_start) weights_in <= !streamed && preloaded;
+      else if (params_done && !streamed) weights_in <= 1'b1;
 
       // layer start, weights and parameters, completion
       unique case (state_q)
@@ -680,7 +772,9 @@ module cmb_cmdproc_seq
             final_store_q     <= 1'b0;
             stored_all_q      <= 1'b0;
             load_state_q      <= LD_ROWS;
-            state_q           <= SQ_WEIGHTS;
+            if (streamed) state_q <= SQ_PARAMS;
+            else if (preloaded) state_q <= SQ_RUN;
+            else state_q <= SQ_WEIGHTS;
           end
         end
         SQ_WEIGHTS: begin
@@ -692,7 +786,7 @@ module cmb_cmdproc_seq
           if (desc.param_words == '0) state_q <= SQ_RUN;
           else if (issue_params) state_q <= SQ_PARAMS_WAIT;
         end
-        SQ_PARAMS_WAIT: if (wload_done) state_q <= SQ_RUN;
+        SQ_PARAMS_WAIT: if (params_done) state_q <= SQ_RUN;
         SQ_RUN: begin
           if (last_store) stored_all_q <= 1'b1;
           if (finish) begin
@@ -734,8 +828,8 @@ module cmb_cmdproc_seq
       endcase
 
       // work units in strip, tile and slice order
-      if (issue_tile) begin
-        first_unit_q    <= 1'b0;
+      if (issue_tile) first_unit_q <= 1'b0;
+      if (unit_given) begin
         dispatch_half_q <= !dispatch_half_q;
         if (!last_slice) begin
           slice_q <= slice_q + 8'd1;

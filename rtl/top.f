@@ -27,8 +27,10 @@ rtl/cmb_spad.sv
 rtl/cmb_cmdproc_div.sv
 rtl/cmb_cmdproc_check.sv
 rtl/cmb_cmdproc_seq.sv
+rtl/cmb_cmdproc_blocks.sv
 rtl/cmb_cmdproc_regs.sv
 rtl/cmb_cmdproc_count.sv
+rtl/cmb_cmdproc_ahead.sv
 rtl/cmb_cmdproc_merge.sv
 rtl/cmb_cmdproc.sv
 rtl/cmb_dma_store_rd.sv

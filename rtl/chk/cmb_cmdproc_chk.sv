@@ -19,6 +19,7 @@ module cmb_cmdproc_chk
     input cmb_dma_job_t               job,
     input logic                       done_valid,
     input cmb_job_e                   done_kind,
+    input logic                       done_ahead,      // done of a read-ahead job
     input logic                       fetch_valid,
     input logic                       fetch_last,
     input logic                       dma_idle,
@@ -40,9 +41,12 @@ module cmb_cmdproc_chk
     input logic          [       2:0] irq_status,
     input logic          [       2:0] irq_enable,
     input logic                       layer_running,
+    input logic                       layer_started,   // a layer runs, completes or hands over
+    input logic                       ahead_idle,
+    input logic                       ahead_check,     // the check holds the next descriptor
     input logic                       merge_running,
     input logic                       merge_done,
-    input logic          [       2:0] job_sources,     // command fetch, layer and merge sequencers
+    input logic          [       3:0] job_sources,     // fetch, layer, merge, read-ahead
     input logic                       layer_complete,
     input logic                       busy,
     input logic                       halted,
@@ -92,7 +96,32 @@ module cmb_cmdproc_chk
   assert property (job_valid |-> !$isunknown(job));
 
   a_one_job_source :
-  assert property ($onehot0(job_sources));
+  assert property ($onehot0(job_sources[2:0]));
+
+  // READ-AHEAD
+  // Read-ahead jobs are the deferred ones, and their tags say so. They fetch and load weights
+  // only, never into the running layer's sub-bank, and never beside a fetch or a merge.
+  a_ahead_alone :
+  assert property (job_sources[3] |-> !job_sources[0] && !job_sources[2]);
+
+  a_ahead_tag :
+  assert property (job_valid |-> (job.deferred == job.tag[3]));
+
+  a_ahead_kind :
+  assert property (job_valid && job.deferred |-> (job.kind inside {JOB_FETCH, JOB_WLOAD}));
+
+  a_ahead_starts_in_layer :
+  assert property ($fell(ahead_idle) |-> $past(layer_running));
+
+  a_ahead_check_in_layer :
+  assert property (ahead_check |-> layer_started);
+
+  a_no_fetch_beside_ahead :
+  assert property (job_sources[0] |-> ahead_idle);
+
+  a_ahead_sub :
+  assert property (job_valid && job_ready && job.deferred && (job.kind == JOB_WLOAD)
+                   |-> (job.sub != desc.weight_sub));
 
   // MERGE
   a_merge_jobs_in_merge :
@@ -102,7 +131,8 @@ module cmb_cmdproc_chk
   assert property (merge_done |-> merge_running);
 
   a_no_layer_jobs_in_merge :
-  assert property (merge_running |-> !tile_valid && !fire_valid && !job_sources[1]);
+  assert property (merge_running |-> !tile_valid && !fire_valid && !job_sources[1]
+                                     && !job_sources[3]);
 
   // FLUSH
   a_flush_when_idle :
@@ -115,6 +145,7 @@ module cmb_cmdproc_chk
   // The store engine holds two jobs, every other engine one. The depthwise dispatcher holds
   // two tile jobs, whose dones come in job order.
   logic [5:0][1:0] dma_open_q;
+  logic [5:0][1:0] ahead_open_q;  // the read-ahead jobs among them
   logic [1:0]      tile_open_q;
   logic            fire_open_q;
   logic            job_take;
@@ -126,6 +157,7 @@ module cmb_cmdproc_chk
   logic [1:0]      open_half_q;
   logic            take_buffer;
   logic            take_last;
+  logic            take_unit_last;  // the job is the last weight block of its unit
 
   assign is_dw = (desc.ctrl.mode == MODE_DW);
 
@@ -135,13 +167,16 @@ module cmb_cmdproc_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      dma_open_q  <= '0;
-      tile_open_q <= '0;
-      fire_open_q <= 1'b0;
+      dma_open_q   <= '0;
+      ahead_open_q <= '0;
+      tile_open_q  <= '0;
+      fire_open_q  <= 1'b0;
     end else begin
       for (int k = 0; k < 6; k++) begin
         dma_open_q[k] <= dma_open_q[k] + 2'(job_take && (int'(job.kind) == k))
                          - 2'(done_valid && (int'(done_kind) == k));
+        ahead_open_q[k] <= ahead_open_q[k] + 2'(job_take && job.deferred && (int'(job.kind) == k))
+                           - 2'(done_valid && done_ahead && (int'(done_kind) == k));
       end
       tile_open_q <= tile_open_q + 2'(tile_take) - 2'(tile_done);
       if (fire_take) fire_open_q <= 1'b1;
@@ -150,7 +185,10 @@ module cmb_cmdproc_chk
   end
 
   a_one_dma_job_per_kind :
-  assert property (job_take && (job.kind != JOB_ESTORE) |-> dma_open_q[job.kind] == '0);
+  assert property (job_take && !(job.kind inside {JOB_ESTORE, JOB_ELOAD}) |-> dma_open_q[job.kind] == '0);
+
+  a_two_event_loads :
+  assert property (job_take && (job.kind == JOB_ELOAD) |-> dma_open_q[JOB_ELOAD] < 2'd2);
 
   a_two_stores :
   assert property (job_take && (job.kind == JOB_ESTORE) |-> dma_open_q[JOB_ESTORE] < 2'd2);
@@ -158,8 +196,12 @@ module cmb_cmdproc_chk
   // The layer sequencer offers a load or store only when its engine has room, so that it never
   // blocks the port for the other jobs of the layer.
   a_load_offer :
-  assert property (job_sources[1] && (job.kind inside {JOB_ELOAD, JOB_DLOAD})
+  assert property (job_sources[1] && (job.kind == JOB_DLOAD)
                    |-> (dma_open_q[JOB_ELOAD] == '0) && (dma_open_q[JOB_DLOAD] == '0));
+
+  a_event_load_offer :
+  assert property (job_sources[1] && (job.kind == JOB_ELOAD)
+                   |-> (dma_open_q[JOB_ELOAD] < 2'd2) && (dma_open_q[JOB_DLOAD] == '0));
 
   a_store_offer :
   assert property (job_sources[1] && (job.kind == JOB_ESTORE) |-> dma_open_q[JOB_ESTORE] < 2'd2);
@@ -176,8 +218,13 @@ module cmb_cmdproc_chk
   a_one_fire_job :
   assert property (fire_take |-> !fire_open_q);
 
+  // A read-ahead job may still be open when the command before it completes.
   a_layer_closed :
-  assert property (layer_complete |-> (dma_open_q == '0) && (tile_open_q == '0) && !fire_open_q);
+  assert property (layer_complete |-> (dma_open_q == ahead_open_q) && (tile_open_q == '0)
+                                      && !fire_open_q);
+
+  a_ahead_done_of_open_job :
+  assert property (done_valid && done_ahead |-> ahead_open_q[done_kind] != '0);
 
   // NOTHING NEW WHILE STOPPED
   a_stop_job :
@@ -195,16 +242,19 @@ module cmb_cmdproc_chk
   // of its tile has pulsed its dispatch done.
   logic [1:0] buffer_busy_q;
   logic [1:0] buffer_loaded_q;
-  logic       eload_buffer_q;
+  logic       eload_buffer_q;  // buffer of the oldest open load
+  logic [1:0] loads_open_q;
   logic       job_buffer;
   logic       tile_buffer;
   logic       load_take;
   logic       load_done;
 
-  assign job_buffer  = is_dw ? job.buf_bank[0] : (job.buf_bank != desc.ibuf_bank);
+  assign job_buffer = is_dw ? job.buf_bank[0] : (job.buf_bank != desc.ibuf_bank);
   assign tile_buffer = is_dw ? tile_job.buf_bank[0] : (tile_job.buf_bank != desc.ibuf_bank);
   assign take_buffer = tile_buffer;
-  assign take_last   = (16'(tile_job.slice) + 16'd1 == 16'(geom.slices));
+  assign take_unit_last = (tile_job.block_channels == '0)
+                          || (17'(tile_job.block_first) + 17'(tile_job.block_channels) >= 17'(desc.in_c));
+  assign take_last = take_unit_last && (16'(tile_job.slice) + 16'd1 == 16'(geom.slices));
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -239,12 +289,18 @@ module cmb_cmdproc_chk
       buffer_busy_q   <= '0;
       buffer_loaded_q <= '0;
       eload_buffer_q  <= 1'b0;
+      loads_open_q    <= '0;
     end else begin
+      loads_open_q <= loads_open_q + 2'(load_take) - 2'(load_done);
+      if (load_done) begin
+        buffer_loaded_q[eload_buffer_q] <= 1'b1;
+        eload_buffer_q                  <= !eload_buffer_q;
+      end
       if (load_take) begin
         buffer_busy_q[job_buffer] <= 1'b1;
-        eload_buffer_q            <= job_buffer;
+        if ((loads_open_q == '0) || ((loads_open_q == 2'd1) && load_done))
+          eload_buffer_q <= job_buffer;
       end
-      if (load_done) buffer_loaded_q[eload_buffer_q] <= 1'b1;
       if (tile_done && open_last_q[0]) begin
         buffer_busy_q[open_buffer_q[0]]   <= 1'b0;
         buffer_loaded_q[open_buffer_q[0]] <= 1'b0;
@@ -300,7 +356,7 @@ module cmb_cmdproc_chk
     end else begin
       if (tile_take) begin
         half_held_q[tile_job.half] <= 1'b1;
-        tile_half_q                <= !tile_job.half;
+        tile_half_q                <= take_unit_last ? !tile_job.half : tile_job.half;
         if (tile_job.first_of_layer) fire_half_q <= 1'b0;
       end
       if (tile_done) half_dispatched_q[open_half_q[0]] <= 1'b1;
@@ -317,7 +373,7 @@ module cmb_cmdproc_chk
   assert property (tile_take |-> tile_job.half == (tile_job.first_of_layer ? 1'b0 : tile_half_q));
 
   a_tile_half_free :
-  assert property (tile_take |-> !half_held_q[tile_job.half]);
+  assert property (tile_take && !tile_job.unit_open |-> !half_held_q[tile_job.half]);
 
   a_fire_order :
   assert property (fire_take |-> fire_job.half == fire_half_q);
@@ -379,6 +435,7 @@ bind cmb_cmdproc cmb_cmdproc_chk u_cmb_cmdproc_chk (
     .job           (dma.job),
     .done_valid    (dma.done_valid),
     .done_kind     (dma.done.kind),
+    .done_ahead    (dma.done.tag[3]),
     .fetch_valid   (dma.fetch_valid),
     .fetch_last    (dma.fetch_last),
     .dma_idle      (dma.idle),
@@ -398,9 +455,12 @@ bind cmb_cmdproc cmb_cmdproc_chk u_cmb_cmdproc_chk (
     .irq_status    (u_regs.irq_status_q),
     .irq_enable    (u_regs.irq_enable_q),
     .layer_running (state_q == CP_RUN),
+    .layer_started (state_q inside {CP_RUN, CP_COMPLETE, CP_NEXT, CP_DRAIN}),
+    .ahead_idle    (ahead_idle),
+    .ahead_check   (ahead_check),
     .merge_running (state_q == CP_MERGE),
     .merge_done    (merge_done),
-    .job_sources   ({merge_job_valid, seq_job_valid, fetch_valid_q}),
+    .job_sources   ({ahead_job_valid, merge_job_valid, seq_job_valid, fetch_valid_q}),
     .layer_complete(layer_complete),
     .busy          (busy),
     .halted        (halted),
