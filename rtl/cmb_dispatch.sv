@@ -117,10 +117,12 @@ module cmb_dispatch
   logic        [           1:0][   NUM_PE-1:0] retire;
   logic        [           1:0]                release_half;
   logic        [           1:0]                fire_ready;
+  logic                                        job_accept;
+  logic                                        reopen_job;  // a later weight block of a unit taken
+  logic                                        reopen_job_half;
 
   // verilator lint_off UNUSEDSIGNAL
   // Status for the bound checker only.
-  logic                                        job_accept;
   logic                                        fetch_idle;
   logic                                        fetch_overrun;
   logic                                        conv_empty;
@@ -389,6 +391,9 @@ module cmb_dispatch
   assign retire            = hazard.retire;
   assign release_half      = hazard.release_half;
   assign hazard.fire_ready = fire_ready;
+  assign reopen_job        = job_accept && tile.job.unit_open;
+  assign reopen_job_half   = tile.job.half;
+  assign tile.drained      = fire_ready;
 
   cmb_dispatch_hazard #(
     .NUM_PE(NUM_PE)
@@ -400,6 +405,8 @@ module cmb_dispatch
     .token_issue      (hazard_token),
     .token_half       (token_half),
     .token_pes        (token_pes),
+    .reopen           (reopen_job),
+    .reopen_half      (reopen_job_half),
     .busy             (busy),
     .retire           (retire),
     .token_arrive     (hazard.token),

@@ -108,6 +108,7 @@ module cmb_dispatch_conv
   // STAGE 1: DISTANCE TO THE TILE ORIGIN
   logic [COORD_W-1:0] row_sum;
   logic [COORD_W-1:0] col_sum;
+  logic               in_block;
 
   // True when the bits above the near range are a sign extension.
   function automatic logic fits_near(logic [COORD_W-NEAR_W:0] high);
@@ -123,10 +124,14 @@ module cmb_dispatch_conv
   assign row_sum = s1_q.row_base + COORD_W'(s1_q.evt.row);
   assign col_sum = s1_q.col_base + COORD_W'(s1_q.evt.col);
 
+  // With streamed weights only the channels of the resident block are issued.
+  assign in_block = !job_info.blocked || ((s1_q.evt.chan >= job_info.block_first)
+                                          && ({1'b0, s1_q.evt.chan} < job_info.block_end));
+
   always_ff @(posedge clk) begin
     if (s1_valid_q && s2_ready) begin
       s2_q.token        <= s1_q.token;
-      s2_q.live         <= !s1_q.token && (s1_q.evt.value != '0);
+      s2_q.live         <= !s1_q.token && (s1_q.evt.value != '0) && in_block;
       s2_q.value        <= s1_q.evt.value;
       s2_q.waddr        <= s1_q.waddr_base + (job_info.int4 ? s1_q.evt.chan[WGT_AW:1] : s1_q.evt.chan[WGT_AW-1:0]);
       s2_q.nibble       <= job_info.int4 && s1_q.evt.chan[0];
@@ -257,7 +262,9 @@ module cmb_dispatch_conv
   logic blocked;
 
   assign all_ready    = &issue_ready;
-  assign blocked      = s4_q.token ? busy[job_info.half] : |(s4_halves_q & busy);
+  // A later block of a unit goes into the half that the unit already holds.
+  assign blocked      = !job_info.unit_open
+                        && (s4_q.token ? busy[job_info.half] : |(s4_halves_q & busy));
   assign fire         = s4_valid_q && all_ready && !blocked;
 
   assign issue_valid  = fire;

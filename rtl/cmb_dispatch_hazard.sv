@@ -13,6 +13,8 @@ module cmb_dispatch_hazard
   input  logic                          token_issue,
   input  logic                          token_half,
   input  logic [NUM_PE-1:0]             token_pes,    // PEs that will return the token
+  input  logic                          reopen,       // a later weight block of a unit was taken
+  input  logic                          reopen_half,
   output logic [       1:0]             busy,
 
   // ACCUMULATOR AND FIRE
@@ -58,8 +60,12 @@ module cmb_dispatch_hazard
     end
 
     // TOKENS BACK FROM THE ACCUMULATORS
+    // A later weight block is given only once the tokens of the one before are back, so the count
+    // starts again when the block is taken and the half stays unready until its own tokens return.
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
+        arrived_q[h] <= '0;
+      end else if (reopen && (reopen_half == HALF)) begin
         arrived_q[h] <= '0;
       end else begin
         arrived_q[h] <= (release_half[h] ? '0 : arrived_q[h]) | (token_arrive & ~(token_arrive_half ^{NUM_PE{HALF}}));

@@ -52,6 +52,10 @@ package cmb_dispatch_pkg;
     logic [ACC_AW-1:0]  tile_w3;     // cut to the address width
     logic [LIMIT_W-1:0] row_limit;   // local rows that exist, spill rows included
     logic [LIMIT_W-1:0] col_limit;
+    logic               unit_open;   // the unit already holds its half
+    logic               blocked;     // issue only the channels of the resident weight block
+    logic [11:0]        block_first; // first channel of the block
+    logic [12:0]        block_end;   // channel after the block
   } disp_job_t;
 
   // PW values of the job. Only the origins and the product count differ between jobs of a layer.
@@ -114,6 +118,7 @@ package cmb_dispatch_pkg;
   typedef struct packed {
     logic                        token;
     logic                        half;
+    logic                        sub;        // weight sub-bank of the entry's job
     logic [SLICE_MACS_W-1:0]     macs;
     logic [EVT_PER_WORD-1:0]     mask;
     pw_slot_t [EVT_PER_WORD-1:0] slots;

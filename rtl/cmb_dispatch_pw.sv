@@ -116,6 +116,7 @@ module cmb_dispatch_pw
     logic signed [SUB_W-1:0] col_pos;
     logic                    row_ok;
     logic                    col_ok;
+    logic                    in_block;
 
     assign evt = s1_events_q[i];
     assign row_diff = SUB_W'(pw_info.row_origin) + SUB_W'(evt.row);
@@ -126,10 +127,12 @@ module cmb_dispatch_pw
         && (row_pos[NEAR_W-1:0] < NEAR_W'(job_info.row_limit));
     assign col_ok   = !(job_info.stride2 && col_diff[0]) && !col_pos[SUB_W-1]
         && (col_pos[NEAR_W-1:0] < NEAR_W'(job_info.col_limit));
+    assign in_block = !job_info.blocked || ((evt.chan >= job_info.block_first)
+                                            && ({1'b0, evt.chan} < job_info.block_end));
 
     always_ff @(posedge clk) begin
       if (s1_valid_q && s2_ready) begin
-        s2_ok_q[i]           <= !s1_token_q && (evt.value != '0) && row_ok && col_ok;
+        s2_ok_q[i]           <= !s1_token_q && (evt.value != '0) && row_ok && col_ok && in_block;
         s2_row_q[i]          <= row_pos[LOCAL_W-1:0];
         s2_col_q[i]          <= col_pos[LOCAL_W-1:0];
         s2_slots_q[i].value  <= evt.value;
@@ -222,6 +225,7 @@ module cmb_dispatch_pw
     entry       = '0;
     entry.token = s3_token_q;
     entry.half  = job_info.half;
+    entry.sub   = job_info.weight_sub;
     entry.macs  = pw_info.macs;
     entry.mask  = s3_ok_q;
     for (int i = 0; i < SLOTS; i++) begin
@@ -259,7 +263,7 @@ module cmb_dispatch_pw
   end
 
   assign room         = &(queue_ready | ~need);
-  assign blocked      = busy[s4_q.half];
+  assign blocked      = busy[s4_q.half] && !job_info.unit_open;
   assign go           = s4_valid_q && room && !blocked;
   assign operations   = TAKE_W'(s4_count_q * pw_info.group_pes);
   assign take[0]      = (go && !s4_q.token && !s4_q.half) ? operations : '0;
@@ -291,6 +295,7 @@ module cmb_dispatch_pw
     logic                     pop;
     logic      [QCOUNT_W-1:0] queue_count;
     logic                     item_half_q;
+    logic                     item_sub_q;
     pw_slot_t                 item_slot_q;
     pw_slot_t                 picked;
 
@@ -351,17 +356,20 @@ module cmb_dispatch_pw
       if (load) begin
         item_token_q[k] <= head.token;
         item_half_q     <= head.half;
+        item_sub_q      <= head.sub;
         item_macs_q[k]  <= head.macs;
         item_slot_q     <= picked;
       end
     end
 
-    // Every multiplier with a filter of the PE writes bank m, and its lanes share the word.
+    // Every multiplier with a filter of the PE writes bank m, and its lanes share the word. The
+    // sub-bank travels with the entry, because the next job, of another block, can start while
+    // the queue still holds this one's words.
     always_comb begin
       group_item[k]            = '0;
       group_item[k].token      = item_token_q[k];
       group_item[k].token_half = item_half_q;
-      group_item[k].sub        = job_info.weight_sub;
+      group_item[k].sub        = item_sub_q;
       if (!item_token_q[k]) begin
         group_item[k].waddr      = item_slot_q.waddr;
         group_item[k].nibble     = item_slot_q.nibble;

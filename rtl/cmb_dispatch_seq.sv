@@ -93,8 +93,7 @@ module cmb_dispatch_seq
   // The layer start is read from the offered job.
   // verilator lint_off UNUSEDSIGNAL
   logic unused_first;
-  assign unused_first = job_q.first_of_layer ^ job_q.wsub ^ job_q.unit_open
-                        ^ (|job_q.block_first) ^ (|job_q.block_channels);
+  assign unused_first = job_q.first_of_layer;
   // verilator lint_on UNUSEDSIGNAL
 
   // JOB VALUES
@@ -118,6 +117,8 @@ module cmb_dispatch_seq
   logic        [    SWEEPS_W-1:0] slice_sweeps_q;
   logic signed [     COORD_W-1:0] slice_filters_q;  // filters from the slice's first on
   logic        [      WGT_AW-1:0] step_q;  // weight words per channel sweep
+  logic        [      WGT_AW-1:0] block_offset_q;  // weight words of the channels below the block
+  logic                           blocked;
   logic        [SLICE_MACS_W-1:0] slice_ch_q;  // PW: G F
 
   // Tile rows or columns that exist: min(size, extent - first), within 0 to LOCAL_LIMIT.
@@ -146,6 +147,7 @@ module cmb_dispatch_seq
   assign int4               = desc.ctrl.int4 && (conv_mode || pw_mode);
   assign slice_sweeps       = conv_mode ? SWEEPS_W'(job_q.slice * (geom.groups * geom.passes)) : SWEEPS_W'(job_q.slice);
   assign slice_first_filter = COORD_W'(job_q.slice * SLICE_CH);
+  assign blocked            = (job_q.block_channels != '0);
 
   always_ff @(posedge clk) begin
     if (phase_q == PH_SETUP) begin
@@ -156,7 +158,14 @@ module cmb_dispatch_seq
       sweeps_q        <= conv_mode ? SWEEPS_W'(job_q.groups * geom.passes) : SWEEPS_W'(1);
       slice_sweeps_q  <= slice_sweeps;
       slice_filters_q <= COORD_W'(desc.out_c) - slice_first_filter;
-      step_q          <= int4 ? WGT_AW'((desc.in_c + 16'd1) >> 1) : desc.in_c[WGT_AW-1:0];
+      // A block holds its channels in the order of the whole image, counted from its first.
+      if (blocked) begin
+        step_q         <= int4 ? WGT_AW'(job_q.block_channels >> 1) : WGT_AW'(job_q.block_channels);
+        block_offset_q <= int4 ? WGT_AW'(job_q.block_first >> 1) : WGT_AW'(job_q.block_first);
+      end else begin
+        step_q         <= int4 ? WGT_AW'((desc.in_c + 16'd1) >> 1) : desc.in_c[WGT_AW-1:0];
+        block_offset_q <= '0;
+      end
       slice_ch_q      <= SLICE_MACS_W'(desc.groups_g * desc.pe_filters);
     end
   end
@@ -166,16 +175,20 @@ module cmb_dispatch_seq
     if (!rst_n) begin
       job_info.mode <= MODE_CONV;
     end else if (phase_q == PH_SETUP) begin
-      job_info.mode       <= desc.ctrl.mode;
-      job_info.int4       <= int4;
-      job_info.half       <= job_q.half;
-      job_info.stride2    <= desc.ctrl.stride2;
-      job_info.weight_sub <= desc.weight_sub;
-      job_info.rows       <= job_q.rows;
-      job_info.tile_h     <= desc.tile_h[LOCAL_W-1:0];
-      job_info.tile_w3    <= geom.tile_w3[ACC_AW-1:0];
-      job_info.row_limit  <= local_limit(rows_with_spill, desc.out_h, job_q.out_row);
-      job_info.col_limit  <= local_limit({1'b0, job_q.cols}, desc.out_w, job_q.out_col);
+      job_info.mode        <= desc.ctrl.mode;
+      job_info.int4        <= int4;
+      job_info.half        <= job_q.half;
+      job_info.stride2     <= desc.ctrl.stride2;
+      job_info.weight_sub  <= job_q.wsub;
+      job_info.unit_open   <= job_q.unit_open;
+      job_info.blocked     <= blocked;
+      job_info.block_first <= job_q.block_first;
+      job_info.block_end   <= {1'b0, job_q.block_first} + {1'b0, job_q.block_channels};
+      job_info.rows        <= job_q.rows;
+      job_info.tile_h      <= desc.tile_h[LOCAL_W-1:0];
+      job_info.tile_w3     <= geom.tile_w3[ACC_AW-1:0];
+      job_info.row_limit   <= local_limit(rows_with_spill, desc.out_h, job_q.out_row);
+      job_info.col_limit   <= local_limit({1'b0, job_q.cols}, desc.out_w, job_q.out_col);
     end
   end
 
@@ -266,13 +279,14 @@ module cmb_dispatch_seq
   logic                      running;
   logic                      want_event;
   logic                      take;
+  logic                      skip;
   logic                      word_end;
   logic                      sweep_end;
   logic                      last_pass;
   logic                      last_sweep;
   logic        [ WGT_AW-1:0] waddr_start;
 
-  logic        [        2:0] slot_q;
+  logic        [        2:0] slot;
   logic        [        3:0] group_q;
   logic        [        3:0] pass_q;
   logic        [        1:0] px_q;
@@ -286,28 +300,70 @@ module cmb_dispatch_seq
   logic signed [COORD_W-1:0] filters_left_q;
   logic        [ WGT_AW-1:0] waddr_q;
 
+  // SLOTS OF THE WORD
+  // CONV and FC issue the events of a word one per cycle, lowest slot first. Under streamed
+  // weights the slots of other blocks' channels are passed over, and a word without any is
+  // popped in one cycle without an event, because every block reads the whole tile.
+  localparam int SLOTS = EVT_PER_WORD;
+
+  logic                 pw_words;
+  logic [    SLOTS-1:0] slot_live;
+  logic [    SLOTS-1:0] slot_left;
+  logic [    SLOTS-1:0] slot_pick;
+  logic [    SLOTS-1:0] slot_done_q;  // slots of the word already issued
+  logic                 word_empty;
+  logic [    SLOTS-1:0] tail_mask;  // slots that hold an event of the tile
+
+  assign tail_mask = word_last ? (SLOTS'(2) << last_slot_q) - SLOTS'(1) : '1;
+
+  for (genvar i = 0; i < SLOTS; i++) begin : g_slot
+    // Only the channel is read here.
+    // verilator lint_off UNUSEDSIGNAL
+    cmb_event_t evt;
+    // verilator lint_on UNUSEDSIGNAL
+    logic       in_block;
+
+    assign evt          = cmb_event_t'(word_data[32*i+:32]);
+    assign in_block     = !job_info.blocked || ((evt.chan >= job_info.block_first)
+                                                && ({1'b0, evt.chan} < job_info.block_end));
+    assign slot_live[i] = tail_mask[i] && in_block;
+  end
+
+  always_comb begin
+    slot = '0;
+    for (int i = SLOTS - 1; i >= 0; i--) begin
+      if (slot_pick[i]) slot = 3'(i);
+    end
+  end
+
+  assign pw_words   = (job_info.mode == MODE_PW);
+  assign slot_left  = slot_live & ~slot_done_q;
+  assign slot_pick  = slot_left & (~slot_left + SLOTS'(1));
+  assign word_empty = (slot_left == '0);
+
   assign running     = (phase_q == PH_RUN) && !dw_mode;
   assign want_event  = running && !token_due_q && !token_sent_q;
-  assign ev_valid    = (want_event && word_valid) || (running && token_due_q);
+  assign ev_valid    = (want_event && word_valid && (pw_words || !word_empty)) || (running && token_due_q);
   assign take        = ev_valid && ev_ready;
-  assign word_end    = (job_info.mode == MODE_PW) || (slot_q == (word_last ? last_slot_q : 3'd7));
-  assign word_pop    = take && !token_due_q && word_end;
+  assign skip        = want_event && word_valid && !pw_words && word_empty;
+  assign word_end    = pw_words || ((slot_left & ~slot_pick) == '0);
+  assign word_pop    = (take && !token_due_q && word_end) || skip;
   assign sweep_end   = word_pop && word_last;
   assign last_pass   = (pass_q == (geom.passes - 4'd1));
   assign last_sweep  = last_pass && (group_q == (job_q.groups - 4'd1));
-  assign waddr_start = desc.weight_base + WGT_AW'(slice_sweeps_q * step_q);
+  assign waddr_start = desc.weight_base + WGT_AW'(slice_sweeps_q * step_q) - block_offset_q;
   assign stall_input = want_event && !word_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      slot_q       <= '0;
+      slot_done_q  <= '0;
       group_q      <= '0;
       pass_q       <= '0;
       px_q         <= '0;
       token_due_q  <= 1'b0;
       token_sent_q <= 1'b0;
     end else if (phase_q == PH_START) begin
-      slot_q       <= '0;
+      slot_done_q  <= '0;
       group_q      <= '0;
       pass_q       <= '0;
       px_q         <= '0;
@@ -316,8 +372,8 @@ module cmb_dispatch_seq
     end else if (take && token_due_q) begin
       token_due_q  <= 1'b0;
       token_sent_q <= 1'b1;
-    end else if (take) begin
-      slot_q <= word_end ? 3'd0 : slot_q + 3'd1;
+    end else if (take || skip) begin
+      slot_done_q <= word_pop ? '0 : (slot_done_q | slot_pick);
       if (sweep_end && last_sweep) begin
         token_due_q <= 1'b1;
       end else if (sweep_end && last_pass) begin
@@ -341,7 +397,7 @@ module cmb_dispatch_seq
       group_offset_q <= '0;
       filters_left_q <= slice_filters_q;
       waddr_q        <= waddr_start;
-    end else if (take && !token_due_q && sweep_end && !last_sweep) begin
+    end else if ((take || skip) && !token_due_q && sweep_end && !last_sweep) begin
       waddr_q <= waddr_q + step_q;
       if (last_pass) begin
         row_base_q     <= row_origin_q;
@@ -376,7 +432,7 @@ module cmb_dispatch_seq
   end
 
   assign ev.token        = token_due_q;
-  assign ev.evt          = cmb_event_t'(word_data[32*slot_q+:32]);
+  assign ev.evt          = cmb_event_t'(word_data[32*slot+:32]);
   assign ev.row_base     = row_base_q;
   assign ev.col_base     = col_base_q;
   assign ev.group_offset = group_offset_q;

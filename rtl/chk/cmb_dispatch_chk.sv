@@ -44,6 +44,9 @@ module cmb_dispatch_chk
   input logic                                                         pw_token_queued,
   input logic                                                         pw_idle,
   input logic                                                         token_queued,
+  input logic                                                         reopen_job,
+  input logic                                                         reopen_job_half,
+  input disp_job_t                                                    job_info,
   input logic                [                    1:0]                busy,
   input logic                [                    1:0][PENDING_W-1:0] pending,
   input logic                [                    1:0][   TAKE_W-1:0] take,
@@ -149,11 +152,26 @@ module cmb_dispatch_chk
   a_banks_distinct :
   assert property (@(posedge clk) disable iff (!rst_n) event_issued |-> banks_distinct(issue_item.op.tgt));
 
+  // A later weight block of a unit enters the half that its unit holds.
   a_event_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) event_issued |-> !reaches_busy(issue_item.op.tgt, busy));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (event_issued && !job_info.unit_open) |-> !reaches_busy(issue_item.op.tgt, busy));
 
   a_token_not_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) token_issued |-> !busy[issue_item.token_half]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (token_issued && !job_info.unit_open) |-> !busy[issue_item.token_half]);
+
+  a_open_unit_in_own_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (event_issued && job_info.unit_open) |-> !reaches_busy(issue_item.op.tgt, ~(2'b01 << job_info.half)));
+
+  // A later weight block is taken only once the block before it has drained, into the same half.
+  a_reopen_when_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    reopen_job |-> (fire_ready[reopen_job_half] && job_info.blocked && (job_info.half == reopen_job_half)));
+
+  a_conv_item_sub :
+  assert property (@(posedge clk) disable iff (!rst_n) conv_valid |-> (issue_item.sub == job_info.weight_sub));
 
   // FC
   a_fc_needs_ready :
@@ -302,12 +320,22 @@ module cmb_dispatch_chk
     a_fire_ready_when_drained :
     assert property (@(posedge clk) disable iff (!rst_n) fire_ready[h] |-> (busy[h] && (pending[h] == '0)));
 
+    // A half stays ready until fire releases it, or until the next weight block of its unit
+    // adds operations or a token to it.
+    logic reopen;
+
+    assign reopen = (take[h] != '0) || (reopen_job && (reopen_job_half == h[0]));
+
     a_fire_ready_held :
-    assert property (@(posedge clk) (rst_n && !flush && fire_ready[h] && !release_half[h])
+    assert property (@(posedge clk) (rst_n && !flush && fire_ready[h] && !release_half[h] && !reopen)
       |=> (!rst_n || flush || fire_ready[h]));
 
     a_no_take_while_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) busy[h] |-> (take[h] == '0));
+    assert property (@(posedge clk) disable iff (!rst_n) (busy[h] && !job_info.unit_open) |-> (take[h] == '0));
+
+    a_take_into_own_half :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (busy[h] && (take[h] != '0)) |-> ((job_info.half == h[0]) && job_info.unit_open));
 
     a_release_of_busy_half :
     assert property (@(posedge clk) disable iff (!rst_n) release_half[h] |-> busy[h]);

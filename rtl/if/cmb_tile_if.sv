@@ -6,6 +6,7 @@ interface cmb_tile_if;
   logic          job_ready;
   cmb_tile_job_t job;
   logic          done;                                   // pulse: every event and token of the job queued
+  logic [1:0]    drained;                                // every operation and token given for half h is written
 
   // COUNTER PULSES
   logic [4:0]    stat_events;                            // event issues to the array this cycle
@@ -16,13 +17,13 @@ interface cmb_tile_if;
 
   modport seq (
     output job_valid, job,
-    input  job_ready, done,
+    input  job_ready, done, drained,
     input  stat_events, stat_macs, stat_stall_hazard, stat_stall_weight, stat_stall_input
   );
 
   modport disp (
     input  job_valid, job,
-    output job_ready, done,
+    output job_ready, done, drained,
     output stat_events, stat_macs, stat_stall_hazard, stat_stall_weight, stat_stall_input
   );
 endinterface

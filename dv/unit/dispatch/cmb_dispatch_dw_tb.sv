@@ -615,6 +615,7 @@ module cmb_dispatch_dw_tb;
                                 ly.channels - 576 * jobs[next_job].slice : 576, 64));
         tj.spill = jobs[next_job].spill;
         tj.pe_events = counts;
+        tj.wsub = desc.weight_sub;
         tile.job = tj;
         tile.job_valid = 1'b1;
         next_job++;

@@ -139,6 +139,8 @@ module cmb_dispatch_tb #(
     bit        pool3;          // PW with E = 1: 3x3 pooling, one more position per tile row
     int        fc_inputs;      // FC
     int        fc_ptr_base;
+    int        blocks;         // streamed weights: blocks of block_channels, or 0
+    int        block_channels;
     // derived
     int        out_h;
     int        out_w;
@@ -186,10 +188,25 @@ module cmb_dispatch_tb #(
     layer.slice_ch      = (layer.mode == MODE_PW) ? layer.groups_g * layer.pe_filters : SLICE_CH;
     layer.slices        = (layer.mode == MODE_FC) ? 1 : ceil_div(layer.out_c, layer.slice_ch);
     layer.channel_words = layer.int4 ? ceil_div(layer.in_c, 2) : layer.in_c;
+    if (layer.blocks > 0) begin
+      layer.channel_words = layer.int4 ? layer.block_channels / 2 : layer.block_channels;
+    end
     first_slice_ch      = min_int(layer.out_c, SLICE_CH);
     layer.groups_full   = ceil_div(first_slice_ch, GROUP_FILTERS);
     layer.tile_w3       = ceil_div(layer.tile_w, 3);
     layer.group_words   = ceil_div(layer.tile_h, 3) * layer.tile_w3;
+  endfunction
+
+  // A weight block holds the words of its own channels only, counted from its first channel.
+  function automatic bit block_has(layer_t layer, int block, int c);
+    if (layer.blocks == 0) return 1'b1;
+    return (c >= block * layer.block_channels) && (c < (block + 1) * layer.block_channels);
+  endfunction
+
+  function automatic int channel_word(layer_t layer, int block, int c);
+    int offset;
+    offset = (layer.blocks == 0) ? c : c - block * layer.block_channels;
+    return layer.int4 ? offset / 2 : offset;
   endfunction
 
   function automatic int slice_groups(layer_t layer, int slice);
@@ -383,13 +400,19 @@ module cmb_dispatch_tb #(
   endtask
 
   // REFERENCE MODEL
+  int after_job;  // job whose half must be released before the next job issues, or -1
+
+  function automatic bit block_held(layer_t layer, int block);
+    return (layer.blocks > 0) && (block < layer.blocks - 1);
+  endfunction
+
   // Walks every output of the tile (and the carry rows below it), every kernel position and
   // every channel, finds the event that feeds it and records the update it must cause.
   longint expected_macs[int];
 
   // PW: every output of the tile takes the events of its own input position, each in the group and
   // word of its position (or of its 2x2 window) and in every multiplier that holds a filter.
-  task automatic expect_pw(layer_t layer, int job, cmb_tile_job_t tj);
+  task automatic expect_pw(layer_t layer, int job, int block, cmb_tile_job_t tj);
     int issues;
     int filters;
     int mults;
@@ -431,18 +454,19 @@ module cmb_dispatch_tb #(
           int waddr;
           int nibble;
           n = ev_at[y][x][c];
-          if (n < 0) continue;
-          waddr  = (layer.weight_base + slice * layer.channel_words + (layer.int4 ? c / 2 : c)) % 256;
+          if (n < 0 || !block_has(layer, block, c)) continue;
+          waddr  = (layer.weight_base + slice * layer.channel_words + channel_word(layer, block, c)) % 256;
           nibble = layer.int4 ? c % 2 : 0;
           for (int m = 0; m < mults; m++) begin
-            u_array.add_expected(job, u_array.make_key(int'(tj.half), m, word, m, waddr, ev_value[n], group, nibble));
+            u_array.add_expected(job, u_array.make_key(int'(tj.half), m, word, m, waddr, ev_value[n], group, nibble,
+                                                       1'b0, int'(tj.wsub)));
           end
           issues++;
           macs += longint'(filters);
         end
       end
     end
-    u_array.set_job(job, int'(tj.half), issues);
+    u_array.set_job(job, int'(tj.half), issues, tj.unit_open, block_held(layer, block), after_job);
     expected_macs[job] = macs;
   endtask
 
@@ -458,19 +482,20 @@ module cmb_dispatch_tb #(
       if (index >= longint'(layer.fc_inputs)) continue;
       pointer = (layer.fc_ptr_base + int'(index / 8)) % 256;
       slot    = int'(index % 8);
-      u_array.add_expected(job, u_array.make_key(int'(tj.half), slot, 0, 0, pointer, ev_value[n], 0, 0, 1'b1));
+      u_array.add_expected(job, u_array.make_key(int'(tj.half), slot, 0, 0, pointer, ev_value[n], 0, 0, 1'b1,
+                                                 int'(tj.wsub)));
       issues++;
     end
     u_array.set_job(job, int'(tj.half), issues);
     expected_macs[job] = 0;
   endtask
 
-  task automatic expect_job(layer_t layer, int job, cmb_tile_job_t tj);
+  task automatic expect_job(layer_t layer, int job, int block, cmb_tile_job_t tj);
     bit issued[int];
     int row_end;
     longint macs;
     if (layer.mode == MODE_PW) begin
-      expect_pw(layer, job, tj);
+      expect_pw(layer, job, block, tj);
       return;
     end
     if (layer.mode == MODE_FC) begin
@@ -509,7 +534,7 @@ module cmb_dispatch_tb #(
             for (int c = 0; c < layer.in_c; c++) begin
               int n;
               n = ev_at[y][x][c];
-              if (n < 0) continue;
+              if (n < 0 || !block_has(layer, block, c)) continue;
               for (int g = 0; g < int'(tj.groups); g++) begin
                 int pass;
                 int mult;
@@ -520,11 +545,12 @@ module cmb_dispatch_tb #(
                 pass = (ky / 3) * layer.passes_x + (kx / 3);
                 mult = 3 * (ky % 3) + (kx % 3);
                 waddr = (layer.weight_base + ((int'(tj.slice) * layer.groups_full + g) * layer.passes
-                         + pass) * layer.channel_words + (layer.int4 ? c / 2 : c)) % 256;
+                         + pass) * layer.channel_words + channel_word(layer, block, c)) % 256;
                 bank = 3 * (local_row % 3) + (cl % 3);
                 addr = ((local_row / 3) * layer.tile_w3 + cl / 3 + g * layer.group_words) % 32;
                 nibble = layer.int4 ? c % 2 : 0;
-                u_array.add_expected(epoch, u_array.make_key(half, bank, addr, mult, waddr, ev_value[n], 0, nibble));
+                u_array.add_expected(epoch, u_array.make_key(half, bank, addr, mult, waddr, ev_value[n], 0, nibble, 1'b0,
+                                                             int'(tj.wsub)));
                 issued[(n*16+g)*16+pass] = 1'b1;
                 macs += longint'(group_filters(layer, int'(tj.slice), g));
               end
@@ -533,7 +559,7 @@ module cmb_dispatch_tb #(
         end
       end
     end
-    u_array.set_job(job, int'(tj.half), issued.size());
+    u_array.set_job(job, int'(tj.half), issued.size(), tj.unit_open, block_held(layer, block), after_job);
     expected_macs[job] = macs;
   endtask
 
@@ -805,6 +831,8 @@ module cmb_dispatch_tb #(
   // until every half has fired. The first job is offered in the first cycle of the call.
   task automatic run_layer(layer_t layer, run_t settings);
     int job;
+    int unit;
+    int unit_last_job[$];
     int buffer_bank[2];
     int first_half;
 
@@ -827,6 +855,7 @@ module cmb_dispatch_tb #(
     buffer_bank[1] = buffer_bank[0] + (1 << layer.banks_log2);
     first_half     = (layer.mode == MODE_FC) ? 0 : int'($urandom_range(1));
     job            = 0;
+    unit           = 0;
 
     for (int x0 = 0; x0 < layer.out_w && !aborted; x0 += layer.tile_w) begin
       for (int t = 0; t * layer.tile_h < layer.out_h && !aborted; t++) begin
@@ -866,44 +895,61 @@ module cmb_dispatch_tb #(
           end
           load_tile(layer, t, out_row, rows, out_col, cols, frame_row, frame_col);
 
-          // the buffer of job n is free once job n - 2 is done
+          // the buffer of unit n is free once the jobs of unit n - 2 are done
           while (jobs_done < job - 1 && !aborted) tick();
           if (aborted) break;
+          write_buffer(unit % 2, buffer_bank[unit%2], layer.banks_log2);
 
-          tj                = '0;
-          tj.half           = 1'((first_half + job) % 2);
-          tj.first_of_layer = (job == 0);
-          tj.buf_bank       = EVT_BANK_W'(buffer_bank[job%2]);
-          tj.buf_banks_log2 = 3'(layer.banks_log2);
-          tj.events         = 16'(ev_row.size());
-          tj.frame_row      = 16'(frame_row);
-          tj.frame_col      = 16'(frame_col);
-          tj.out_row        = 16'(out_row);
-          tj.out_col        = 16'(out_col);
-          tj.rows           = 8'(rows);
-          tj.cols           = 8'(cols);
-          tj.slice          = 8'(s);
-          tj.groups         = (layer.mode == MODE_CONV) ? 4'(slice_groups(layer, s)) : 4'd1;
-          tj.spill          = layer.carry;
-          expect_job(layer, job, tj);
-          write_buffer(job % 2, buffer_bank[job%2], layer.banks_log2);
+          for (int block = 0; block < max_int(layer.blocks, 1) && !aborted; block++) begin
+            // A later block waits until the one before has drained from its half.
+            if (block > 0) begin
+              while ((jobs_done < job || !tile.drained[(first_half + unit) % 2]) && !aborted) tick();
+              if (aborted) break;
+            end
 
-          loaded_events += ev_row.size() * int'(tj.groups) * layer.passes;
-          tile.job       = tj;
-          tile.job_valid = 1'b1;
-          taken_before   = jobs_taken;
-          tick();
-          if (job == 0 && settings.take_at_once && jobs_taken == taken_before) begin
-            fail($sformatf("%s: first job not taken in the first cycle", layer.name));
+            tj                = '0;
+            tj.half           = 1'((first_half + unit) % 2);
+            tj.first_of_layer = (job == 0);
+            tj.buf_bank       = EVT_BANK_W'(buffer_bank[unit%2]);
+            tj.buf_banks_log2 = 3'(layer.banks_log2);
+            tj.events         = 16'(ev_row.size());
+            tj.frame_row      = 16'(frame_row);
+            tj.frame_col      = 16'(frame_col);
+            tj.out_row        = 16'(out_row);
+            tj.out_col        = 16'(out_col);
+            tj.rows           = 8'(rows);
+            tj.cols           = 8'(cols);
+            tj.slice          = 8'(s);
+            tj.groups         = (layer.mode == MODE_CONV) ? 4'(slice_groups(layer, s)) : 4'd1;
+            tj.spill          = layer.carry;
+            tj.wsub           = desc.weight_sub ^ 1'(block % 2);
+            if (layer.blocks > 0) begin
+              tj.block_first    = 12'(block * layer.block_channels);
+              tj.block_channels = 12'(layer.block_channels);
+              tj.unit_open      = (block > 0);
+            end
+            after_job = (unit >= 2) ? unit_last_job[unit-2] : -1;
+            expect_job(layer, job, block, tj);
+
+            loaded_events += ev_row.size() * int'(tj.groups) * layer.passes;
+            tile.job       = tj;
+            tile.job_valid = 1'b1;
+            taken_before   = jobs_taken;
+            tick();
+            if (job == 0 && settings.take_at_once && jobs_taken == taken_before) begin
+              fail($sformatf("%s: first job not taken in the first cycle", layer.name));
+            end
+            while (jobs_taken == taken_before && !aborted) tick();
+            tile.job_valid = 1'b0;
+            job++;
           end
-          while (jobs_taken == taken_before && !aborted) tick();
-          tile.job_valid = 1'b0;
-          job++;
+          unit_last_job.push_back(job - 1);
+          unit++;
         end
       end
     end
 
-    while ((jobs_done < job || u_array.releases < job) && !aborted) begin
+    while ((jobs_done < job || u_array.releases < unit) && !aborted) begin
       tick();
     end
     if (aborted) return;
@@ -966,6 +1012,8 @@ module cmb_dispatch_tb #(
     layer.pool3       = 1'b0;
     layer.fc_inputs   = 0;
     layer.fc_ptr_base = 0;
+    layer.blocks         = 0;
+    layer.block_channels = 0;
     return layer;
   endfunction
 
@@ -1385,6 +1433,38 @@ module cmb_dispatch_tb #(
     need_backlog           = 20;
     scenario(layer, settings, 0, 1, 0, 0);
 
+    // streamed weights: three blocks, the last one short, over two filter groups and two strips
+    layer                = base_layer("conv_blocks");
+    layer.in_c           = 10;
+    layer.blocks         = 3;
+    layer.block_channels = 4;
+    layer.out_c          = GROUP_FILTERS + 5;
+    layer.density        = 40;
+    scenario(layer, default_run(), 0, 0, 0, 0);
+
+    // INT4 blocks over four passes, with a last block of one channel
+    layer                = base_layer("conv_blocks_int4");
+    layer.int4           = 1'b1;
+    layer.k              = 5;
+    layer.pad            = 2;
+    layer.in_c           = 9;
+    layer.blocks         = 3;
+    layer.block_channels = 4;
+    layer.tile_h         = 4;
+    layer.tile_w         = 6;
+    scenario(layer, default_run(), 0, 0, 0, 0);
+
+    // PW blocks in two groups, with slow fire so that later units wait for their halves
+    layer                   = pw_layer("pw_blocks", 2, 4, 8);
+    layer.in_c              = 20;
+    layer.blocks            = 2;
+    layer.block_channels    = 12;
+    layer.out_c             = 2 * layer.groups_g * layer.pe_filters - 3;
+    settings                = default_run();
+    settings.fire_delay_min = 30;
+    settings.fire_delay_max = 60;
+    scenario(layer, settings, 0, 0, 0, 0);
+
     // random PW and FC layers
     for (int n = 0; n < RANDOM_LAYERS; n++) begin
       int tries;
@@ -1457,6 +1537,11 @@ module cmb_dispatch_tb #(
         layer.weight_base = rand_range(0, 40);
         layer.banks_log2  = rand_range(0, 2);
         layer.int4        = ($urandom_range(3) == 0);
+        layer.blocks      = 0;
+        if (!layer.carry && $urandom_range(2) == 0) begin
+          layer.block_channels = layer.int4 ? 2 * rand_range(1, 4) : rand_range(1, layer.in_c);
+          layer.blocks         = ceil_div(layer.in_c, layer.block_channels);
+        end
         derive(layer);
         tries++;
       end while (!layer_fits(
@@ -1470,9 +1555,9 @@ module cmb_dispatch_tb #(
       settings.retire_lag_max = rand_range(0, 12);
       settings.fire_delay_min = rand_range(1, 20);
       settings.fire_delay_max = settings.fire_delay_min + rand_range(0, 100);
-      $display("%s: K %0d S %0d pad %0d in %0dx%0dx%0d out_c %0d tile %0dx%0d carry %0d", layer.name, layer.k,
-               layer.stride, layer.pad, layer.in_h, layer.in_w, layer.in_c, layer.out_c, layer.tile_h, layer.tile_w,
-               layer.carry);
+      $display("%s: K %0d S %0d pad %0d in %0dx%0dx%0d out_c %0d tile %0dx%0d carry %0d blocks %0d of %0d",
+               layer.name, layer.k, layer.stride, layer.pad, layer.in_h, layer.in_w, layer.in_c, layer.out_c,
+               layer.tile_h, layer.tile_w, layer.carry, layer.blocks, layer.block_channels);
       scenario(layer, settings, 0, 0, 0, 0);
     end
 

@@ -12,9 +12,9 @@ module cmb_dispatch_tb_array #(
   import cmb_pkg::*;
 
   // An accumulator update as the scoreboard sees it: PW group, half, bank, address, multiplier,
-  // weight word, nibble and event value. An FC operation is recorded with its pointer slot in the
-  // bank field.
-  localparam int KEY_W = 34;
+  // weight word, nibble, event value and weight sub-bank. An FC operation is recorded with its
+  // pointer slot in the bank field.
+  localparam int KEY_W = 35;
   typedef logic [KEY_W-1:0] key_t;
   typedef logic [KEY_W+15:0] epoch_key_t;  // job number above the key
 
@@ -25,6 +25,7 @@ module cmb_dispatch_tb_array #(
   typedef struct packed {
     logic        token;
     logic        token_half;
+    logic        sub;
     logic [7:0]  waddr;
     logic        nibble;
     logic [2:0]  fc_slot;
@@ -52,6 +53,9 @@ module cmb_dispatch_tb_array #(
   int expected_size[int];
   int expected_issues[int];
   int job_half[int];
+  bit job_open[int];  // a later weight block of a unit, into the half the unit holds
+  bit job_held[int];  // not the unit's last block, so its half is not fired after it
+  int job_after[int];  // job that must be released before this one issues, or -1
   int actual[key_t];
   int issues_seen[int];
   int jobs_tokened;  // jobs whose tokens were issued
@@ -73,8 +77,9 @@ module cmb_dispatch_tb_array #(
   endtask
 
   function automatic key_t make_key(int half, int bank, int addr, int mult, int waddr, int value, int group = 0,
-                                    int nibble = 0, bit fc = 1'b0);
-    return {fc, group[1:0], half[0], bank[3:0], addr[ACC_AW-1:0], mult[3:0], waddr[7:0], nibble[0], value[7:0]};
+                                    int nibble = 0, bit fc = 1'b0, int sub = 0);
+    return {fc, group[1:0], half[0], bank[3:0], addr[ACC_AW-1:0], mult[3:0], waddr[7:0], nibble[0], value[7:0],
+            sub[0]};
   endfunction
 
   function automatic int key_half(key_t key);
@@ -95,10 +100,15 @@ module cmb_dispatch_tb_array #(
     end
   endtask
 
-  task automatic set_job(int job, int half, int issues);
+  // A job of a unit with streamed weights is one block. Resident jobs are whole units, so the
+  // job two before holds the same half.
+  task automatic set_job(int job, int half, int issues, bit open = 1'b0, bit held = 1'b0, int after = -2);
     job_half[job]        = half;
     expected_issues[job] = issues;
     issues_seen[job]     = 0;
+    job_open[job]        = open;
+    job_held[job]        = held;
+    job_after[job]       = (after == -2) ? job - 2 : after;
     if (!expected_size.exists(job)) begin
       expected_size[job] = 0;
     end
@@ -109,6 +119,9 @@ module cmb_dispatch_tb_array #(
     expected_size.delete();
     expected_issues.delete();
     job_half.delete();
+    job_open.delete();
+    job_held.delete();
+    job_after.delete();
     actual.delete();
     issues_seen.delete();
     jobs_tokened = 0;
@@ -150,6 +163,7 @@ module cmb_dispatch_tb_array #(
   bit busy[2];  // token issued, not yet released
   int fire_jobs[2][$];  // jobs waiting to fire, per half
   bit firing[2];
+  bit reopen_wait[2];  // a held half checked, waiting for the next block to take it
   bit released[2];
   longint release_at[2];
   longint cycle;
@@ -210,9 +224,10 @@ module cmb_dispatch_tb_array #(
         end
       end
     end
-    // The job two before on the same half must have been fired and released.
-    if (mode != MODE_CONV_TB && job >= 2 && !job_released.exists(job - 2)) begin
-      fail($sformatf("event of job %0d issued before job %0d was released", job, job - 2));
+    // The unit before on the same half must have been fired and released.
+    if (mode != MODE_CONV_TB && job_after.exists(job) && job_after[job] >= 0
+        && !job_released.exists(job_after[job])) begin
+      fail($sformatf("event of job %0d issued before job %0d was released", job, job_after[job]));
     end
   endtask
 
@@ -227,8 +242,9 @@ module cmb_dispatch_tb_array #(
         ops_out[h]   = 0;
         tokens_in[h] = 0;
         busy[h]      = 1'b0;
-        firing[h]    = 1'b0;
-        released[h]  = 1'b0;
+        firing[h]      = 1'b0;
+        reopen_wait[h] = 1'b0;
+        released[h]    = 1'b0;
         fire_jobs[h].delete();
       end
       issue.ready         <= '0;
@@ -336,10 +352,18 @@ module cmb_dispatch_tb_array #(
             busy[h]      = 1'b0;
             tokens_in[h] = 0;
           end
+        end else if (reopen_wait[h]) begin
+          if (!hazard.fire_ready[h]) reopen_wait[h] = 1'b0;
         end else if (hazard.fire_ready[h]) begin
-          check_fire(h);
-          firing[h]     = 1'b1;
-          release_at[h] = cycle + longint'($urandom_range(fire_delay_max, fire_delay_min));
+          bit held;
+          check_fire(h, held);
+          if (held) begin
+            reopen_wait[h] = 1'b1;
+            tokens_in[h]   = 0;
+          end else begin
+            firing[h]     = 1'b1;
+            release_at[h] = cycle + longint'($urandom_range(fire_delay_max, fire_delay_min));
+          end
         end
       end
 
@@ -371,7 +395,7 @@ module cmb_dispatch_tb_array #(
         token_units[job]++;
       end else begin
         token_units[job] = 1;
-        if (busy[item.token_half]) begin
+        if (busy[item.token_half] && !job_open[job]) begin
           fail($sformatf("token of job %0d into busy half %0d", job, item.token_half));
         end
         busy[item.token_half] = 1'b1;
@@ -386,7 +410,7 @@ module cmb_dispatch_tb_array #(
       check_item(item, job);
       for (int h = 0; h < 2; h++) begin
         if (reaches(item.op, 1'(h))) begin
-          if (mode == MODE_CONV_TB && busy[h]) begin
+          if (mode == MODE_CONV_TB && busy[h] && !(job_open.exists(job) && job_open[job])) begin
             fail($sformatf("event into busy half %0d", h));
           end
           ops_out[h] += unit_size();
@@ -402,6 +426,7 @@ module cmb_dispatch_tb_array #(
       entry_t entry;
       entry.token      = item.token;
       entry.token_half = item.token_half;
+      entry.sub        = item.sub;
       entry.waddr      = item.waddr;
       entry.nibble     = item.nibble;
       entry.fc_slot    = item.fc_slot;
@@ -421,7 +446,7 @@ module cmb_dispatch_tb_array #(
     if (mode == MODE_FC_TB) begin
       key_t key;
       key = make_key(int'(entry.op.tgt[0].half), int'(entry.fc_slot), 0, 0, int'(entry.waddr), int'(entry.op.value), 0,
-                     0, 1'b1);
+                     0, 1'b1, int'(entry.sub));
       if (actual.exists(key)) actual[key]++;
       else actual[key] = 1;
       return;
@@ -437,7 +462,9 @@ module cmb_dispatch_tb_array #(
           int'(entry.waddr),
           int'(entry.op.value),
           int'(entry.group),
-          int'(entry.nibble)
+          int'(entry.nibble),
+          1'b0,
+          int'(entry.sub)
         );
         if (actual.exists(key)) begin
           actual[key]++;
@@ -450,11 +477,14 @@ module cmb_dispatch_tb_array #(
 
   // FIRE CHECK
   // A half may fire once every operation on it has retired and every token is back, and then
-  // it holds exactly the updates that the model expects for its job.
-  task automatic check_fire(int half);
+  // it holds exactly the updates that the model expects for its job. The updates of a weight
+  // block that is not its unit's last are checked when its half drains, and the half is then
+  // held for the next block, which the held flag reports.
+  task automatic check_fire(int half, output bit held);
     int job;
     key_t keys[$];
     int matched;
+    held = 1'b0;
     if (fire_jobs[half].size() == 0) begin
       fail($sformatf("fire_ready of half %0d with no token issued", half));
       return;
@@ -500,6 +530,7 @@ module cmb_dispatch_tb_array #(
     end
     updates_checked += matched;
     epochs_fired++;
+    held = job_held.exists(job) && job_held[job];
   endtask
 
 endmodule
