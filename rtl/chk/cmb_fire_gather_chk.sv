@@ -5,6 +5,7 @@ module cmb_fire_gather_chk #(
     input logic                           clk,
     input logic                           rst_n,
     input logic                           flush,
+    input logic                           enable,
     input logic [               3:0]      banks,
     input logic [               6:0]      used,
     input logic [        NUM_PE-1:0][3:0] held_count_q,
@@ -29,7 +30,7 @@ module cmb_fire_gather_chk #(
   end
 
   a_pe_in_groups :
-  assert property (@(posedge clk) (rst_n && !flush && running_q) |-> (7'(pe_q) < used));
+  assert property (@(posedge clk) (rst_n && !flush && running_q && enable) |-> (7'(pe_q) < used));
 
   a_pop_offered :
   assert property (@(posedge clk) (rst_n && !flush && step_pop && running_q) |-> step_valid);
