@@ -729,7 +729,7 @@ Streamed weights
 
 A layer whose weights do not fit in one sub-bank streams them. With ``blocks`` above zero, the weight image is ``blocks`` images one after another, block b holding the words of input channels ``b * block_channels`` to ``(b + 1) * block_channels - 1`` in the order of the table above, with ``weight_words`` words per image PE each. For every work unit the blocks are loaded in turn, alternating between the two sub-banks (block b into sub-bank ``weight_sub`` xor ``b mod 2``), and the tile's events are read once per block. Only the events whose channel lies in the resident block are issued. The accumulator half stays open until the last block has been issued, and the parameters stay in sub-bank ``weight_sub``. A layer with streamed weights uses both sub-banks, so it waits for the previous layer's last fire.
 
-Block b's image starts ``b * ceil(36 * weight_words * P / 16) * 16`` bytes after ``weight_addr``, where P is the number of image PEs, so every block starts 16-byte aligned. In a block the word index of the table above takes ``block_channels`` in place of ``in_c`` and ``c - b * block_channels`` in place of c (with INT4, half of each). The last block may hold fewer channels, and its missing words are never read. An event is issued once, in the block of its channel, so ``CNT_EVENTS`` and ``CNT_MACS`` are the same as with resident weights. Streamed weights apply to CONV and PW layers in halo tiling. The descriptor check refuses them in DW and FC mode (``ERR_DESC_MODE``), with carry tiling (``ERR_DESC_CARRY``), and with ``block_channels`` of zero, odd ``block_channels`` with INT4 weights, ``blocks * block_channels`` below ``in_c`` or ``(blocks - 1) * block_channels`` at or above ``in_c`` (``ERR_DESC_WEIGHTS``).
+Block b's image starts ``b * ceil(36 * weight_words * P / 16) * 16`` bytes after ``weight_addr``, where P is the number of image PEs, so every block starts 16-byte aligned. In a block the word index of the table above takes ``block_channels`` in place of ``in_c`` and ``c - b * block_channels`` in place of c (with INT4, half of each). The last block may hold fewer channels, and its missing words are never read. An event is issued once, in the block of its channel, so ``CNT_EVENTS`` and ``CNT_MACS`` are the same as with resident weights. With ``blocks`` of zero, ``block_channels`` is ignored. No stall counter counts the cycles in which a streamed layer waits for a block to load. Streamed weights apply to CONV and PW layers in halo tiling. The descriptor check refuses them in DW and FC mode (``ERR_DESC_MODE``), with carry tiling (``ERR_DESC_CARRY``), and with ``block_channels`` of zero, odd ``block_channels`` with INT4 weights, ``blocks * block_channels`` below ``in_c`` or ``(blocks - 1) * block_channels`` at or above ``in_c`` (``ERR_DESC_WEIGHTS``).
 
 Fully connected layers
 ~~~~~~~~~~~~~~~~~~~~~~
