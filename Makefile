@@ -138,6 +138,7 @@ unit-store:
 	$(SIM_TEMPLATE) $(PYTHON) dv/unit/store/run_store.py --sim team --seeds 1,2 --build $(BUILD)/store
 
 model: top-model
+	$(PYTHON) dv/model/test_reads.py
 
 top: top-regress
 

@@ -596,6 +596,23 @@ class LayerDesc:
         return self.passes_x ** 2
 
     @property
+    def image_pes(self):
+        return self.groups_g if self.mode == MODE_PW else NUM_PE
+
+    @property
+    def block_width(self):
+        """Input channels that one weight image spans: block_channels when streamed, else in_c."""
+        return self.block_channels if self.blocks else self.in_c
+
+    def block_stride(self):
+        return align16(WORD_BYTES * self.weight_words * self.image_pes)
+
+    def weight_image_bytes(self):
+        if self.blocks:
+            return self.blocks * self.block_stride()
+        return WORD_BYTES * self.weight_words * self.image_pes
+
+    @property
     def slice_channels(self):
         if self.mode == MODE_PW:
             return self.groups_g * self.pe_filters
@@ -803,6 +820,8 @@ class LayerDesc:
             return False
         if self.mode == MODE_DW and (self.int4 or self.in_dense):
             return False
+        if self.mode in (MODE_DW, MODE_FC) and self.blocks:
+            return False
         if self.act == ACT_RELU6 and self.relu6_code == 0:
             return False
         if self.act == ACT_RELU6 and self.relu6_code > 127:
@@ -861,6 +880,8 @@ class LayerDesc:
     def check_carry(self):
         if not self.carry:
             return True
+        if self.blocks:
+            return False
         return (self.slices == 1 and self.tile_h % 3 == 0 and self.tile_h >= self.ksize - 1
                 and self.tile_h % self.pool_stride == 0 and self.pool != POOL_3X3)
 
@@ -892,6 +913,12 @@ class LayerDesc:
             return False
         if self.mode == MODE_FC and self.fc_ptr_base + ceil_div(self.fc_inputs, 8) > SUB_BANK_WORDS:
             return False
+        if self.blocks:
+            width = self.block_channels
+            if width == 0 or self.int4 and width % 2:
+                return False
+            if self.blocks * width < self.in_c or (self.blocks - 1) * width >= self.in_c:
+                return False
         return weight_end <= self.param_base or param_end <= self.weight_base
 
     def check_buffer(self):
@@ -940,9 +967,12 @@ class LayerDesc:
 
 
 # WEIGHT AND PARAMETER IMAGES
+def channel_words(desc, channels):
+    return ceil_div(channels, 2) if desc.int4 else channels
+
+
 def conv_weight_words(desc):
-    channel_words = ceil_div(desc.in_c, 2) if desc.int4 else desc.in_c
-    return desc.slices * desc.full_groups * desc.passes * channel_words
+    return desc.slices * desc.full_groups * desc.passes * channel_words(desc, desc.block_width)
 
 
 def param_words(desc):
@@ -964,19 +994,38 @@ def set_weight(word, position, value, int4):
         word[position] = value & 0xFF
 
 
+def streamed_image(desc, weights, build):
+    """One image per weight block, each padded to a 16-byte boundary."""
+    parts = []
+    count = 0
+    for block in range(desc.blocks):
+        image, count = build(desc, weights, block * desc.block_channels)
+        parts.append(image + bytes(align16(len(image)) - len(image)))
+    return b"".join(parts), count
+
+
 def conv_weight_image(desc, weights):
     """Weight image of a CONV layer, weights [F, C, K, K]: 16 PEs of weight_words words."""
+    if desc.blocks:
+        return streamed_image(desc, weights, conv_block_image)
+    return conv_block_image(desc, weights, 0)
+
+
+def conv_block_image(desc, weights, first):
+    """Words of input channels from first on, block_width of them, counted from first."""
     count = conv_weight_words(desc)
     g9, passes, px = desc.full_groups, desc.passes, desc.passes_x
-    channel_words = ceil_div(desc.in_c, 2) if desc.int4 else desc.in_c
+    width = desc.block_width
+    stride = channel_words(desc, width)
     image = []
     for pe in range(NUM_PE):
         words = [bytearray(WORD_BYTES) for _ in range(count)]
         for s in range(desc.slices):
             for g in range(g9):
                 for p in range(passes):
-                    for c in range(desc.in_c):
-                        index = ((s * g9 + g) * passes + p) * channel_words + (c // 2 if desc.int4 else c)
+                    for c in range(first, min(first + width, desc.in_c)):
+                        offset = c - first
+                        index = ((s * g9 + g) * passes + p) * stride + (offset // 2 if desc.int4 else offset)
                         for lane in range(LANES):
                             f = SLICE_CH * s + GROUP_CH * g + 4 * pe + lane
                             if f >= desc.out_c:
@@ -988,7 +1037,7 @@ def conv_weight_image(desc, weights):
                                     continue
                                 value = int(weights[f, c, ky, kx])
                                 if desc.int4:
-                                    set_weight(words[index], 36 * (c % 2) + 9 * lane + m, value, True)
+                                    set_weight(words[index], 36 * (offset % 2) + 9 * lane + m, value, True)
                                 else:
                                     set_weight(words[index], 9 * lane + m, value, False)
         image.append(b"".join(words))
@@ -997,15 +1046,23 @@ def conv_weight_image(desc, weights):
 
 def pw_weight_image(desc, weights):
     """Weight image of a PW layer, weights [F, C, 1, 1]: G image PEs."""
+    if desc.blocks:
+        return streamed_image(desc, weights, pw_block_image)
+    return pw_block_image(desc, weights, 0)
+
+
+def pw_block_image(desc, weights, first):
     g, f_per_pe = desc.groups_g, desc.pe_filters
-    channel_words = ceil_div(desc.in_c, 2) if desc.int4 else desc.in_c
-    count = desc.slices * channel_words
+    width = desc.block_width
+    stride = channel_words(desc, width)
+    count = desc.slices * stride
     image = []
     for pe in range(g):
         words = [bytearray(WORD_BYTES) for _ in range(count)]
         for s in range(desc.slices):
-            for c in range(desc.in_c):
-                index = s * channel_words + (c // 2 if desc.int4 else c)
+            for c in range(first, min(first + width, desc.in_c)):
+                offset = c - first
+                index = s * stride + (offset // 2 if desc.int4 else offset)
                 for lane in range(LANES):
                     for m in range(MULTS):
                         local = 4 * m + lane
@@ -1014,7 +1071,7 @@ def pw_weight_image(desc, weights):
                             continue
                         value = int(weights[f, c, 0, 0])
                         if desc.int4:
-                            set_weight(words[index], 36 * (c % 2) + 9 * lane + m, value, True)
+                            set_weight(words[index], 36 * (offset % 2) + 9 * lane + m, value, True)
                         else:
                             set_weight(words[index], 9 * lane + m, value, False)
         image.append(b"".join(words))
@@ -1496,6 +1553,11 @@ class Block:
         while self.enabled and not self.halted and self.tail != self.head:
             slot = self.tail
             data = self.memory.read(self.ring_base + 16 * slot, 16)
+            injection = self.read_injection(self.ring_base + 16 * slot, 16)
+            if injection is not None:
+                outcome = self.axi_error(Outcome(slot, 0, None), injection, CHAN_CMD)
+                self.fail(outcome.error, slot, outcome.channel, outcome.err_low, outcome.err_high)
+                return "error"
             opcode = data[0]
             tag = int.from_bytes(data[2:4], "little")
             address = int.from_bytes(data[4:9], "little")
@@ -1537,6 +1599,9 @@ class Block:
         layer = self.layers[address]
         desc = layer.desc
         outcome = Outcome(slot, tag, layer)
+        injection = self.read_injection(address, 128)
+        if injection is not None:
+            return self.axi_error(outcome, injection, CHAN_CMD)
         if self.memory.read(address, 128) != desc.pack():
             raise ValueError(f"descriptor at {address:x} differs from its layer")
         outcome.error = desc.check()
@@ -1585,6 +1650,9 @@ class Block:
         merge = self.merges[address]
         desc = merge.desc
         outcome = Outcome(slot, tag, merge)
+        injection = self.read_injection(address, 64)
+        if injection is not None:
+            return self.axi_error(outcome, injection, CHAN_CMD)
         if self.memory.read(address, 64) != desc.pack():
             raise ValueError(f"merge descriptor at {address:x} differs from its merge")
         outcome.error = desc.check()
@@ -1638,6 +1706,13 @@ class Block:
             outcome.stored = stored
         return outcome
 
+    def read_injection(self, address, length):
+        """The read injection that a burst over address to address + length - 1 meets, if any."""
+        for injection in self.injections:
+            if not injection.is_write and injection.low < address + length and injection.high >= address:
+                return injection
+        return None
+
     def axi_error(self, outcome, injection, channel):
         if injection.channel != channel:
             raise ValueError(f"injection meant for channel {injection.channel} hits channel {channel}")
@@ -1651,7 +1726,8 @@ class Block:
 
     def read_footprint(self, desc):
         """Byte ranges a layer must read, by channel."""
-        ranges = [(CHAN_WEIGHT, desc.weight_addr, desc.weight_addr + NUM_PE * desc.weight_words * WORD_BYTES),
+        weight_bytes = desc.weight_image_bytes() if desc.blocks else NUM_PE * desc.weight_words * WORD_BYTES
+        ranges = [(CHAN_WEIGHT, desc.weight_addr, desc.weight_addr + weight_bytes),
                   (CHAN_WEIGHT, desc.param_addr, desc.param_addr + NUM_PE * desc.param_words * WORD_BYTES)]
         used_rows = set()
         for tile in range(desc.tiles):

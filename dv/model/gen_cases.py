@@ -1430,6 +1430,10 @@ import gen_cases_more  # noqa: E402
 CASES.update(gen_cases_more.cases(sys.modules[__name__]))
 import gen_cases_dw  # noqa: E402
 CASES.update(gen_cases_dw.cases(sys.modules[__name__]))
+import gen_cases_st  # noqa: E402
+CASES.update(gen_cases_st.cases(sys.modules[__name__]))
+import gen_cases_pf  # noqa: E402
+CASES.update(gen_cases_pf.cases(sys.modules[__name__]))
 
 
 def build(name):

@@ -217,10 +217,18 @@ module tb_top #(
     longint unsigned cycle;
   } response_t;
 
+  typedef struct {
+    longint unsigned addr;
+    longint unsigned bytes;
+    int unsigned     id;
+    longint unsigned cycle;
+  } read_burst_t;
+
   burst_t          aw_queue[$];
   burst_t          aw_by_id[16][$];
   fetch_t          fetches[$];
   response_t       responses[$];
+  read_burst_t     read_log[$];      // every accepted AR, in order
   longint signed   fetch_since;
   longint unsigned irq_rises[$];
   int unsigned     w_beat;
@@ -264,6 +272,7 @@ module tb_top #(
       foreach (aw_by_id[id]) aw_by_id[id].delete();
       fetches.delete();
       responses.delete();
+      read_log.delete();
       irq_rises.delete();
       fetch_since = -1;
       w_beat      = 0;
@@ -280,6 +289,7 @@ module tb_top #(
         if (!in_read_window(64'(m_axi_araddr), 64'(m_axi_araddr) + 16 * (64'(m_axi_arlen) + 1)))
           fail($sformatf("AR at %h, %0d beats, ID %0d reads outside every region the case placed", m_axi_araddr,
                          m_axi_arlen + 1, m_axi_arid));
+        read_log.push_back('{64'(m_axi_araddr), 16 * (64'(m_axi_arlen) + 1), int'(m_axi_arid), cycle});
         if (m_axi_arid == 4'd0 && first_fetch < 0) first_fetch = longint'(cycle);
         if (m_axi_arid == 4'd0) begin
           fetches.push_back('{64'(m_axi_araddr), 16 * (64'(m_axi_arlen) + 1),
@@ -509,7 +519,8 @@ module tb_top #(
     end
   endtask
 
-  // CNT_CYCLES runs from the fetch of the layer's ring slot to its completion.
+  // CNT_CYCLES runs from the fetch of the layer's ring slot, or from the end of
+  // the command before it when the slot was fetched ahead, to its completion.
   // Completion follows the layer's last B response and comes before the irq
   // of the INTERRUPT behind it, because commands complete in ring order. A
   // layer whose last work unit writes nothing completes well after its last B.
@@ -520,10 +531,16 @@ module tb_top #(
     longint unsigned last_write = 0;
     longint unsigned earliest = 0;
     longint unsigned latest = 0;
+    longint unsigned first_write = 0;
+    longint unsigned previous = 0;
+    longint unsigned start_low;
+    longint unsigned start_high;
     longint unsigned lower;
     longint unsigned upper;
     bit              written = 1'b0;
     bit              fetched = 1'b0;
+    bit              own;
+    bit              earlier = 1'b0;
     string           stall_names[4] = '{"CNT_STALL_HAZARD", "CNT_STALL_INPUT", "CNT_STALL_OUTPUT", "CNT_STALL_WEIGHT"};
 
     read_counters(values);
@@ -546,6 +563,7 @@ module tb_top #(
       foreach (outputs[j]) begin
         if (responses[i].addr >= outputs[j].low && responses[i].addr < outputs[j].high
             && responses[i].cycle >= last_write) begin
+          if (!written) first_write = responses[i].cycle;
           last_write = responses[i].cycle;
           written    = 1'b1;
         end
@@ -567,11 +585,40 @@ module tb_top #(
       fail($sformatf("%s: no fetch of ring slot %h before the layer's last write response", label, slot));
       return;
     end
-    lower = last_write - latest + 1;
-    upper = last_write + 64'(COMPLETION_SLACK) - earliest + 1;
+
+    // A slot fetched ahead, while the command before it still ran, starts in the cycle after that command
+    // completes. That lies after the earlier commands' last write response and no later than the layer's first
+    // input read, because no input is read before the command before it has completed.
+    foreach (responses[i]) begin
+      own = 1'b0;
+      foreach (outputs[j])
+        if (responses[i].addr >= outputs[j].low && responses[i].addr < outputs[j].high) own = 1'b1;
+      if (!own && responses[i].cycle < first_write && responses[i].cycle >= previous) begin
+        previous = responses[i].cycle;
+        earlier  = 1'b1;
+      end
+    end
+    if (earlier && latest < previous) begin
+      start_low  = previous + 1;
+      start_high = first_write;
+      foreach (read_log[i]) begin
+        if (read_log[i].id inside {2, 3, 4} && read_log[i].cycle > previous) begin
+          if (read_log[i].cycle < start_high) start_high = read_log[i].cycle;
+          break;
+        end
+      end
+      $display("COUNTERS %s: slot fetched ahead at cycle %0d, start from cycle %0d to %0d", label, latest, start_low,
+               start_high);
+    end else begin
+      start_low  = earliest;
+      start_high = latest;
+    end
+
+    lower = last_write - start_high + 1;
+    upper = last_write + 64'(COMPLETION_SLACK) - start_low + 1;
     foreach (irq_rises[i]) begin
       if (irq_rises[i] > last_write) begin
-        upper = irq_rises[i] - earliest + 1;
+        upper = irq_rises[i] - start_low + 1;
         break;
       end
     end
@@ -676,6 +723,135 @@ module tb_top #(
     tile_spans.delete();
   endtask
 
+  // READ ORDER
+  function automatic bit first_read(window_t span, output longint unsigned at);
+    at = 0;
+    foreach (read_log[i]) begin
+      if (read_log[i].addr < span.high && read_log[i].addr + read_log[i].bytes > span.low) begin
+        at = read_log[i].cycle;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit last_write_response(window_t targets[2], output longint unsigned at);
+    bit found = 1'b0;
+    at = 0;
+    foreach (responses[i]) begin
+      foreach (targets[j]) begin
+        if (responses[i].addr >= targets[j].low && responses[i].addr < targets[j].high && responses[i].cycle >= at)
+        begin
+          at    = responses[i].cycle;
+          found = 1'b1;
+        end
+      end
+    end
+    return found;
+  endfunction
+
+  // The span is read ahead when its first read burst is accepted before the last write response of the layer
+  // whose output lies in the targets, so before that layer completes. Again asks for a further read of the span
+  // after that response.
+  task automatic read_order(string label, string mode, window_t span, window_t targets[2]);
+    longint unsigned read_at;
+    longint unsigned write_at;
+
+    if (!last_write_response(targets, write_at)) begin
+      fail($sformatf("%s: no write response into %h to %h or %h to %h", label, targets[0].low, targets[0].high,
+                     targets[1].low, targets[1].high));
+      return;
+    end
+    if (!first_read(span, read_at)) begin
+      fail($sformatf("%s: no read of %h to %h", label, span.low, span.high));
+      return;
+    end
+
+    case (mode)
+      "before": begin
+        if (read_at < write_at) begin
+          $display("PREFETCH %s: first read of %h to %h at cycle %0d, %0d cycles before the last write response at %0d",
+                   label, span.low, span.high, read_at, write_at - read_at, write_at);
+        end else begin
+          $display("PREFETCH %s missing: first read of %h to %h at cycle %0d, last write response at %0d", label,
+                   span.low, span.high, read_at, write_at);
+          fail($sformatf("%s: %h to %h is not read ahead", label, span.low, span.high));
+        end
+      end
+      "after": begin
+        if (read_at > write_at)
+          $display("ORDER %s: first read of %h to %h at cycle %0d, %0d cycles after the last write response at %0d",
+                   label, span.low, span.high, read_at, read_at - write_at, write_at);
+        else
+          fail($sformatf("%s: %h to %h read at cycle %0d, before the last write response at %0d", label, span.low,
+                         span.high, read_at, write_at));
+      end
+      "again": begin
+        foreach (read_log[i]) begin
+          if (read_log[i].addr < span.high && read_log[i].addr + read_log[i].bytes > span.low
+              && read_log[i].cycle > write_at) begin
+            $display("ORDER %s: %h to %h read again at cycle %0d, after the last write response at %0d", label,
+                     span.low, span.high, read_log[i].cycle, write_at);
+            return;
+          end
+        end
+        fail($sformatf("%s: %h to %h not read again after the last write response at %0d", label, span.low,
+                       span.high, write_at));
+      end
+      default: fail($sformatf("%s: read order %s is not before, after or again", label, mode));
+    endcase
+  endtask
+
+  task automatic wait_read(window_t span, longint unsigned limit);
+    longint unsigned start = cycle;
+    longint unsigned at;
+    while (!first_read(span, at)) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("no read of %h to %h after %0d cycles", span.low, span.high, limit));
+        finish_case();
+      end
+    end
+    $display("%t first read of %h to %h at cycle %0d", $time, span.low, span.high, at);
+  endtask
+
+  // ACTIVATION READS
+  // Bytes read on the input pointer and packet IDs since the last mark, against the model's segment bytes.
+  task automatic activation_reads(string label, longint unsigned bound, real target);
+    longint unsigned pointer_bytes = u_mem.read_bytes[2];
+    longint unsigned packet_bytes = u_mem.read_bytes[3];
+    real             ratio;
+
+    if (bound == 0) begin
+      fail($sformatf("%s: the model names no input segment bytes", label));
+      return;
+    end
+    ratio = real'(pointer_bytes + packet_bytes) / real'(bound);
+    $display("ACT_READS bytes=%0d bound=%0d ratio=%.3f", pointer_bytes + packet_bytes, bound, ratio);
+    $display("ACT_READS %s: %0d bytes of pointer entries and %0d of packets, target %.2f", label, pointer_bytes,
+             packet_bytes, target);
+    if (ratio > target) $display("ACT_READS %s misses the %.2f target", label, target);
+  endtask
+
+  task automatic counted_utilization(string label, longint unsigned model_macs, int unsigned target);
+    longint unsigned values[9];
+    longint unsigned macs;
+    real             measured;
+
+    read_counters(values);
+    macs = values[3] << 32 | values[2];
+    if (values[0] == 0) begin
+      fail($sformatf("%s: CNT_CYCLES is zero", label));
+      return;
+    end
+    measured = 100.0 * real'(macs) / (real'(MULTIPLIERS) * real'(values[0]));
+    $display("UTILIZATION %s %.1f%% target %0d%% (CNT_MACS %0d over 576 x CNT_CYCLES %0d)", label, measured, target,
+             macs, values[0]);
+    $display("UTILIZATION %s from the model's %0d effectual MACs %.1f%%", label, model_macs,
+             100.0 * real'(model_macs) / (real'(MULTIPLIERS) * real'(values[0])));
+    if (measured < real'(target)) $display("UTILIZATION %s misses the %0d%% target", label, target);
+  endtask
+
   // SCRIPT
   task automatic finish_case();
     if (u_mem.u_check.violations != 0) fail($sformatf("%0d AXI protocol violations", u_mem.u_check.violations));
@@ -701,6 +877,9 @@ module tb_top #(
     longint unsigned d;
     int unsigned     axi[9];
     window_t         outputs[2];
+    window_t         span;
+    string           mode;
+    real             ratio;
     logic [31:0]     data;
     bit              slverr;
 
@@ -880,6 +1059,36 @@ module tb_top #(
         "dw_bound": begin
           if ($sscanf(text, "%s %s %d %d", word, label, a, b) != 4) fail($sformatf("line %0d: %s", number, text));
           cycle_bound(label, a, b);
+        end
+
+        "read_order": begin
+          if ($sscanf(text, "%s %s %s %h %h %h %h %h %h", word, label, mode, span.low, span.high, outputs[0].low,
+                      outputs[0].high, outputs[1].low, outputs[1].high) != 9)
+            fail($sformatf("line %0d: %s", number, text));
+          read_order(label, mode, span, outputs);
+        end
+
+        "no_reads": begin
+          if ($sscanf(text, "%s %s %h %h", word, label, span.low, span.high) != 4)
+            fail($sformatf("line %0d: %s", number, text));
+          if (first_read(span, a)) fail($sformatf("%s: %h to %h read at cycle %0d", label, span.low, span.high, a));
+          else $display("%t %s: no read of %h to %h", $time, label, span.low, span.high);
+        end
+
+        "wait_read": begin
+          if ($sscanf(text, "%s %h %h %d", word, span.low, span.high, a) != 4)
+            fail($sformatf("line %0d: %s", number, text));
+          wait_read(span, a);
+        end
+
+        "act_reads": begin
+          if ($sscanf(text, "%s %s %d %f", word, label, a, ratio) != 4) fail($sformatf("line %0d: %s", number, text));
+          activation_reads(label, a, ratio);
+        end
+
+        "counted_utilization": begin
+          if ($sscanf(text, "%s %s %d %d", word, label, a, b) != 4) fail($sformatf("line %0d: %s", number, text));
+          counted_utilization(label, a, 32'(b));
         end
 
         "end": begin

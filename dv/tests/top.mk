@@ -3,13 +3,15 @@
 
 TOP_DIR      := $(BUILD)/top
 TOP_TB_F     := dv/tb/top_tb.f
-TOP_MODEL    := dv/model/cmb_model.py dv/model/gen_cases.py dv/model/gen_cases_more.py dv/model/gen_cases_dw.py
-TOP_MEASURED := target_56x56 target_pw_64x160 target_dw target_dw_s2 target_dw_c16
+TOP_MODEL    := dv/model/cmb_model.py dv/model/gen_cases.py dv/model/gen_cases_more.py dv/model/gen_cases_dw.py \
+		dv/model/gen_cases_st.py dv/model/gen_cases_pf.py dv/model/cmb_reads.py
+TOP_MEASURED := target_56x56 target_pw_64x160 target_dw target_dw_s2 target_dw_c16 target_reads_strips \
+		pf_target_56x56_chain
 TOP_JOBS     ?= $(shell nproc)
 
 # Cases that fail against the model or miss their target, each listed in the README under Known
 # issues.
-TOP_KNOWN    := target_pw_64x160 target_dw target_dw_s2 target_dw_c16
+TOP_KNOWN    := target_pw_64x160 target_dw target_dw_s2
 
 TOP_CASES := \
 	conv3x3_s1_p1_relu \
@@ -157,7 +159,37 @@ TOP_CASES := \
 	$(addprefix dw_random_,1 2 3 4 5 6 7 8) \
 	target_dw \
 	target_dw_s2 \
-	target_dw_c16
+	target_dw_c16 \
+	st_conv_256 \
+	st_pw_320_1280 \
+	$(addprefix st_random_,1 2 3) \
+	st_pool_max3x3 \
+	st_pool_avg2x2_pw \
+	st_dense \
+	st_then_resident \
+	st_error_weights \
+	st_one_block \
+	st_abort_mid_layer \
+	st_param_error \
+	desc_error_st_mode_dw \
+	desc_error_st_mode_fc \
+	desc_error_st_carry \
+	desc_error_st_no_channels \
+	desc_error_st_int4_odd \
+	desc_error_st_short \
+	desc_error_st_extra_block \
+	pf_chain_modes \
+	pf_chain_same_sub \
+	pf_weight_error \
+	pf_desc_error \
+	pf_slot_error \
+	pf_descriptor_read_error \
+	pf_abort \
+	pf_disable \
+	pf_barrier \
+	pf_interrupt \
+	target_reads_strips \
+	pf_target_56x56_chain
 
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
@@ -167,6 +199,7 @@ VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 top-model:
 	$(PYTHON) dv/model/test_model.py
 	$(PYTHON) dv/model/test_model_more.py
+	$(PYTHON) dv/model/test_model_st.py
 
 $(TOP_DIR)/cases/%/case.txt: $(TOP_MODEL)
 	@mkdir -p $(TOP_DIR)/cases
@@ -181,10 +214,10 @@ top-$(1): $(TOP_DIR)/cases/$(1)/case.txt
 	@$(call sim_run,$(TOP_TB_F),tb_top,$(SEED),+CASE=$(TOP_DIR)/cases/$(1) $(call sim_random_state,$(SEED),cmb_top)) \
 		> $(TOP_DIR)/$(1).log 2>&1 || { tail -40 $(TOP_DIR)/$(1).log; echo "FAIL top-$(1)"; exit 1; }
 	@grep -q "^PASS $(1)$$$$" $(TOP_DIR)/$(1).log || { tail -40 $(TOP_DIR)/$(1).log; echo "FAIL top-$(1): no PASS line"; exit 1; }
-	@grep "^UTILIZATION\|^COUNTERS" $(TOP_DIR)/$(1).log || true
-	$(if $(filter $(1),$(TOP_MEASURED)),@grep "^UTILIZATION" $(TOP_DIR)/$(1).log > $(TOP_DIR)/$(1).utilization \
-		|| { echo "FAIL top-$(1): no utilization figure"; exit 1; })
-	$(if $(filter $(1),$(TOP_MEASURED)),@! grep -q "^UTILIZATION .* misses " $(TOP_DIR)/$(1).log \
+	@grep "^UTILIZATION\|^ACT_READS\|^PREFETCH\|^COUNTERS" $(TOP_DIR)/$(1).log || true
+	$(if $(filter $(1),$(TOP_MEASURED)),@grep "^UTILIZATION\|^ACT_READS" $(TOP_DIR)/$(1).log > $(TOP_DIR)/$(1).utilization \
+		|| { echo "FAIL top-$(1): no measured figure"; exit 1; })
+	$(if $(filter $(1),$(TOP_MEASURED)),@! grep -q "^UTILIZATION .* misses \|^ACT_READS .* misses " $(TOP_DIR)/$(1).log \
 		|| { echo "FAIL top-$(1): target missed"; exit 1; })
 	@touch $(TOP_DIR)/$(1).pass
 endef
