@@ -33,7 +33,7 @@ First review
    * - A 3x3 layer followed by a 1x1 layer. The second layer's parameters and weights, loaded early, overwrite those the first layer's last tiles still use.
      - high
      - Two weight sub-banks per PE with their own ports, alternated per layer. Parameters live in the sub-bank and are copied into fire's parameter RAM at each fire start.
-     - ``top-zero_chain``, ``top-conv_then_pw`` and ``top-dw_between_pw_conv`` run layers of different modes back to back. Prefetch of the next layer is not built yet.
+     - ``top-pf_chain_modes`` (3x3, 1x1 and 3x3 layers with alternating sub-banks, the second layer's first weight read checked to come before the first layer's last write response), ``top-pf_chain_same_sub`` (one sub-bank, so nothing is loaded early), ``unit-cmdproc`` (``prefetch``), the command processor checker (a read-ahead load never targets the running layer's sub-bank). ``top-zero_chain``, ``top-conv_then_pw`` and ``top-dw_between_pw_conv`` also run layers of different modes back to back.
    * - Reset in mid-traffic with reads outstanding and a write burst half sent. The memory side then returns stale beats and takes new W beats as the old burst's.
      - high
      - The block's reset also resets the AXI interconnect and memory side, and the specification says so. Software that must stop the block alone uses abort.
@@ -57,7 +57,7 @@ First review
    * - 1x1 start-up cost was not counted (weights written three times, no prefetch).
      - medium
      - Multicast weight writes, weight sub-bank prefetch, descriptor and first-tile prefetch.
-     - ``unit-dma`` (multicast). The first input tile loads beside the weights, and dispatch starts before the parameters are in. ``top-target_pw_64x160`` measures 74.5 % against 75 %. Next-layer prefetch is not built yet.
+     - ``unit-dma`` (multicast). The first input tile loads beside the weights, and dispatch starts before the parameters are in. The next layer's slot, descriptor, weights and parameters are read ahead (``top-pf_chain_modes``, ``top-pf_target_56x56_chain``). A layer's first input tile is not read ahead across commands, because a layer's input may be the previous command's output. ``top-target_pw_64x160`` measures 74.5 % against 75 %, as a single layer.
    * - On-chip SRAM came to 642 KiB with a separate pooling RAM.
      - low
      - Global pooling uses the event banks.
@@ -81,7 +81,7 @@ Second review
    * - A 256-to-256 3x3 layer needs 1,024 weight words per PE against 512, and nothing reloads weights within a layer.
      - high
      - Weight blocks of a range of input channels stream through the two sub-banks for every work unit, and only events whose weights are resident are issued.
-     - Specified. Streaming is not built yet, and until it is the descriptor check refuses a layer with blocks (``unit-cmdproc``, streamed weights case).
+     - ``top-st_conv_256``, ``top-st_pw_320_1280``, ``top-st_random_1`` to ``3``, ``top-st_one_block``, ``top-st_then_resident``, ``top-st_error_weights``, ``top-st_abort_mid_layer``, the ``top-desc_error_st_*`` refusals, ``unit-dispatch`` (``conv_blocks``, ``conv_blocks_int4``, ``pw_blocks``) and the block sequencing checker.
    * - A queued event of tile t+2 can keep tile t from firing: it is counted for the half that must fire first, and waits for that fire.
      - high
      - An event that reaches a half still in use waits before any queue and is not counted.
@@ -146,6 +146,14 @@ Found while building
      - medium
      - The gatherer disarms once the PW layer's descriptor is gone.
      - ``top-dw_between_pw_conv`` and the fire gatherer checker.
+   * - An AXI error on the next layer's weights, read while the current layer runs, stopped the DMA and failed the running layer for a fault of the next one.
+     - high
+     - Read-ahead jobs are deferred: an error ends the job in its done, the other channels run on, and the error is reported when the next command starts.
+     - ``top-pf_weight_error``, ``top-pf_slot_error``, ``top-pf_descriptor_read_error``, ``top-pf_desc_error``, ``unit-cmdproc`` (``prefetch_errors``) and the DMA checker.
+   * - A later weight block's events entering a half whose previous block still has updates in flight. The half's count covers both blocks, so the first block's sub-bank cannot be known free and may be reloaded under a stager still reading it.
+     - high
+     - A later block's tile job is given only after the previous block has drained, and a sub-bank is reloaded only after its block's tile job is done and its half has drained.
+     - ``unit-dispatch`` (``conv_blocks``, ``pw_blocks``), the dispatcher and block sequencing checkers, ``top-st_conv_256``.
    * - INT4 depthwise kernels of channels c and c + 1 share a word, but the two channels sit in different PEs.
      - medium
      - INT4 applies to CONV and PW only, and the descriptor check refuses INT4 depthwise layers.

@@ -45,10 +45,12 @@ The interface specification (`doc/interface.rst`) defines the ports, registers, 
 - Row-major and channel-major output lists, event list loads through the tile pointer table, stores with pointer entries.
 - Dense HWC input through the ingest unit (a first layer's camera frame).
 - MERGE: residual add of two event lists and global average pooling to events or to a dense vector.
+- Streamed weights in CONV and PW layers with halo tiling: weight blocks of a range of input channels alternate between the two sub-banks for every work unit, only events whose block is resident are issued, and each block loads while the block before it is dispatched.
+- Read-ahead of the next command while a layer runs: its slot, its descriptor and check, and, when the two layers use different weight sub-banks, its weights and parameters. Errors found while reading ahead are reported when that command starts, as if found then. A layer's input is never read before the commands ahead of it complete, as the specification requires, so the first input tile is loaded beside the weights within the layer only.
 - Per-layer cycle, event, MAC and stall counters in every mode.
 - Clean stop on SLVERR and DECERR, input-buffer overflow, output-region overflow and bad parameters, followed by a clean next job.
 
-Streamed weights (layers whose weights exceed one sub-bank per PE), INT4 depthwise kernels and depthwise layers on dense input are refused by the descriptor check with `ERR_DESC_MODE`, so they never run wrongly (see Known issues).
+INT4 depthwise kernels and depthwise layers on dense input are refused by the descriptor check with `ERR_DESC_MODE`, so they never run wrongly (see Known issues).
 
 ## Building and testing
 
@@ -58,7 +60,7 @@ The test command is
 make lint elab test mutants
 ```
 
-`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. On an 8-core machine `.ci/run` takes about 21 minutes from a clean clone, most of it in the 184 top-level cases of `make top` and the mutants.
+`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. On an 8-core machine `.ci/run` takes about 21 minutes from a clean clone, most of it in the 217 top-level cases of `make top` and the mutants.
 
 | target | what it runs |
 |---|---|
@@ -79,23 +81,29 @@ make lint elab test mutants
 |---|---|---|---|
 | multiplier utilization, 56x56 64-to-64 3x3 stride 1, 50 % sparsity | at least 80 % | 92.5 % | `make top-target_56x56` |
 | multiplier utilization, 56x56 64-to-160 1x1, E = 3, G = 5, 50 % sparsity | at least 75 % | 74.5 % (missed) | `make top-target_pw_64x160` |
-| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 21,390, worst tile 1,088 against 703 (missed) | `make top-target_dw` |
-| the same at stride 2 | at most 10,492 | 16,503, worst tile 1,676 against 1,108 (missed) | `make top-target_dw_s2` |
-| the same with 16 channels | at most 7,568 | 13,052, worst tile 698 against 401 (missed) | `make top-target_dw_c16` |
+| the 56x56 3x3 layer run after another layer, with its weights read ahead, from its own counters | at least 80 % | 93.3 % | `make top-pf_target_56x56_chain` |
+| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 17,173, worst tile 821 against 701 (missed) | `make top-target_dw` |
+| the same at stride 2 | at most 10,492 | 13,145, worst tile 1,220 against 1,101 (missed) | `make top-target_dw_s2` |
+| the same with 16 channels | at most 7,568 | 7,380, worst tile 503 against 398 | `make top-target_dw_c16` |
+| DRAM activation reads over input event bytes plus halo, 56x56 3x3 layer | at most 1.1 | 1.007 | `make top-target_56x56` |
+| the same, 56x56 1x1 layer | at most 1.1 | 1.018 | `make top-target_pw_64x160` |
+| the same, 3x3 layer of three column strips with halo bands | at most 1.1 | 1.063 | `make top-target_reads_strips` |
 | dispatcher with hazard logic plus fire compaction, share of logic area | at most 15 % | 5.75 % at 2 PEs | `make synth NUM_PE=2` |
 | worst setup slack at 384 MHz, slow corner, after synthesis | no negative slack | +83 ps by synthesis's layout estimate at 2 PEs | `make synth NUM_PE=2` |
 
-Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them.
+Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them. The layer passes when its cycles are at most the sum of the per-tile limits, and the worst interval between two tiles' output completions is reported beside it. The activation read ratio is defined in the specification's section DRAM activation reads. The read bytes are counted by the testbench's memory, and the bound comes from the reference model.
 
 `make synth` at the full 16-PE size did not finish on the 24 GiB build machine: two runs were stopped after 37 and 13 minutes with 13.5 GB and 13.8 GB in use, still in the bit-level step, because the machine ran out of memory. The figures above come from `make synth NUM_PE=2` (the same script, constraints and unit list), which finishes in about 6 minutes. At 2 PEs its logic area without macros is 131,103 um2 and its on-chip SRAM 276 KiB. At 16 PEs the RTL holds 92 macros (512 KiB) and 126 KiB of accumulator flops, 638 KiB in all, counted from the RTL sizes and not from a synthesis report. The per-unit slack with synthesis's area-based wire loads is negative in the DMA (-297 ps), merge (-151 ps) and fire (-69 ps) and positive by cells alone (+299, +379 and +415 ps); the layout estimate for the whole design is met.
 
 ## Known issues
 
-- Multiplier utilization on the 1x1 target layer is 74.5 % against 75 % (`top-target_pw_64x160`, listed in `TOP_KNOWN`). After two attempts (tiling that fills the accumulator, then the first input tile loaded beside the weights) the remaining loss is start-up, the last tile's fire and store, and input tiles that load in about 875 cycles because the event loader takes one job at a time.
-- The depthwise cycle targets are missed (`top-target_dw`, `top-target_dw_s2`, `top-target_dw_c16`, listed in `TOP_KNOWN`). At 64 channels the event loader sets the pace: it takes one tile load at a time, so each tile pays a pointer and a packet round trip and the loads deliver about 5 events per cycle where about 13 are needed. Taking the next tile's load during the current one's packet phase is not built. At 16 channels the loads are not the limit. Fire is the likely one, because it reads four lane slices per PE and cycle while only one lane of each PE holds a channel (not confirmed by a probe).
+- Multiplier utilization on the 1x1 target layer is 74.5 % against 75 % (`top-target_pw_64x160`, listed in `TOP_KNOWN`). After two attempts (tiling that fills the accumulator, then the first input tile loaded beside the weights) the remaining loss is start-up and the last tile's fire and store. Dispatch and fire set the pace at about 920 cycles a tile, and the event loader's second load in flight did not change the figure.
+- The depthwise cycle targets at 64 channels are missed after two attempts (`top-target_dw` at 17,173 against 13,231 and `top-target_dw_s2` at 13,145 against 10,492, listed in `TOP_KNOWN`). The second attempt let the event loader take the next tile's load while the current tile's packets stream and keep pointer entries for the loads that follow. At stride 1 fire now sets the pace, at about 620 cycles a tile, of which about 225 wait for output ring space, and under carry tiling a tile's dispatch also waits for the previous tile's fire. At stride 2 the AXI read channel is the limit: the layer needs 10,406 read beats against a bound of 10,492 cycles, so the target cannot be met with event packets at 50 % density. At 16 channels the target is met on the layer total, but the worst tile takes 503 cycles against 398.
 - Events of other output-channel slices and dead events each take a depthwise stream cycle before they are dropped, so a depthwise layer with several slices re-reads every event per slice.
-- Streamed weights are not built and are refused with `ERR_DESC_MODE`. The next layer's descriptor, weights and first input tile are not prefetched while a layer runs.
-- The DRAM activation read target is not measured.
+- A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256`, a 256-to-256 3x3 layer, takes about 100,000 cycles). Nothing is read ahead while a streamed layer runs, and no stall counter shows the cycles spent waiting for blocks.
+- The top-level cases scale requantization to the spread of each layer's sums, so a fault that changes one weight by one LSB can go unseen (found by corrupting one weight of a streamed case in a copy). A sign change of one weight was caught.
+- A read-ahead layer's descriptor replaces the running one in one cycle, two cycles after the previous layer completes. One fire checker fired on this and was corrected, and the other units have not been reviewed for logic that reads the descriptor after their last done.
+- The testbench cannot see a command's completion at the ports, so the prefetch order checks compare against the last write response, and the CNT_CYCLES window of a command read ahead is loose (up to about 2,300 cycles wide).
 - INT4 depthwise kernels are refused, because the specification's pairing of channels c and c + 1 in one word puts them in different PEs. Depthwise layers on dense input are refused, because the dense path does not scatter.
 - Dense ingest writes 8 events per cycle, so it keeps up with one beat per cycle only while beats average 8 nonzero bytes or fewer. A merge handles one storage tile at a time with fixed bank placement, so it is bound by load latency, and each list of a storage tile holds at most 16,384 events.
 - `make synth` does not finish at 16 PEs on this machine (see above), so the area share and slack are measured at 2 PEs only.
