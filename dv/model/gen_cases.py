@@ -874,6 +874,31 @@ def case_param_error(case):
     case.wait_idle("idle")
 
 
+def abort_and_acknowledge(case):
+    """ABORT, then check that the block stopped, disabled and idle, with nothing left on AXI."""
+    case.write(REG_CTRL, CTRL_ENABLE | CTRL_ABORT)
+    case.wait_irq("abort")
+    case.script.append("axi_idle")
+    case.expect(REG_CTRL, 0, 7, "abort.CTRL")
+    case.expect(REG_STATUS, 0, 7, "abort.STATUS")
+    case.acknowledge(IRQ_ABORTED)
+
+
+def enable_and_run(case, layers, writes_idle=False):
+    """Enable again and run the layers up to an INTERRUPT."""
+    case.write(REG_CTRL, CTRL_ENABLE)
+    case.write_later()
+    for layer in layers:
+        case.push(OP_LAYER, layer)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("clean")
+    if writes_idle:
+        case.script.append("irq_writes_idle")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+
+
 def case_abort_mid_layer(case):
     """ABORT while the layer writes its output, then a clean layer after enabling again."""
     aborted = case.conv(in_w=32, in_h=18, in_c=32, out_c=32, tile_w=32, tile_h=3, carry=True, density=0.4)
@@ -884,20 +909,8 @@ def case_abort_mid_layer(case):
     case.go()
     case.script.append(f"wait_traffic 0 1 {case.cycles}")
     case.expect(REG_STATUS, 1, 1, "before_abort.STATUS.BUSY")
-    case.write(REG_CTRL, CTRL_ENABLE | CTRL_ABORT)
-    case.wait_irq("abort")
-    case.script.append("axi_idle")
-    case.expect(REG_CTRL, 0, 7, "abort.CTRL")
-    case.expect(REG_STATUS, 0, 7, "abort.STATUS")
-    case.acknowledge(IRQ_ABORTED)
-    case.write(REG_CTRL, CTRL_ENABLE)
-    case.write_later()
-    case.push(OP_LAYER, clean)
-    case.push(OP_INTERRUPT)
-    case.go()
-    case.wait_irq("clean")
-    case.acknowledge(IRQ_CMD)
-    case.wait_idle("idle")
+    abort_and_acknowledge(case)
+    enable_and_run(case, [clean])
     case.compare_layer(clean, "clean")
 
 

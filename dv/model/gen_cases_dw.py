@@ -2,9 +2,9 @@ import numpy as np
 
 import gen_cases_more as more
 from cmb_model import (
-    ACT_NONE, ACT_RELU, ACT_RELU6, CTRL_ABORT, CTRL_ENABLE, ERR_NONE, ID_VALUE, IRQ_ABORTED, IRQ_CMD,
+    ACT_NONE, ACT_RELU, ACT_RELU6, ERR_NONE, ID_VALUE, IRQ_CMD,
     MODE_CONV, MODE_DW, MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_3X3, POOL_NONE,
-    REG_CNT_LAYERS, REG_CTRL, REG_ID, REG_RING_TAIL, REG_STATUS, ceil_div, depthwise_sums,
+    REG_CNT_LAYERS, REG_ID, REG_RING_TAIL, REG_STATUS, ceil_div, depthwise_sums,
 )
 
 # Filled in by cases() with the module that defines Case and the shared helpers.
@@ -379,20 +379,8 @@ def case_dw_abort_mid_layer(case):
     case.go()
     case.script.append(f"wait_traffic 0 1 {case.cycles}")
     case.expect(REG_STATUS, 1, 1, "before_abort.STATUS.BUSY")
-    case.write(REG_CTRL, CTRL_ENABLE | CTRL_ABORT)
-    case.wait_irq("abort")
-    case.script.append("axi_idle")
-    case.expect(REG_CTRL, 0, 7, "abort.CTRL")
-    case.expect(REG_STATUS, 0, 7, "abort.STATUS")
-    case.acknowledge(IRQ_ABORTED)
-    case.write(REG_CTRL, CTRL_ENABLE)
-    case.write_later()
-    case.push(OP_LAYER, clean)
-    case.push(OP_INTERRUPT)
-    case.go()
-    case.wait_irq("clean")
-    case.acknowledge(IRQ_CMD)
-    case.wait_idle("idle")
+    base.abort_and_acknowledge(case)
+    base.enable_and_run(case, [clean])
     case.compare_layer(clean, "clean")
     case.counters("clean", base.outcome_of(case, clean))
 

@@ -1,6 +1,6 @@
 from cmb_model import (
-    ACT_NONE, ACT_RELU, CHAN_CMD, CHAN_WEIGHT, CTRL_ABORT, CTRL_ENABLE, IRQ_ABORTED, IRQ_CMD, OP_BARRIER, OP_INTERRUPT,
-    OP_LAYER, REG_CTRL, REG_RING_TAIL, REG_STATUS, RESP_DECERR, RESP_SLVERR,
+    ACT_NONE, ACT_RELU, CHAN_CMD, CHAN_WEIGHT, CTRL_ENABLE, IRQ_CMD, OP_BARRIER, OP_INTERRUPT,
+    OP_LAYER, REG_CTRL, REG_RING_TAIL, RESP_DECERR, RESP_SLVERR,
 )
 from cmb_reads import read_bound
 
@@ -195,23 +195,8 @@ def case_pf_abort(case):
     case.script.append(f"wait_read {low:x} {high:x} {case.cycles}")
     # The tail still on the first layer shows that the weights are read ahead.
     case.expect(REG_RING_TAIL, 0, 0xFFFF, "before_abort.RING_TAIL")
-    case.write(REG_CTRL, CTRL_ENABLE | CTRL_ABORT)
-    case.wait_irq("abort")
-    case.script.append("axi_idle")
-    case.expect(REG_CTRL, 0, 7, "abort.CTRL")
-    case.expect(REG_STATUS, 0, 7, "abort.STATUS")
-    case.acknowledge(IRQ_ABORTED)
-
-    case.write(REG_CTRL, CTRL_ENABLE)
-    case.write_later()
-    case.push(OP_LAYER, clean)
-    case.push(OP_LAYER, after)
-    case.push(OP_INTERRUPT)
-    case.go()
-    case.wait_irq("clean")
-    case.script.append("irq_writes_idle")
-    case.acknowledge(IRQ_CMD)
-    case.wait_idle("idle")
+    base.abort_and_acknowledge(case)
+    base.enable_and_run(case, [clean, after], writes_idle=True)
     case.compare_layer(clean, "clean")
     case.compare_layer(after, "after")
     case.counters("after", base.outcome_of(case, after))

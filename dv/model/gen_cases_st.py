@@ -3,8 +3,8 @@ import numpy as np
 import gen_cases_more as more
 from cmb_model import (
     ACT_NONE, ACT_RELU, ACT_RELU6, CHAN_WEIGHT, POOL_2X2, POOL_3X3, ERR_DESC_CARRY, ERR_DESC_MODE, ERR_DESC_WEIGHTS, ERR_NONE,
-    IRQ_ABORTED, IRQ_CMD, MODE_CONV, MODE_DW, MODE_PW, OP_INTERRUPT, OP_LAYER, REG_CTRL, REG_STATUS, RESP_SLVERR,
-    CTRL_ABORT, CTRL_ENABLE, Layer, ceil_div, conv_sums,
+    IRQ_CMD, MODE_CONV, MODE_DW, MODE_PW, OP_INTERRUPT, OP_LAYER, REG_STATUS, RESP_SLVERR,
+    Layer, ceil_div, conv_sums,
 )
 
 # Filled in by cases() with the module that defines Case and the shared helpers.
@@ -231,21 +231,8 @@ def case_st_abort_mid_layer(case):
     case.script.append(f"wait_traffic 0 1 {case.cycles}")
     case.script.append(f"wait_traffic 8 0 {case.cycles}")
     case.expect(REG_STATUS, 1, 1, "before_abort.STATUS.BUSY")
-    case.write(REG_CTRL, CTRL_ENABLE | CTRL_ABORT)
-    case.wait_irq("abort")
-    case.script.append("axi_idle")
-    case.expect(REG_CTRL, 0, 7, "abort.CTRL")
-    case.expect(REG_STATUS, 0, 7, "abort.STATUS")
-    case.acknowledge(IRQ_ABORTED)
-    case.write(REG_CTRL, CTRL_ENABLE)
-    case.write_later()
-    case.push(OP_LAYER, clean)
-    case.push(OP_LAYER, resident)
-    case.push(OP_INTERRUPT)
-    case.go()
-    case.wait_irq("clean")
-    case.acknowledge(IRQ_CMD)
-    case.wait_idle("idle")
+    base.abort_and_acknowledge(case)
+    base.enable_and_run(case, [clean, resident])
     case.compare_layer(clean, "clean")
     case.compare_layer(resident, "resident")
     case.counters("resident", base.outcome_of(case, resident))
