@@ -113,7 +113,6 @@ module cmb_cmdproc_ahead
                          && (desc.weight_sub != desc_q.weight_sub);
 
   // JOBS
-  // Weight and parameter loads are built as the sequencer builds them.
   always_comb begin
     fetch_job          = '0;
     fetch_job.kind     = JOB_FETCH;
@@ -126,21 +125,13 @@ module cmb_cmdproc_ahead
       fetch_job.beats = LAYER_BEATS;
     end
 
-    weight_job           = '0;
-    weight_job.kind      = JOB_WLOAD;
-    weight_job.tag       = {1'b1, tag_q};
-    weight_job.deferred  = 1'b1;
-    weight_job.addr      = {desc_q.weight_hi[7:0], desc_q.weight_lo};
-    weight_job.words     = desc_q.weight_words;
-    weight_job.image_pes = (desc_q.ctrl.mode == MODE_PW) ? desc_q.groups_g : 5'(NUM_PE);
-    weight_job.copies    = (desc_q.ctrl.mode == MODE_PW) ? desc_q.groups_e : 3'd1;
-    weight_job.sub       = desc_q.weight_sub;
-    weight_job.dst_addr  = desc_q.weight_base;
+    weight_job          = weight_load_job(desc_q, 1'b0, NUM_PE);
+    weight_job.tag      = {1'b1, tag_q};
+    weight_job.deferred = 1'b1;
 
-    param_job            = weight_job;
-    param_job.addr       = {desc_q.param_hi[7:0], desc_q.param_lo};
-    param_job.words      = desc_q.param_words;
-    param_job.dst_addr   = desc_q.param_base;
+    param_job           = weight_load_job(desc_q, 1'b1, NUM_PE);
+    param_job.tag       = {1'b1, tag_q};
+    param_job.deferred  = 1'b1;
   end
 
   // Steps after a passed check and after the weights, skipping empty loads

@@ -94,12 +94,10 @@ module cmb_cmdproc_seq
   logic                     streamed;
   logic        [       3:0] right_halo;  // K - 1 - pad - (S - 1), signed
   logic        [AXI_AW-1:0] weight_addr;
-  logic        [AXI_AW-1:0] param_addr;
   logic        [AXI_AW-1:0] in_ptab_addr;
   logic        [AXI_AW-1:0] out_region_addr;
   logic        [AXI_AW-1:0] dense_addr;
   logic        [       4:0] image_pes;
-  logic        [       2:0] copies;
 
   assign ksize           = desc.ctrl.ksize;
   assign pad             = desc.ctrl.pad;
@@ -112,12 +110,10 @@ module cmb_cmdproc_seq
   assign streamed        = (desc.blocks != '0);
   assign right_halo      = 4'(ksize) - 4'(pad) - (stride2 ? 4'd2 : 4'd1);
   assign weight_addr     = {desc.weight_hi[7:0], desc.weight_lo};
-  assign param_addr      = {desc.param_hi[7:0], desc.param_lo};
   assign in_ptab_addr    = {desc.in_ptab_hi[7:0], desc.in_ptab_lo};
   assign out_region_addr = {desc.out_region_hi[7:0], desc.out_region_lo};
   assign dense_addr      = {desc.dense_addr_hi[7:0], desc.dense_addr_lo};
   assign image_pes       = (desc.ctrl.mode == MODE_PW) ? desc.groups_g : 5'(NUM_PE);
-  assign copies          = (desc.ctrl.mode == MODE_PW) ? desc.groups_e : 3'd1;
 
   // LOAD POSITION
   logic [15:0] strip_q;  // j
@@ -483,21 +479,13 @@ module cmb_cmdproc_seq
     next_job     = '0;
     next_job.tag = tag_q;
     if (issue_weights || issue_params) begin
-      next_job.kind      = JOB_WLOAD;
-      next_job.addr      = issue_weights ? weight_addr : param_addr;
-      next_job.words     = issue_weights ? desc.weight_words : desc.param_words;
-      next_job.image_pes = image_pes;
-      next_job.copies    = copies;
-      next_job.sub       = desc.weight_sub;
-      next_job.dst_addr  = issue_weights ? desc.weight_base : desc.param_base;
+      next_job     = weight_load_job(desc, !issue_weights, NUM_PE);
+      next_job.tag = tag_q;
     end else if (issue_block) begin
-      next_job.kind      = JOB_WLOAD;
-      next_job.addr      = block_load_addr;
-      next_job.words     = desc.weight_words;
-      next_job.image_pes = image_pes;
-      next_job.copies    = copies;
-      next_job.sub       = block_load_sub;
-      next_job.dst_addr  = desc.weight_base;
+      next_job      = weight_load_job(desc, 1'b0, NUM_PE);
+      next_job.tag  = tag_q;
+      next_job.addr = block_load_addr;
+      next_job.sub  = block_load_sub;
     end else if (issue_store) begin
       next_job.kind           = JOB_ESTORE;
       next_job.addr           = out_region_addr;

@@ -279,6 +279,23 @@ package cmb_pkg;
     logic             deferred;                          // an AXI error ends the job in its done, the DMA runs on
   } cmb_dma_job_t;
 
+  // Weight or parameter load of a layer into its own sub-bank
+  // The job reads only the weight fields of the descriptor.
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic cmb_dma_job_t weight_load_job(cmb_desc_t desc, logic params, int num_pe);
+    cmb_dma_job_t job;
+    job           = '0;
+    job.kind      = JOB_WLOAD;
+    job.addr      = params ? {desc.param_hi[7:0], desc.param_lo} : {desc.weight_hi[7:0], desc.weight_lo};
+    job.words     = params ? desc.param_words : desc.weight_words;
+    job.image_pes = (desc.ctrl.mode == MODE_PW) ? desc.groups_g : 5'(num_pe);
+    job.copies    = (desc.ctrl.mode == MODE_PW) ? desc.groups_e : 3'd1;
+    job.sub       = desc.weight_sub;
+    job.dst_addr  = params ? desc.param_base : desc.weight_base;
+    return job;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
   typedef struct packed {
     cmb_job_e         kind;
     logic [3:0]       tag;
