@@ -60,7 +60,7 @@ The test command is
 make lint elab test mutants
 ```
 
-`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. On an 8-core machine `.ci/run` takes 23 to 25 minutes from a clean clone, most of it in the 217 top-level cases of `make top` and the mutants.
+`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. On an 8-core machine `.ci/run` takes 23 to 27 minutes from a clean clone, most of it in the 217 top-level cases of `make top` and the mutants.
 
 | target | what it runs |
 |---|---|
