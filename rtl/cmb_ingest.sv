@@ -6,7 +6,8 @@ module cmb_ingest
     input logic               rst_n,
     input logic               flush,
           cmb_dense_if.ingest dense,
-          cmb_ebank_if.req    buf_wr
+          cmb_ebank_if.req    even_wr,
+          cmb_ebank_if.req    odd_wr
 );
 
   localparam int BEAT_BYTES = AXI_DW / 8;
@@ -167,9 +168,11 @@ module cmb_ingest
   end
 
   // BUFFER WRITES
-  cmb_dma_evtbuf #(
+  // Consecutive words of the buffer lie in different banks, so two words can be written in one
+  // cycle through the two ports.
+  cmb_ingest_buf #(
       .LANES_IN(BEAT_BYTES)
-  ) u_evtbuf (
+  ) u_buf (
       .clk           (clk),
       .rst_n         (rst_n),
       .clear         (flush),
@@ -185,18 +188,24 @@ module cmb_ingest
       .in_events     (pack_event_q),
       .in_count      (pack_count_q),
       .in_end        (pack_last_q),
-      .wr_valid      (buf_wr.valid),
-      .wr_ready      (buf_wr.ready),
-      .wr_bank       (buf_wr.bank),
-      .wr_addr       (buf_wr.addr),
-      .wr_data       (buf_wr.wdata)
+      .even_valid    (even_wr.valid),
+      .even_ready    (even_wr.ready),
+      .even_bank     (even_wr.bank),
+      .even_addr     (even_wr.addr),
+      .even_data     (even_wr.wdata),
+      .odd_valid     (odd_wr.valid),
+      .odd_ready     (odd_wr.ready),
+      .odd_bank      (odd_wr.bank),
+      .odd_addr      (odd_wr.addr),
+      .odd_data      (odd_wr.wdata)
   );
 
-  assign buf_wr.write = 1'b1;
+  assign even_wr.write = 1'b1;
+  assign odd_wr.write  = 1'b1;
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_read;
-  assign unused_read = buf_wr.rvalid ^ (|buf_wr.rdata);
+  assign unused_read = even_wr.rvalid ^ odd_wr.rvalid ^ (|even_wr.rdata) ^ (|odd_wr.rdata);
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

@@ -19,7 +19,12 @@ module cmb_ingest_chk
     input logic                        wr_ready,
     input logic       [EVT_BANK_W-1:0] wr_bank,
     input logic       [    EVT_AW-1:0] wr_addr,
-    input logic       [EVT_WORD_W-1:0] wr_wdata
+    input logic       [EVT_WORD_W-1:0] wr_wdata,
+    input logic                        odd_valid,
+    input logic                        odd_ready,
+    input logic       [EVT_BANK_W-1:0] odd_bank,
+    input logic       [    EVT_AW-1:0] odd_addr,
+    input logic       [EVT_WORD_W-1:0] odd_wdata
 );
 
   default clocking @(posedge clk);
@@ -47,9 +52,24 @@ module cmb_ingest_chk
   a_wr_first :
   assert property (wr_valid |-> (wr_wdata[31:0] != '0));
 
+  a_odd_held :
+  assert property (odd_valid && !odd_ready && !stop |=> stop || (odd_valid && $stable(
+      {odd_bank, odd_addr, odd_wdata}
+  )));
+
+  a_odd_first :
+  assert property (odd_valid |-> (odd_wdata[31:0] != '0));
+
+  // Never the same word on both ports
+  a_ports_apart :
+  assert property (wr_valid && odd_valid |-> ({wr_bank, wr_addr} != {odd_bank, odd_addr}));
+
   // Not for the simulator's own use: a full beat of events is seen in the DMA unit test.
   c_full_beat :
   cover property (pack_valid && (int'(pack_count) == LANES));
+
+  c_two_words :
+  cover property (wr_valid && wr_ready && odd_valid && odd_ready);
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_chk;
@@ -72,9 +92,14 @@ bind cmb_ingest cmb_ingest_chk #(
     .pack_ready(pack_ready),
     .pack_event(pack_event_q),
     .pack_count(pack_count_q),
-    .wr_valid  (buf_wr.valid),
-    .wr_ready  (buf_wr.ready),
-    .wr_bank   (buf_wr.bank),
-    .wr_addr   (buf_wr.addr),
-    .wr_wdata  (buf_wr.wdata)
+    .wr_valid  (even_wr.valid),
+    .wr_ready  (even_wr.ready),
+    .wr_bank   (even_wr.bank),
+    .wr_addr   (even_wr.addr),
+    .wr_wdata  (even_wr.wdata),
+    .odd_valid (odd_wr.valid),
+    .odd_ready (odd_wr.ready),
+    .odd_bank  (odd_wr.bank),
+    .odd_addr  (odd_wr.addr),
+    .odd_wdata (odd_wr.wdata)
 );

@@ -3,7 +3,7 @@ rtl/if/cmb_ebank_if.sv
 rtl/if/cmb_dense_if.sv
 rtl/cmb_ram_1r1w.sv
 rtl/cmb_fifo.sv
-rtl/cmb_dma_evtbuf.sv
+rtl/cmb_ingest_buf.sv
 rtl/cmb_ingest.sv
 rtl/chk/cmb_fifo_chk.sv
 rtl/chk/cmb_ingest_chk.sv

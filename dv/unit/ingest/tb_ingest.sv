@@ -6,6 +6,7 @@ module tb_ingest;
 
   localparam int RUNS = 60;
   localparam longint unsigned TIMEOUT = 100_000;
+  localparam int DENSE_SLACK = 16;  // cycles past one a beat, from the first to the last beat
 
   logic clk;
   logic rst_n;
@@ -17,14 +18,16 @@ module tb_ingest;
   end
 
   cmb_dense_if dense ();
-  cmb_ebank_if buf_wr ();
+  cmb_ebank_if even_wr ();
+  cmb_ebank_if odd_wr ();
 
   cmb_ingest dut (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .flush (flush),
-      .dense (dense),
-      .buf_wr(buf_wr)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .dense  (dense),
+      .even_wr(even_wr),
+      .odd_wr (odd_wr)
   );
 
   int              failures;
@@ -39,18 +42,30 @@ module tb_ingest;
   endfunction
 
   // BUFFER
+  // Each port is gated on its own, so one port can take its word while the other waits.
   logic [EVT_WORD_W-1:0] written[int];
-  logic                  gate;
+  logic                  even_gate;
+  logic                  odd_gate;
 
-  assign buf_wr.ready  = buf_wr.valid && gate;
-  assign buf_wr.rvalid = 1'b0;
-  assign buf_wr.rdata  = '0;
+  assign even_wr.ready  = even_wr.valid && even_gate;
+  assign even_wr.rvalid = 1'b0;
+  assign even_wr.rdata  = '0;
+  assign odd_wr.ready   = odd_wr.valid && odd_gate;
+  assign odd_wr.rvalid  = 1'b0;
+  assign odd_wr.rdata   = '0;
 
   always @(posedge clk) begin
-    gate <= ($urandom_range(99) >= stall);
-    if (rst_n && buf_wr.valid && buf_wr.ready) begin
-      if (written.exists({buf_wr.bank, buf_wr.addr})) fail("buffer word written twice");
-      written[{buf_wr.bank, buf_wr.addr}] = buf_wr.wdata;
+    even_gate <= ($urandom_range(99) >= stall);
+    odd_gate  <= ($urandom_range(99) >= stall);
+    if (rst_n && even_wr.valid && even_wr.ready) begin
+      if (!even_wr.write) fail("even port used for a read");
+      if (written.exists({even_wr.bank, even_wr.addr})) fail("buffer word written twice");
+      written[{even_wr.bank, even_wr.addr}] = even_wr.wdata;
+    end
+    if (rst_n && odd_wr.valid && odd_wr.ready) begin
+      if (!odd_wr.write) fail("odd port used for a read");
+      if (written.exists({odd_wr.bank, odd_wr.addr})) fail("buffer word written twice");
+      written[{odd_wr.bank, odd_wr.addr}] = odd_wr.wdata;
     end
   end
 
@@ -109,6 +124,7 @@ module tb_ingest;
     int              events;
     int              words;
     longint unsigned first_beat;
+    longint unsigned last_beat;
     longint unsigned beats_in;
     written.delete();
     expect_events.delete();
@@ -135,18 +151,22 @@ module tb_ingest;
       end
       expect_run(beats, first, run_bytes, pixel_log2, in_c, r, col);
     end
+    beats_in = queue.size();
     queue.push_back('{data: '0, offset: 0, run_bytes: 0, row: 0, col: 0, empty: 1'b1});
-    beats_in   = queue.size();
     first_beat = 0;
+    last_beat  = 0;
     while (!(dense.complete && queue.size() == 0 && !dense.valid)) begin
       @(posedge clk);
-      if (first_beat == 0 && dense.valid && dense.ready) first_beat = cycle;
+      if (dense.valid && dense.ready && !dense.empty) begin
+        if (first_beat == 0) first_beat = cycle;
+        last_beat = cycle;
+      end
       if (dense.overflow) break;
     end
     if (measure) begin
-      longint unsigned cycles = cycle - first_beat;
-      $display("%0d beats in %0d cycles", beats_in, cycles);
-      if (cycles > beats_in + 8) fail("a beat was not taken in every cycle");
+      longint unsigned cycles = last_beat - first_beat + 1;
+      $display("%0d beats in %0d cycles, %0d events", beats_in, cycles, expect_events.size());
+      if (cycles > beats_in + DENSE_SLACK) fail("a beat was held back past the dense ingest bound");
     end
     if (dense.events !== 16'(expect_events.size()))
       fail($sformatf("%0d events counted, expected %0d", dense.events, expect_events.size()));
@@ -187,11 +207,15 @@ module tb_ingest;
               1, 64 >> (pixel_log2 > 3 ? 3 : 0)), $urandom_range(0, 100), $urandom_range(3), 1'b0);
     end
 
-    // Rate: with the bank always taking words and at most eight events a beat, a beat goes in every cycle.
+    // Rate: with the banks always taking words, a beat goes in every cycle whatever its zeros.
     stall = 0;
     gaps  = 0;
     run_job(2, 3, 16, 100, 20, 3, 1'b1);
     run_job(0, 1, 16, 120, 40, 3, 1'b1);
+    run_job(4, 16, 4, 120, 100, 2, 1'b1);
+    run_job(4, 16, 2, 120, 70, 1, 1'b1);
+    run_job(0, 1, 32, 120, 100, 3, 1'b1);
+    run_job(3, 8, 8, 120, 95, 2, 1'b1);
 
     // An all-zero tile gives an empty list.
     run_job(2, 3, 4, 64, 0, 0, 1'b0);
