@@ -68,6 +68,7 @@ module cmb_top
   cmb_ebank_if dma_evt_wr ();
   cmb_ebank_if dma_evt_rd ();
   cmb_ebank_if ingest_wr ();
+  cmb_ebank_if ingest_wr_odd ();
   cmb_ebank_if disp_rd ();
   cmb_ebank_if fire_wr0 ();
   cmb_ebank_if fire_wr1 ();
@@ -178,7 +179,8 @@ module cmb_top
     .rst_n   (rst_n),
     .flush   (flush),
     .dense   (dense),
-    .buf_wr  (ingest_wr)
+    .even_wr (ingest_wr),
+    .odd_wr  (ingest_wr_odd)
   );
 
   // MERGE UNIT
@@ -216,6 +218,7 @@ module cmb_top
     .merge_rd0 (merge_rd0),
     .merge_rd1 (merge_rd1),
     .merge_wr  (merge_wr),
+    .ingest_wr_odd(ingest_wr_odd),
     .pe_bank   (pe_bank),
     .dma_wgt   (dma_wgt),
     .stage_rd  (stage_rd),
