@@ -1,4 +1,5 @@
 -f dv/unit/dma/dma_rtl.f
+rtl/cmb_ingest_buf.sv
 rtl/cmb_ingest.sv
 rtl/chk/cmb_ingest_chk.sv
 dv/tb/cmb_axi_checker.sv

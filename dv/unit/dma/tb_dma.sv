@@ -33,6 +33,7 @@ module tb_dma
   cmb_dense_if dense ();
   cmb_merge_if merge ();
   cmb_ebank_if ingest_wr ();
+  cmb_ebank_if ingest_wr_odd ();
   cmb_pebank_if #(.NUM_PE(NUM_PE)) pe_wr ();
 
   logic [COUNTED_BANKS-1:0][10:0] done_pe_events;
@@ -58,11 +59,12 @@ module tb_dma
   );
 
   cmb_ingest u_ingest (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .flush (flush),
-      .dense (dense),
-      .buf_wr(ingest_wr)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .flush  (flush),
+      .dense  (dense),
+      .even_wr(ingest_wr),
+      .odd_wr (ingest_wr_odd)
   );
 
   // MEMORY
@@ -122,6 +124,9 @@ module tb_dma
   assign ingest_wr.ready = ingest_wr.valid && ingest_gate;
   assign ingest_wr.rvalid = 1'b0;
   assign ingest_wr.rdata  = '0;
+  assign ingest_wr_odd.ready  = ingest_wr_odd.valid && ingest_gate;
+  assign ingest_wr_odd.rvalid = 1'b0;
+  assign ingest_wr_odd.rdata  = '0;
 
   always @(posedge clk) begin
     evt_gate    <= ($urandom_range(99) >= evt_stall);
@@ -137,6 +142,12 @@ module tb_dma
       if (evt_written.exists({ingest_wr.bank, ingest_wr.addr}))
         fail($sformatf("event bank %0d word %0d written twice", ingest_wr.bank, ingest_wr.addr));
       evt_written[{ingest_wr.bank, ingest_wr.addr}] = ingest_wr.wdata;
+    end
+    if (rst_n && ingest_wr_odd.valid && ingest_wr_odd.ready) begin
+      if (!ingest_wr_odd.write) fail("ingest port used for a read");
+      if (evt_written.exists({ingest_wr_odd.bank, ingest_wr_odd.addr}))
+        fail($sformatf("event bank %0d word %0d written twice", ingest_wr_odd.bank, ingest_wr_odd.addr));
+      evt_written[{ingest_wr_odd.bank, ingest_wr_odd.addr}] = ingest_wr_odd.wdata;
     end
     if (rst_n && dense.valid && dense.ready && !dense.empty) begin
       if (ingest_beats == 0) ingest_first = cycle;
