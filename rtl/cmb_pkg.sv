@@ -325,10 +325,14 @@ package cmb_pkg;
   } cmb_seg_t;
 
   // MERGE
-  // Fixed scratchpad placement of a merge: input buffers A and B, output ring and the pooling sums.
+  // Fixed scratchpad placement of a merge: two sets of input buffers A and B, output ring and the
+  // pooling sums. A residual add gives A and B four banks each in the set's eight. Global average
+  // pooling reads A only, which takes all eight.
   localparam int MERGE_BUF_LOG2   = 3;
+  localparam int MERGE_ADD_LOG2   = 2;
   localparam int MERGE_A_BANK     = 0;
-  localparam int MERGE_B_BANK     = 8;
+  localparam int MERGE_B_BANK     = 4;
+  localparam int MERGE_SET_BANKS  = 8;                   // from one set of buffers to the other
   localparam int MERGE_RING_BANK  = 16;
   localparam int MERGE_RING_LOG2  = 3;
   localparam int MERGE_SUM_BANK   = 24;                  // and the next one, by bit 3 of the channel
@@ -357,6 +361,7 @@ package cmb_pkg;
     logic [15:0]      strip;
     logic [7:0]       slice;
     logic             to_dense;
+    logic             buffer;                            // set of input buffers
   } cmb_merge_job_t;
 
   // COMPUTE PIPELINE
