@@ -39,6 +39,14 @@ module cmb_merge
   assign ctl.job_ready = !busy_q;
   assign start         = ctl.job_valid && ctl.job_ready;
 
+  // BUFFER SET
+  // A residual add splits each set of buffers between A and B.
+  logic [EVT_BANK_W-1:0] a_bank;
+  logic [           1:0] buf_log2;
+
+  assign a_bank = EVT_BANK_W'(MERGE_A_BANK) + (ctl.job.buffer ? EVT_BANK_W'(MERGE_SET_BANKS) : '0);
+  assign buf_log2 = (ctl.job.kind == MJ_ADD) ? 2'(MERGE_ADD_LOG2) : 2'(MERGE_BUF_LOG2);
+
   // STREAMS
   cmb_ebank_if b_rd ();
   cmb_ebank_if sum_rd ();
@@ -66,7 +74,8 @@ module cmb_merge
       .rst_n     (rst_n),
       .flush     (flush),
       .start     (start && ((ctl.job.kind == MJ_ADD) || (ctl.job.kind == MJ_SUM))),
-      .base_bank (EVT_BANK_W'(MERGE_A_BANK)),
+      .base_bank (a_bank),
+      .banks_log2(buf_log2),
       .events    (ctl.job.a_events),
       .width     (ctl.job.width),
       .band      (ctl.job.band),
@@ -84,7 +93,8 @@ module cmb_merge
       .rst_n     (rst_n),
       .flush     (flush),
       .start     (start && (ctl.job.kind == MJ_ADD)),
-      .base_bank (EVT_BANK_W'(MERGE_B_BANK)),
+      .base_bank (a_bank + EVT_BANK_W'(MERGE_B_BANK - MERGE_A_BANK)),
+      .banks_log2(buf_log2),
       .events    (ctl.job.b_events),
       .width     (ctl.job.width),
       .band      (ctl.job.band),

@@ -7,8 +7,9 @@ module cmb_merge_stream
     input logic                  flush,
     input logic                  start,
     input logic [EVT_BANK_W-1:0] base_bank,
-    input logic [          15:0] events,     // events in the buffer
-    input logic [          11:0] width,      // columns of the storage strip
+    input logic [           1:0] banks_log2,  // 2 or 3
+    input logic [          15:0] events,      // events in the buffer
+    input logic [          11:0] width,       // columns of the storage strip
     input logic [           1:0] band,
 
     // WINDOW
@@ -29,6 +30,7 @@ module cmb_merge_stream
 
   // READS
   logic [  EVT_BANK_W-1:0]      bank_q;
+  logic [             1:0]      banks_log2_q;
   logic [      WORD_W-1:0]      words_q;  // words still to request
   logic [      WORD_W-1:0]      word_q;  // next word to request
   logic [    CREDIT_W-1:0]      credit_q;  // words requested and not yet in the window
@@ -42,8 +44,8 @@ module cmb_merge_stream
   assign request  = (words_q != '0) && (credit_q != CREDIT_W'(DEPTH));
   assign rd.valid = request;
   assign rd.write = 1'b0;
-  assign rd.bank  = bank_q + EVT_BANK_W'(word_q[MERGE_BUF_LOG2-1:0]);
-  assign rd.addr  = EVT_AW'(word_q >> MERGE_BUF_LOG2);
+  assign rd.bank  = bank_q + EVT_BANK_W'(word_q & ((WORD_W'(1) << banks_log2_q) - 1'b1));
+  assign rd.addr  = EVT_AW'(word_q >> banks_log2_q);
   assign rd.wdata = '0;
 
   // SEGMENTS
@@ -91,15 +93,17 @@ module cmb_merge_stream
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      bank_q   <= '0;
-      words_q  <= '0;
-      word_q   <= '0;
-      credit_q <= '0;
+      bank_q       <= '0;
+      banks_log2_q <= '0;
+      words_q      <= '0;
+      word_q       <= '0;
+      credit_q     <= '0;
     end else if (start) begin
-      bank_q   <= base_bank;
-      words_q  <= WORD_W'((17'(events) + 17'(EVT_PER_WORD - 1)) >> 3);
-      word_q   <= '0;
-      credit_q <= '0;
+      bank_q       <= base_bank;
+      banks_log2_q <= banks_log2;
+      words_q      <= WORD_W'((17'(events) + 17'(EVT_PER_WORD - 1)) >> 3);
+      word_q       <= '0;
+      credit_q     <= '0;
     end else begin
       if (rd.valid && rd.ready) begin
         words_q <= words_q - 1'b1;

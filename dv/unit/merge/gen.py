@@ -9,8 +9,9 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import cmb_model as model  # noqa: E402
 
 EVT_PER_WORD = 8
-BUF_BANKS = 8
-A_BANK, B_BANK, SUM_BANK = 0, 8, 24
+SET_BANKS = 8
+ADD_BANKS = 4
+A_BANK, B_BANK, SUM_BANK = 0, 4, 24
 MJ_ADD, MJ_CLEAR, MJ_SUM, MJ_OUT = 0, 1, 2, 3
 OP_ADD, OP_GAP, OP_DENSE = 0, 1, 2
 ACT_NONE, ACT_RELU, ACT_RELU6 = model.ACT_NONE, model.ACT_RELU, model.ACT_RELU6
@@ -47,6 +48,7 @@ class Case:
         os.makedirs(self.dir, exist_ok=True)
         self.rng = np.random.default_rng(seed)
         self.lines = []
+        self.set = 0
 
     def say(self, *words):
         self.lines.append(" ".join(f"{w:x}" if isinstance(w, int) else w for w in words))
@@ -57,9 +59,19 @@ class Case:
         self.say("cfg", op, act, relu6, chan_major, mult_a & 0xFFFFFFFF, mult_b & 0xFFFFFFFF, shift, channels,
                  stall)
 
-    def load_buffer(self, bank, events):
+    def load_buffer(self, bank, banks, events):
         for i, word in enumerate(words_of(events)):
-            self.say("load", bank + i % BUF_BANKS, i // BUF_BANKS, word)
+            self.say("load", bank + i % banks, i // banks, word)
+
+    def job(self, *fields):
+        """A tile job on the current set of buffers. The other set is overwritten while the job runs, as
+        the next tile's loads would."""
+        self.say("job", *fields, self.set)
+        other = SET_BANKS * (1 - self.set)
+        for bank in range(other, other + SET_BANKS):
+            for addr in range(8):
+                self.say("load", bank, addr, int(self.rng.integers(1, 1 << 62)) << 64 | 0x7F00_1001)
+        self.set = 1 - self.set
 
     def random_tile(self, width, channels, density):
         """Codes of one storage tile, [width, channels], with zeros where no event is."""
@@ -92,11 +104,12 @@ class Case:
                  min(band, width), right_first)
         for w in words[0] + words[1] + words[2]:
             self.say("word", w)
-        self.load_buffer(A_BANK, ea)
-        self.load_buffer(B_BANK, eb)
+        base = SET_BANKS * self.set
+        self.load_buffer(base + A_BANK, ADD_BANKS, ea)
+        self.load_buffer(base + B_BANK, ADD_BANKS, eb)
         if rate:
             self.say("rate_begin")
-        self.say("job", MJ_ADD, len(ea), len(eb), width, band, col_base, row, strip, slice_index, 0)
+        self.job(MJ_ADD, len(ea), len(eb), width, band, col_base, row, strip, slice_index, 0)
         self.say("wait_done")
         return sum(len(s) for s in segs)
 
@@ -194,15 +207,15 @@ def gap_case(c, op, channels, tiles, width, density, mult, shift, act, relu6, st
     # sums of an earlier merge are left in the banks, so the clear is seen to work
     for g in range(0, (channels + 7) // 8, 3):
         c.say("load", SUM_BANK + g % 2, g // 2, int(c.rng.integers(1, 1 << 62)))
-    c.say("job", MJ_CLEAR, 0, 0, 1, 0, 0, 0, 0, 0, 0)
+    c.say("job", MJ_CLEAR, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0)
     c.say("wait_done")
     codes = np.zeros((tiles, width, channels), dtype=np.int64)
     for row in range(tiles):
         tile = c.random_tile(width, channels, density)
         codes[row] = tile
         events = c.stored(tile, width, 0)
-        c.load_buffer(A_BANK, events)
-        c.say("job", MJ_SUM, len(events), 0, width, 0, 0, row, 0, 0, 0)
+        c.load_buffer(SET_BANKS * c.set + A_BANK, SET_BANKS, events)
+        c.job(MJ_SUM, len(events), 0, width, 0, 0, row, 0, 0, 0)
         c.say("wait_done")
     result = model.global_average(codes, mult, shift, act, relu6)
     if op == OP_GAP:
@@ -211,13 +224,13 @@ def gap_case(c, op, channels, tiles, width, density, mult, shift, act, relu6, st
         c.say("expect_rec", 0, 0, 0, 0, 0, len(words), 0, 0, 0, 1)
         for w in words:
             c.say("word", w)
-        c.say("job", MJ_OUT, 0, 0, 1, 0, 0, 0, 0, 0, 0)
+        c.say("job", MJ_OUT, 0, 0, 1, 0, 0, 0, 0, 0, 0, 0)
     else:
         data = bytes(int(v) & 0xFF for v in result)
         for i in range(0, channels, 16):
             chunk = data[i:i + 16]
             c.say("expect_beat", int.from_bytes(chunk + bytes(16 - len(chunk)), "little"), (1 << len(chunk)) - 1)
-        c.say("job", MJ_OUT, 0, 0, 1, 0, 0, 0, 0, 0, 1)
+        c.say("job", MJ_OUT, 0, 0, 1, 0, 0, 0, 0, 0, 1, 0)
     c.say("wait_done")
 
 

@@ -58,6 +58,8 @@ module tb_merge;
   logic [           1:0] pipe_b;
   logic [EVT_WORD_W-1:0] data_a [        2];
   logic [EVT_WORD_W-1:0] data_b [        2];
+  int                    read_set;  // set of input buffers of the last job
+  bit                    read_add;
 
   assign rd_a.ready  = rd_a.valid && gate_a;
   assign rd_b.ready  = rd_b.valid && gate_b;
@@ -83,10 +85,15 @@ module tb_merge;
       data_b[1] <= data_b[0];
       if (rd_a.valid && rd_a.ready) begin
         if (rd_a.write) fail("write on read port A");
+        if ((rd_a.bank < 8 * read_set) || (rd_a.bank >= 8 * read_set + (read_add ? 4 : 8)))
+          fail($sformatf("stream A read bank %0d outside its buffer", rd_a.bank));
         data_a[0] <= bank[rd_a.bank][rd_a.addr];
       end
       if (rd_b.valid && rd_b.ready) begin
         if (rd_b.write) fail("write on read port B");
+        // Port B also reads the pooling sums, so it is checked in adds only.
+        if (read_add && ((rd_b.bank < 8 * read_set + 4) || (rd_b.bank >= 8 * read_set + 8)))
+          fail($sformatf("stream B read bank %0d outside its buffer", rd_b.bank));
         data_b[0] <= bank[rd_b.bank][rd_b.addr];
       end
       if (wr.valid && wr.ready) begin
@@ -248,7 +255,7 @@ module tb_merge;
 
   task automatic run_script();
     string                    command;
-    logic    [          63:0] v       [10];
+    logic    [          63:0] v       [11];
     logic    [EVT_WORD_W-1:0] word;
     logic    [    AXI_DW-1:0] data;
     record_t                  rec;
@@ -278,7 +285,7 @@ module tb_merge;
         end
         "job": begin
           @(posedge clk);
-          for (int i = 0; i < 10; i++) void'($fscanf(script, "%h", v[i]));
+          for (int i = 0; i < 11; i++) void'($fscanf(script, "%h", v[i]));
           ctl.job.kind     <= cmb_merge_job_e'(v[0]);
           ctl.job.a_events <= 16'(v[1]);
           ctl.job.b_events <= 16'(v[2]);
@@ -289,6 +296,9 @@ module tb_merge;
           ctl.job.strip    <= 16'(v[7]);
           ctl.job.slice    <= 8'(v[8]);
           ctl.job.to_dense <= v[9][0];
+          ctl.job.buffer   <= v[10][0];
+          read_set         = int'(v[10][0]);
+          read_add         = (v[0] == 0);
           ctl.job_valid    <= 1'b1;
           jobs++;
         end
