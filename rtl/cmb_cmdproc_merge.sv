@@ -44,11 +44,8 @@ module cmb_cmdproc_merge
     M_CHECK,
     M_COUNT,
     M_CLEAR,
-    M_LOAD_A,
-    M_LOAD_B,
+    M_TILES,
     M_STORE,
-    M_MERGE,
-    M_MERGE_WAIT,
     M_OUT,
     M_FINISH,
     M_HALT
@@ -115,7 +112,8 @@ module cmb_cmdproc_merge
                || wide_band || reserved_bad || align_bad;
 
   // TILE WALK
-  // Storage tiles go by strip, slice and row, as the pointer table.
+  // Storage tiles go by strip, slice and row, as the pointer table. The walk belongs to the loads,
+  // which run one tile ahead of the merge.
   logic [15:0] strips_q;
   logic [15:0] blocks_q;  // strips times slices
   logic [15:0] count_col_q;
@@ -124,10 +122,7 @@ module cmb_cmdproc_merge
   logic [15:0] row_q;
   logic [15:0] col_base_q;
   logic [15:0] block_q;  // strip * slices + slice
-  logic [11:0] strip_cols;
   logic        last_tile;
-  logic [15:0] events_a_q;
-  logic [15:0] events_b_q;
   logic        first_store_q;
   logic [15:0] stores_open_q;
   logic        store_issue;
@@ -136,46 +131,103 @@ module cmb_cmdproc_merge
   logic        gap;
 
   assign gap = (op != MERGE_OP_ADD);
-  assign strip_cols = ((width - col_base_q) < 16'(strip_w)) ? 12'(width - col_base_q) : strip_w;
   assign last_tile  = (row_q == height - 1'b1) && (slice_q == slices - 1'b1)
                       && (strip_q == strips_q - 1'b1);
   assign load_done = done_valid && (dma_done.kind == JOB_ELOAD);
   assign store_done = done_valid && ((dma_done.kind == JOB_ESTORE) || (dma_done.kind == JOB_DSTORE));
 
-  // JOBS
-  logic       job_valid_q;
-  logic [3:0] tag_q;
-  logic       merge_valid_q;
+  // BUFFER SETS
+  // Tile k is loaded into set k mod 2. A set is full from the end of its loads until the merge
+  // job that reads it is done.
+  typedef struct packed {
+    logic [15:0] events_a;
+    logic [15:0] events_b;
+    logic [15:0] row;
+    logic [15:0] strip;
+    logic [7:0]  slice;
+    logic [15:0] col_base;
+    logic        last;
+  } loaded_t;
 
-  assign job_valid = job_valid_q;
-  assign store_issue = job_valid_q && job_ready
-                       && ((job.kind == JOB_ESTORE) || (job.kind == JOB_DSTORE));
+  loaded_t [1:0] loaded_q;
+  logic    [1:0] full_q;
+
+  // LOADER
+  typedef enum logic [2:0] {
+    L_IDLE,
+    L_WAIT,
+    L_LOAD_A,
+    L_WAIT_A,
+    L_LOAD_B,
+    L_WAIT_B,
+    L_END
+  } load_state_e;
+
+  load_state_e load_state_q;
+  logic        load_set_q;
+  logic        load_request;
+
+  assign load_request = (load_state_q == L_LOAD_A) || (load_state_q == L_LOAD_B);
+
+  // MERGER
+  typedef enum logic [1:0] {
+    G_IDLE,
+    G_WAIT,
+    G_STORE,
+    G_RUN
+  } merge_state_e;
+
+  merge_state_e        merge_state_q;
+  logic                merge_set_q;
+  loaded_t             current;
+  logic         [11:0] strip_cols;
+  logic                store_request;
+
+  assign current = loaded_q[merge_set_q];
+  assign strip_cols = ((width - current.col_base) < 16'(strip_w)) ? 12'(width - current.col_base)
+                                                                   : strip_w;
+  assign store_request = (merge_state_q == G_STORE) || (state_q == M_STORE);
+
+  // JOBS
+  // The loads and the stores share the job port. The source of an offered job is held until it
+  // is taken, so the job stays stable.
+  typedef enum logic [1:0] {
+    J_FETCH,
+    J_LOAD,
+    J_STORE
+  } job_source_e;
+
+  logic              job_valid_q;
+  job_source_e       job_source_q;
+  logic        [3:0] tag_q;
+  logic              merge_valid_q;
+  logic              job_taken;
+
+  assign job_valid   = job_valid_q;
+  assign job_taken   = job_valid_q && job_ready;
+  assign store_issue = job_taken && ((job.kind == JOB_ESTORE) || (job.kind == JOB_DSTORE));
 
   always_comb begin
     job     = '0;
     job.tag = tag_q;
-    case (state_q)
-      M_FETCH: begin
-        job.kind  = JOB_FETCH;
-        job.addr  = desc_addr_q;
-        job.beats = MERGE_BEATS;
+    case (job_source_q)
+      J_LOAD: begin
+        job.kind = JOB_ELOAD;
+        job.addr = (load_state_q == L_LOAD_B) ? b_ptab : a_ptab;
+        job.row_first = row_q;
+        job.row_last = row_q;
+        job.strip_first = block_q;
+        job.strip_join = 4'd1;
+        job.strips = blocks_q;
+        job.slices = 8'd1;
+        job.rows = height;
+        job.frame_row = row_q;
+        job.frame_col = col_base_q;
+        job.buf_bank       = EVT_BANK_W'(load_set_q ? MERGE_SET_BANKS : 0)
+                           + EVT_BANK_W'((load_state_q == L_LOAD_B) ? MERGE_B_BANK : MERGE_A_BANK);
+        job.buf_banks_log2 = gap ? 3'(MERGE_BUF_LOG2) : 3'(MERGE_ADD_LOG2);
       end
-      M_LOAD_A, M_LOAD_B: begin
-        job.kind           = JOB_ELOAD;
-        job.addr           = (state_q == M_LOAD_A) ? a_ptab : b_ptab;
-        job.row_first      = row_q;
-        job.row_last       = row_q;
-        job.strip_first    = block_q;
-        job.strip_join     = 4'd1;
-        job.strips         = blocks_q;
-        job.slices         = 8'd1;
-        job.rows           = height;
-        job.frame_row      = row_q;
-        job.frame_col      = col_base_q;
-        job.buf_bank       = EVT_BANK_W'((state_q == M_LOAD_A) ? MERGE_A_BANK : MERGE_B_BANK);
-        job.buf_banks_log2 = 3'(MERGE_BUF_LOG2);
-      end
-      M_STORE: begin
+      J_STORE: begin
         if (op == MERGE_OP_DENSE) begin
           job.kind  = JOB_DSTORE;
           job.addr  = out_ptab;
@@ -187,20 +239,25 @@ module cmb_cmdproc_merge
           job.first_of_layer = first_store_q;
         end
       end
-      default: job.kind = JOB_FETCH;
+      default: begin
+        job.kind  = JOB_FETCH;
+        job.addr  = desc_addr_q;
+        job.beats = MERGE_BEATS;
+      end
     endcase
   end
 
   always_comb begin
     merge.job          = '0;
-    merge.job.a_events = events_a_q;
-    merge.job.b_events = events_b_q;
+    merge.job.a_events = current.events_a;
+    merge.job.b_events = current.events_b;
     merge.job.width    = strip_cols;
     merge.job.band     = band;
-    merge.job.col_base = col_base_q[11:0];
-    merge.job.row      = row_q;
-    merge.job.strip    = strip_q;
-    merge.job.slice    = slice_q;
+    merge.job.col_base = current.col_base[11:0];
+    merge.job.row      = current.row;
+    merge.job.strip    = current.strip;
+    merge.job.slice    = current.slice;
+    merge.job.buffer   = merge_set_q;
     case (state_q)
       M_CLEAR: merge.job.kind = MJ_CLEAR;
       M_OUT: begin
@@ -218,6 +275,9 @@ module cmb_cmdproc_merge
   // STATE
   logic error_q;
   logic failed_q;  // a job of this merge came back with an error
+  logic tile_done;  // the merge job of the current set has read its inputs
+
+  assign tile_done = (merge_state_q == G_RUN) && merge.done_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -228,6 +288,7 @@ module cmb_cmdproc_merge
       error_q       <= 1'b0;
       failed_q      <= 1'b0;
       job_valid_q   <= 1'b0;
+      job_source_q  <= J_FETCH;
       merge_valid_q <= 1'b0;
       tag_q         <= '0;
       strips_q      <= '0;
@@ -238,12 +299,16 @@ module cmb_cmdproc_merge
       row_q         <= '0;
       col_base_q    <= '0;
       block_q       <= '0;
-      events_a_q    <= '0;
-      events_b_q    <= '0;
       first_store_q <= 1'b0;
       stores_open_q <= '0;
+      loaded_q      <= '0;
+      full_q        <= '0;
+      load_state_q  <= L_IDLE;
+      load_set_q    <= 1'b0;
+      merge_state_q <= G_IDLE;
+      merge_set_q   <= 1'b0;
     end else begin
-      if (job_valid_q && job_ready) begin
+      if (job_taken) begin
         job_valid_q <= 1'b0;
         tag_q       <= tag_q + 1'b1;
       end
@@ -251,6 +316,17 @@ module cmb_cmdproc_merge
       if ((state_q != M_IDLE) && done_valid && dma_done.error) failed_q <= 1'b1;
       // Store completions of an earlier layer can still arrive while idle, so only a running merge counts.
       if (state_q != M_IDLE) stores_open_q <= stores_open_q + 16'(store_issue) - 16'(store_done);
+
+      // JOB OFFERS
+      if (!job_valid_q && (state_q == M_TILES || state_q == M_STORE)) begin
+        if (store_request) begin
+          job_valid_q  <= 1'b1;
+          job_source_q <= J_STORE;
+        end else if (load_request) begin
+          job_valid_q  <= 1'b1;
+          job_source_q <= J_LOAD;
+        end
+      end
 
       case (state_q)
         M_IDLE: begin
@@ -260,10 +336,11 @@ module cmb_cmdproc_merge
             stores_open_q <= '0;
             beat_q        <= '0;
             job_valid_q   <= 1'b1;
+            job_source_q  <= J_FETCH;
           end
         end
         M_FETCH: begin
-          if (job_valid_q && job_ready) state_q <= M_FETCH_WAIT;
+          if (job_taken) state_q <= M_FETCH_WAIT;
         end
         M_FETCH_WAIT: begin
           if (fetch_valid) begin
@@ -288,17 +365,21 @@ module cmb_cmdproc_merge
         // Strips are counted by stepping over the width, which takes one cycle a strip.
         M_COUNT: begin
           if (count_col_q >= width) begin
-            strip_q    <= '0;
-            slice_q    <= '0;
-            row_q      <= '0;
-            col_base_q <= '0;
-            block_q    <= '0;
+            strip_q     <= '0;
+            slice_q     <= '0;
+            row_q       <= '0;
+            col_base_q  <= '0;
+            block_q     <= '0;
+            full_q      <= '0;
+            load_set_q  <= 1'b0;
+            merge_set_q <= 1'b0;
             if (gap) begin
               state_q       <= M_CLEAR;
               merge_valid_q <= 1'b1;
             end else begin
-              state_q     <= M_LOAD_A;
-              job_valid_q <= 1'b1;
+              state_q       <= M_TILES;
+              load_state_q  <= L_WAIT;
+              merge_state_q <= G_WAIT;
             end
           end else begin
             count_col_q <= count_col_q + 16'(strip_w);
@@ -308,62 +389,26 @@ module cmb_cmdproc_merge
         end
         M_CLEAR: begin
           if (merge.done_valid) begin
-            state_q     <= M_LOAD_A;
-            job_valid_q <= 1'b1;
+            state_q       <= M_TILES;
+            load_state_q  <= L_WAIT;
+            merge_state_q <= G_WAIT;
           end
         end
-        M_LOAD_A: begin
-          if (load_done) begin
-            events_a_q <= dma_done.events;
+        M_TILES: begin
+          if (tile_done && current.last) begin
+            merge_state_q <= G_IDLE;
             if (gap) begin
-              state_q       <= M_MERGE_WAIT;
-              merge_valid_q <= 1'b1;
+              state_q <= M_STORE;
             end else begin
-              state_q     <= M_LOAD_B;
-              job_valid_q <= 1'b1;
+              state_q <= M_FINISH;
             end
-          end
-        end
-        M_LOAD_B: begin
-          if (load_done) begin
-            events_b_q  <= dma_done.events;
-            state_q     <= M_STORE;
-            job_valid_q <= 1'b1;
           end
         end
         M_STORE: begin
-          if (job_valid_q && job_ready) begin
+          if (job_taken && (job_source_q == J_STORE)) begin
             first_store_q <= 1'b0;
             merge_valid_q <= 1'b1;
-            state_q       <= (gap ? M_OUT : M_MERGE_WAIT);
-          end
-        end
-        M_MERGE_WAIT: begin
-          if (merge.done_valid) begin
-            if (last_tile) begin
-              if (gap) begin
-                state_q     <= M_STORE;
-                job_valid_q <= 1'b1;
-              end else begin
-                state_q <= M_FINISH;
-              end
-            end else begin
-              state_q     <= M_LOAD_A;
-              job_valid_q <= 1'b1;
-              if (row_q != height - 1'b1) begin
-                row_q <= row_q + 1'b1;
-              end else begin
-                row_q   <= '0;
-                block_q <= block_q + 1'b1;
-                if (slice_q != slices - 1'b1) begin
-                  slice_q <= slice_q + 1'b1;
-                end else begin
-                  slice_q    <= '0;
-                  strip_q    <= strip_q + 1'b1;
-                  col_base_q <= col_base_q + 16'(strip_w);
-                end
-              end
-            end
+            state_q       <= M_OUT;
           end
         end
         M_OUT: begin
@@ -375,6 +420,86 @@ module cmb_cmdproc_merge
         M_HALT:  ;
         default: state_q <= M_IDLE;
       endcase
+
+      // LOADS
+      case (load_state_q)
+        L_WAIT: begin
+          if (!full_q[load_set_q]) load_state_q <= L_LOAD_A;
+        end
+        L_LOAD_A: begin
+          if (job_taken && (job_source_q == J_LOAD)) load_state_q <= L_WAIT_A;
+        end
+        L_WAIT_A: begin
+          if (load_done) begin
+            loaded_q[load_set_q].events_a <= dma_done.events;
+            loaded_q[load_set_q].events_b <= '0;
+            if (!gap) load_state_q <= L_LOAD_B;
+          end
+        end
+        L_LOAD_B: begin
+          if (job_taken && (job_source_q == J_LOAD)) load_state_q <= L_WAIT_B;
+        end
+        L_WAIT_B: begin
+          if (load_done) loaded_q[load_set_q].events_b <= dma_done.events;
+        end
+        default: ;
+      endcase
+
+      // Set filled, walk on
+      if (((load_state_q == L_WAIT_A) && gap && load_done)
+          || ((load_state_q == L_WAIT_B) && load_done)) begin
+        full_q[load_set_q]            <= 1'b1;
+        loaded_q[load_set_q].row      <= row_q;
+        loaded_q[load_set_q].strip    <= strip_q;
+        loaded_q[load_set_q].slice    <= slice_q;
+        loaded_q[load_set_q].col_base <= col_base_q;
+        loaded_q[load_set_q].last     <= last_tile;
+        load_set_q                    <= !load_set_q;
+        load_state_q                  <= last_tile ? L_END : L_WAIT;
+        if (row_q != height - 1'b1) begin
+          row_q <= row_q + 1'b1;
+        end else begin
+          row_q   <= '0;
+          block_q <= block_q + 1'b1;
+          if (slice_q != slices - 1'b1) begin
+            slice_q <= slice_q + 1'b1;
+          end else begin
+            slice_q    <= '0;
+            strip_q    <= strip_q + 1'b1;
+            col_base_q <= col_base_q + 16'(strip_w);
+          end
+        end
+      end
+
+      // MERGES
+      case (merge_state_q)
+        G_WAIT: begin
+          if (full_q[merge_set_q]) begin
+            if (gap) begin
+              merge_state_q <= G_RUN;
+              merge_valid_q <= 1'b1;
+            end else begin
+              merge_state_q <= G_STORE;
+            end
+          end
+        end
+        G_STORE: begin
+          if (job_taken && (job_source_q == J_STORE)) begin
+            first_store_q <= 1'b0;
+            merge_valid_q <= 1'b1;
+            merge_state_q <= G_RUN;
+          end
+        end
+        G_RUN: begin
+          if (merge.done_valid) begin
+            full_q[merge_set_q] <= 1'b0;
+            merge_set_q         <= !merge_set_q;
+            merge_state_q       <= G_WAIT;
+          end
+        end
+        default: ;
+      endcase
+      if (tile_done && current.last) merge_state_q <= G_IDLE;
 
       // A drain offers nothing new. Jobs already offered stay until the flush drops them.
       if (stop) begin
@@ -420,7 +545,7 @@ module cmb_cmdproc_merge
   // COUNTERS
   assign stat_events = merge.stat_events;
   assign stat_macs = merge.stat_macs;
-  assign stat_stall_input = (state_q == M_LOAD_A) || (state_q == M_LOAD_B);
+  assign stat_stall_input = (merge_state_q == G_WAIT) && !full_q[merge_set_q];
   assign stat_stall_output = merge.stall_output;
 
   // verilator lint_off UNUSEDSIGNAL
