@@ -881,6 +881,8 @@ A MERGE descriptor is 64 bytes, 16 little-endian words, 16-byte aligned.
 
 A residual add reads both lists storage tile by storage tile and segment by segment in step, and writes a list with the same strips, bands, slices and order. Global average pooling writes one storage tile (one row, one strip, one slice, all in the body) whose events have column 0, or ``channels`` bytes of dense output, zeros included.
 
+The block loads the next storage tile of both inputs while a tile is merged. It holds two sets of input buffers for this, and a list of one storage tile must hold at most 8,192 events in a residual add and 16,384 in global average pooling. A larger one stops the merge with ``ERR_IBUF_OVERFLOW``.
+
 A merge writes its storage tiles to its output region in table order (strip, slice, row). Both inputs are described by one set of storage fields, so two lists stored differently cannot be merged. The merge descriptor check refuses with ``ERR_DESC_MERGE``:
 
 - an op above 2, an activation value not listed, ``relu6_code`` of zero or above 127 under ReLU6, or a shift of zero,
