@@ -683,9 +683,9 @@ Rows go in ascending order. Each event is rewritten into the tile's frame, and a
 Dense input
 ~~~~~~~~~~~
 
-With ``in_dense`` set, the input is an HWC INT8 tensor: channel c of pixel (y, x) is the byte at ``dense_addr + y * dense_row_stride + x * dense_pixel_bytes + c``. The block reads the tile's rows and turns every nonzero byte with ``c < in_c`` into an event. Bytes of channels at or above ``in_c`` are ignored.
+With ``in_dense`` set, the input is an HWC INT8 tensor: channel c of pixel (y, x) is the byte at ``dense_addr + y * dense_row_stride + x * dense_pixel_bytes + c``. The block reads the tile's rows and turns every nonzero byte with ``c < in_c`` into an event. Bytes of channels at or above ``in_c`` are ignored. Two words of the input buffer are written per cycle, so a dense layer takes its input at full rate only with a buffer of at least two banks (``ibuf_banks_log2`` of at least 1). With one bank a beat of more than 8 nonzero bytes takes two cycles.
 
-The events go into the input buffer as in section Loading an input tile, two buffer words per cycle when they are ready. The block accepts the R beats of a dense tile load at one beat per cycle whatever their zero bytes. From the first to the last R beat of one dense tile load, at most the number of beats plus 16 cycles pass when the memory offers the beats back to back, so RREADY is held low for at most 16 cycles in that window. The rate holds for an input buffer of at least two banks (``ibuf_banks_log2`` of at least 1). With one bank, consecutive words go to the same bank and the load takes up to two cycles per beat of more than 8 nonzero bytes.
+The block takes the R beats of a dense tile load at one beat per cycle, whatever their zero bytes. When the memory offers the beats of one tile load back to back, at most the number of beats plus 16 cycles pass from its first to its last R beat, so the block holds ``m_axi_rready`` low for at most 16 cycles in that window.
 
 Weights and parameters
 ----------------------
