@@ -43,7 +43,7 @@ module cmb_ingest_buf
   localparam int SLOTS = LANES_IN + EVT_PER_WORD;  // carry of up to 7 plus a full input
   localparam int HAVE_W = $clog2(SLOTS + 1);
   localparam int WORD_IX_W = EVT_AW + 8;  // words of up to 2^7 banks
-  localparam int QUEUE_DEPTH = 4;
+  localparam int QUEUE_DEPTH = 2;
   localparam logic [HAVE_W-1:0] ONE_WORD = HAVE_W'(EVT_PER_WORD);
   localparam logic [HAVE_W-1:0] TWO_WORDS = HAVE_W'(2 * EVT_PER_WORD);
 
