@@ -683,7 +683,9 @@ Rows go in ascending order. Each event is rewritten into the tile's frame, and a
 Dense input
 ~~~~~~~~~~~
 
-With ``in_dense`` set, the input is an HWC INT8 tensor: channel c of pixel (y, x) is the byte at ``dense_addr + y * dense_row_stride + x * dense_pixel_bytes + c``. The block reads the tile's rows and turns every nonzero byte with ``c < in_c`` into an event. Bytes of channels at or above ``in_c`` are ignored.
+With ``in_dense`` set, the input is an HWC INT8 tensor: channel c of pixel (y, x) is the byte at ``dense_addr + y * dense_row_stride + x * dense_pixel_bytes + c``. The block reads the tile's rows and turns every nonzero byte with ``c < in_c`` into an event. Bytes of channels at or above ``in_c`` are ignored. Two words of the input buffer are written per cycle, so a dense layer takes its input at full rate only with a buffer of at least two banks (``ibuf_banks_log2`` of at least 1). With one bank a beat of more than 8 nonzero bytes takes two cycles.
+
+The block takes the R beats of a dense tile load at one beat per cycle, whatever their zero bytes. When the memory offers the beats of one tile load back to back, at most the number of beats plus 16 cycles pass from its first to its last R beat, so the block holds ``m_axi_rready`` low for at most 16 cycles in that window.
 
 Weights and parameters
 ----------------------
@@ -878,6 +880,8 @@ A MERGE descriptor is 64 bytes, 16 little-endian words, 16-byte aligned.
      - shift s
 
 A residual add reads both lists storage tile by storage tile and segment by segment in step, and writes a list with the same strips, bands, slices and order. Global average pooling writes one storage tile (one row, one strip, one slice, all in the body) whose events have column 0, or ``channels`` bytes of dense output, zeros included.
+
+The block loads the next storage tile of both inputs while a tile is merged. It holds two sets of input buffers for this, and a list of one storage tile must hold at most 8,192 events in a residual add and 16,384 in global average pooling. A larger one stops the merge with ``ERR_IBUF_OVERFLOW``.
 
 A merge writes its storage tiles to its output region in table order (strip, slice, row). Both inputs are described by one set of storage fields, so two lists stored differently cannot be merged. The merge descriptor check refuses with ``ERR_DESC_MERGE``:
 
