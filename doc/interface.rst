@@ -702,13 +702,17 @@ Every weight-bank word is 36 bytes, and byte b of a word lies in bits ``8 b + 7`
    * - PW, INT8
      - ``s * in_c + c``
      - filter ``s G F + F i + 4 m + l`` for channel c (F is ``pe_filters``, i the image PE)
-   * - DW
+   * - DW, INT8
      - ``s * 9 + g``
      - channel ``576 s + 64 g + 16 l + p``, kernel position m
 
 Here s is the slice, g the filter group, G9 the number of groups in a full slice (9, or fewer for a layer with fewer channels: ``ceil(out_c / 64)`` capped at 9), P the number of 3x3 passes (1 for K = 3, 4 for K = 5, 9 for K = 7) and PX the passes per kernel row (1, 2 or 3). Kernel positions at or beyond K, and filters at or beyond ``out_c``, hold zero.
 
-INT4 weights pack two channels in a word. In the index of the table, ``c div 2`` takes the place of c and ``ceil(in_c / 2)`` the place of ``in_c``. The word holds channel c in nibbles ``36 (c mod 2) + 9 l + m``, nibble n in bits ``4 n + 3`` to ``4 n``, as two's complement -8 to 7. INT4 applies to CONV and PW only, and DW and FC weights are INT8.
+INT4 weights pack two channels in a word. In CONV and PW mode, ``c div 2`` takes the place of c in the index of the table and ``ceil(in_c / 2)`` the place of ``in_c``. The word holds channel c in nibbles ``36 (c mod 2) + 9 l + m``, nibble n in bits ``4 n + 3`` to ``4 n``, as two's complement -8 to 7.
+
+In DW mode two filter groups share a word, so that both channels of a word are placed in the same PE. The word index is ``s * ceil(G9 / 2) + g div 2``, and the word holds group g in nibbles ``36 (g mod 2) + 9 l + m``, which is channel ``576 s + 64 g + 16 l + p`` at kernel position m. When G9 is odd, the high nibbles of the last word of each slice are zero. ``weight_words`` counts these words. Everything else about a DW layer is the same as with INT8 weights.
+
+FC layers with INT4 weights use their own entry format (section Fully connected layers).
 
 .. list-table:: Parameter word
    :header-rows: 1
@@ -736,12 +740,14 @@ Fully connected layers
 
 An FC layer reads an input vector of ``fc_inputs`` indices. A spatial input event (y, x, c) has index ``(y * in_w + x) * in_c + c``. Output neuron n lives in PE ``(n div 4) mod 16``, lane ``n mod 4``, bank ``(n div 64) mod 9`` and word ``n div 576``, so up to 16,128 neurons fit. Each PE's words hold pointer words from ``fc_ptr_base`` and entry words after ``fc_entry_base``. Pointer word k holds the pointers of inputs ``8 k`` to ``8 k + 7``, pointer i in bits ``36 i + 35`` to ``36 i``: the first entry word (bits 8:0, counted from ``fc_entry_base``) and the number of entry words (bits 17:9). An entry word holds 18 entries of 16 bits in two rows of 9, entry k of row r in bits ``16 (9 r + k) + 15`` to ``16 (9 r + k)``, and entry k of a row feeds multiplier k. An entry is the INT8 weight (bits 7:0), the lane (9:8), the word (14:10) and a valid bit (15). Its bank is its position k in the row. Two entries of one word never name the same lane and bank. Each neuron has its own parameter word slot: word ``9 a + b`` of the parameter image holds lanes 0 to 3 of bank b and word a.
 
+With INT4 weights an entry word holds 27 entries of 10 bits in three rows of 9. Entry k of row r lies in bits ``10 (9 r + k) + 9`` to ``10 (9 r + k)``, and bits 287 to 270 are zero. An entry is the INT4 weight (bits 3:0, two's complement), the lane (bits 5:4) and the word (bits 9:6). A zero weight marks an empty entry, as there is no valid bit. Entry k of a row feeds multiplier k of the entry's lane, and its bank is k, as with INT8. Entries of one word never name the same lane and bank. Pointer words are the same as with INT8. Because the word field has 4 bits, an INT4 FC layer holds at most 16 x 576 = 9,216 neurons. ``CNT_MACS`` counts each nonzero entry once, as it counts each valid INT8 entry.
+
 An FC layer is one work unit in half 0. Its input tile is the whole input list: every input row from 0 to ``in_h - 1`` and storage strips 0 to ``in_join - 1``, which must cover the whole width. Frame row 0 and frame column 0 are input row 0 and column 0, and no halo band is loaded. The dispatcher maps an event at frame (y, x) with channel c to index ``(y * in_w + x) * in_c + c`` and drops it when the index is ``fc_inputs`` or above. Fire then emits the layer's single storage tile (row 0, strip 0, slice 0), in which neuron n is an event of channel n at column 0, so the output list has one row, one strip and one slice.
 
 The descriptor of an FC layer must have ``out_w`` and ``out_h`` of 1, and ``tile_w``, ``tile_h``, ``groups_e``, ``groups_g`` and ``pe_filters`` are not read. Its checks differ from the other modes as follows.
 
-- ``ERR_DESC_MODE``: stride 2, pooling, carry tiling, INT4 or dense input.
-- ``ERR_DESC_SHAPE``: ``out_w`` or ``out_h`` other than 1, or ``in_w``, ``in_h``, ``in_c``, ``out_c`` or ``fc_inputs`` of zero.
+- ``ERR_DESC_MODE``: stride 2, pooling, carry tiling or dense input.
+- ``ERR_DESC_SHAPE``: ``out_w`` or ``out_h`` other than 1, ``in_w``, ``in_h``, ``in_c``, ``out_c`` or ``fc_inputs`` of zero, or ``out_c`` above 9,216 with INT4 weights.
 - ``ERR_DESC_TILE``: ``in_h`` above 32 or ``in_w`` above 128.
 - ``ERR_DESC_STRIP``: ``in_strip_w`` of zero, ``ceil(in_w / in_strip_w)`` other than ``in_join``, or a list of more than one strip narrower than two bands.
 - ``ERR_DESC_WEIGHTS``: pointer words past word 255 (``fc_ptr_base + ceil(fc_inputs / 8)`` above 256).
@@ -912,10 +918,10 @@ For an AXI error the channel is the AXI ID of the failing burst and the address 
      - an opcode not in the table
    * - 0x10
      - ``ERR_DESC_MODE``
-     - a mode, kernel size, stride, padding, pooling or activation value not listed, INT4, stride 2, pooling, carry tiling or dense input with FC, INT4 or dense input with DW, streamed weights with DW or FC, a nonzero reserved field, or ``relu6_code`` of zero or above 127 under ReLU6
+     - a mode, kernel size, stride, padding, pooling or activation value not listed, stride 2, pooling, carry tiling or dense input with FC, dense input with DW, streamed weights with DW or FC, a nonzero reserved field, or ``relu6_code`` of zero or above 127 under ReLU6
    * - 0x11
      - ``ERR_DESC_SHAPE``
-     - ``out_h`` or ``out_w`` not equal to ``floor((in + 2 pad - K) / S) + 1``, a size of zero, ``in_c`` or ``out_c`` above 4096, or in DW mode ``out_c`` other than ``in_c``
+     - ``out_h`` or ``out_w`` not equal to ``floor((in + 2 pad - K) / S) + 1``, a size of zero, ``in_c`` or ``out_c`` above 4096, in DW mode ``out_c`` other than ``in_c``, or in FC mode with INT4 weights ``out_c`` above 9,216
    * - 0x12
      - ``ERR_DESC_ACC``
      - a tile over the accumulator capacity of section Accumulator capacity
