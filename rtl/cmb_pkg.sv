@@ -402,7 +402,9 @@ package cmb_pkg;
   localparam int FC_FIELD_W   = 9;                       // first entry word and number of entry words
   localparam int FC_ENTRY_W   = 16;
   localparam int FC_ROWS      = 2;
-  localparam int FC_COUNT_W   = 5;                       // valid entries of one entry word, up to 18
+  localparam int FC_COUNT_W   = 5;                       // valid entries of one entry word, up to 27
+  localparam int FC4_ENTRY_W  = 10;                      // INT4 entries, no valid bit
+  localparam int FC4_ROWS     = 3;
 
   typedef struct packed {
     logic             valid;
@@ -410,6 +412,12 @@ package cmb_pkg;
     logic [1:0]       lane;
     logic signed [7:0] weight;
   } cmb_fc_entry_t;
+
+  typedef struct packed {
+    logic [3:0]       word;
+    logic [1:0]       lane;
+    logic signed [3:0] weight;                           // zero marks an empty entry
+  } cmb_fc4_entry_t;
 
   typedef struct packed {
     logic              valid;

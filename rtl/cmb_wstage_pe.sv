@@ -311,14 +311,16 @@ module cmb_wstage_pe
   end
 
   // UNPACK
-  // INT8: byte 9 l + m is lane l, multiplier m. INT4: nibble 36 c + 9 l + m for the channel
-  // parity c, sign-extended. FC: entry k of either row feeds multiplier k of the entry's lane.
-  out_slot_t                                   arrive;
-  logic                                        arrive_valid;
-  logic                                        arrive_event;
-  cmb_lane_op_t                                lane_op;
-  logic          [  LANES-1:0][MULTS-1:0][7:0] weight;
-  cmb_fc_entry_t [FC_ROWS-1:0][MULTS-1:0]      entry;
+  // INT8: byte 9 l + m is lane l, multiplier m. INT4: nibble 36 c + 9 l + m for the parity c of
+  // the channel (DW: of the filter group), sign-extended. FC: entry k of any row feeds
+  // multiplier k of the entry's lane.
+  out_slot_t                                     arrive;
+  logic                                          arrive_valid;
+  logic                                          arrive_event;
+  cmb_lane_op_t                                  lane_op;
+  logic           [   LANES-1:0][MULTS-1:0][7:0] weight;
+  cmb_fc_entry_t  [ FC_ROWS-1:0][MULTS-1:0]      entry;
+  cmb_fc4_entry_t [FC4_ROWS-1:0][MULTS-1:0]      entry4;
 
   assign arrive       = out_slot_q[READ_STAGES-1];
   assign arrive_valid = out_valid_q[READ_STAGES-1];
@@ -328,6 +330,11 @@ module cmb_wstage_pe
     for (int r = 0; r < FC_ROWS; r++) begin
       for (int k = 0; k < MULTS; k++) begin
         entry[r][k] = rd_data[FC_ENTRY_W*(MULTS*r+k)+:FC_ENTRY_W];
+      end
+    end
+    for (int r = 0; r < FC4_ROWS; r++) begin
+      for (int k = 0; k < MULTS; k++) begin
+        entry4[r][k] = rd_data[FC4_ENTRY_W*(MULTS*r+k)+:FC4_ENTRY_W];
       end
     end
   end
@@ -343,11 +350,21 @@ module cmb_wstage_pe
       for (int k = 0; k < MULTS; k++) begin
         lane_op.tgt[k].half = arrive.op.tgt[0].half;
         lane_op.tgt[k].bank = 4'(k);
-        for (int r = 0; r < FC_ROWS; r++) begin
-          if (arrive.read && entry[r][k].valid) begin
-            lane_op.tgt[k].lane_en[entry[r][k].lane] = 1'b1;
-            lane_op.tgt[k].addr[entry[r][k].lane]    = ACC_AW'(entry[r][k].word);
-            weight[entry[r][k].lane][k]              = entry[r][k].weight;
+        if (int4) begin
+          for (int r = 0; r < FC4_ROWS; r++) begin
+            if (arrive.read && (entry4[r][k].weight != '0)) begin
+              lane_op.tgt[k].lane_en[entry4[r][k].lane] = 1'b1;
+              lane_op.tgt[k].addr[entry4[r][k].lane]    = ACC_AW'(entry4[r][k].word);
+              weight[entry4[r][k].lane][k]              = 8'($signed(entry4[r][k].weight));
+            end
+          end
+        end else begin
+          for (int r = 0; r < FC_ROWS; r++) begin
+            if (arrive.read && entry[r][k].valid) begin
+              lane_op.tgt[k].lane_en[entry[r][k].lane] = 1'b1;
+              lane_op.tgt[k].addr[entry[r][k].lane]    = ACC_AW'(entry[r][k].word);
+              weight[entry[r][k].lane][k]              = entry[r][k].weight;
+            end
           end
         end
       end
