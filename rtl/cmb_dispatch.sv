@@ -285,12 +285,16 @@ module cmb_dispatch
   );
 
   // DEPTHWISE STREAMS
+  // INT4 words hold two filter groups, so a slice takes ceil(G9 / 2) words instead of 9.
+  logic [7:0] dw_slice_step;
+
+  assign dw_slice_step        = desc.ctrl.int4 ? (({4'd0, geom.groups} + 8'd1) >> 1) : 8'(MULTS);
   assign dw_job.half          = job_info.half;
   assign dw_job.buffer_b      = dw_buffer_b;
   assign dw_job.row_origin    = pw_info.row_origin;
   assign dw_job.col_origin    = pw_info.col_origin;
   assign dw_job.chan_first    = EV_CHAN_W'(dw_slice * DW_SLICE_CH);
-  assign dw_job.slice_words   = 6'(dw_slice * MULTS);
+  assign dw_job.slice_words   = 6'(dw_slice * dw_slice_step);
   assign dw_job.rows          = job_info.rows;
   assign dw_job.row_limit     = job_info.row_limit;
   assign dw_job.col_limit     = job_info.col_limit;

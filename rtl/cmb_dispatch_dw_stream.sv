@@ -71,7 +71,8 @@ module cmb_dispatch_dw_stream
     logic signed [7:0]      value;
     logic [1:0]             lane;
     logic [3:0]             group;
-    logic [6:0]             word_index;  // 9 s + g
+    logic [6:0]             word_index;  // 9 s + g, INT4 s ceil(G9 / 2) + g div 2
+    logic                   nibble;      // INT4: g mod 2
     logic signed [NEAR_W:0] row_dist;
     logic signed [NEAR_W:0] col_dist;
     job_fields_t            info;
@@ -246,7 +247,7 @@ module cmb_dispatch_dw_stream
 
   // STAGE 2: CHANNEL IN THE SLICE
   // Channel c of slice s is 576 s + 64 g + 16 l + p, so its lane is bits 5:4 and its group the
-  // bits above 6 of the distance to the slice's first channel.
+  // bits from 6 up of the distance to the slice's first channel. INT4 words hold two groups.
   logic signed [REL_W-1:0] chan_rel;
   logic                    in_slice;
 
@@ -260,7 +261,8 @@ module cmb_dispatch_dw_stream
       s2_q.value      <= s1_q.evt.value;
       s2_q.lane       <= s1_q.evt.chan[5:4];
       s2_q.group      <= chan_rel[9:6];
-      s2_q.word_index <= 7'(s1_q.slice_words) + 7'(chan_rel[9:6]);
+      s2_q.word_index <= 7'(s1_q.slice_words) + (layer.int4 ? 7'(chan_rel[9:7]) : 7'(chan_rel[9:6]));
+      s2_q.nibble     <= layer.int4 && chan_rel[6];
       s2_q.row_dist   <= s1_q.row_dist;
       s2_q.col_dist   <= s1_q.col_dist;
       s2_q.info       <= s1_q.info;
@@ -305,8 +307,8 @@ module cmb_dispatch_dw_stream
       s3_q.token        <= s2_q.token;
       s3_q.value        <= s2_q.value;
       s3_q.lane         <= s2_q.lane;
-      s3_q.waddr        <= layer.weight_base + (layer.int4 ? WGT_AW'(s2_q.word_index[6:1]) : WGT_AW'(s2_q.word_index));
-      s3_q.nibble       <= layer.int4 && s2_q.word_index[0];
+      s3_q.waddr        <= layer.weight_base + WGT_AW'(s2_q.word_index);
+      s3_q.nibble       <= s2_q.nibble;
       s3_q.row_ok       <= row_ok;
       s3_q.row_half     <= row_spill ^ {3{s2_q.info.half}};
       s3_q.row_local    <= row_local;

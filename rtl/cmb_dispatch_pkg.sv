@@ -86,7 +86,7 @@ package cmb_dispatch_pkg;
     logic signed [NEAR_W-1:0]      row_origin;   // as in disp_pw_t
     logic signed [NEAR_W-1:0]      col_origin;
     logic [cmb_pkg::EV_CHAN_W-1:0] chan_first;   // first channel of the slice
-    logic [5:0]                    slice_words;  // 9 s, the slice's first weight word
+    logic [5:0]                    slice_words;  // the slice's first weight word, 9 s or INT4 s ceil(G9 / 2)
     logic [7:0]                    rows;
     logic [LIMIT_W-1:0]            row_limit;
     logic [LIMIT_W-1:0]            col_limit;
