@@ -26,6 +26,7 @@ module cmb_cmdproc_check
   localparam logic [8:0] BANK_LIMIT = 9'(EVT_BANKS);
   localparam logic [8:0] DW_BANKS = 9'(NUM_PE);
   localparam logic [11:0] SLICE_CH = 12'(CH_PER_PE * NUM_PE);
+  localparam logic [15:0] FC4_NEURONS = 16'((1 << 4) * CH_PER_PE * NUM_PE);  // 4-bit entry word
 
   typedef enum logic [2:0] {
     CK_IDLE,
@@ -117,10 +118,10 @@ module cmb_cmdproc_check
                      && ((desc.ctrl.relu6_code == 8'd0) || desc.ctrl.relu6_code[7]);
 
   // An FC input tile is the whole event list, so it takes no stride, pooling, carry or dense input.
-  assign fc_mode_bad = is_fc && (stride2 || pooled || desc.ctrl.carry || desc.ctrl.int4 || dense);
+  assign fc_mode_bad = is_fc && (stride2 || pooled || desc.ctrl.carry || dense);
 
-  // The depthwise loader scatters event lists only, and its weights are INT8.
-  assign dw_mode_bad = is_dw && (desc.ctrl.int4 || dense);
+  // The depthwise loader scatters event lists only.
+  assign dw_mode_bad = is_dw && dense;
 
   assign mode_bad = !kernel_ok || ({1'b0, pad} >= ksize) || (desc.ctrl.pool == 2'd3)
                     || (desc.ctrl.act == 2'd3) || fc_mode_bad || dw_mode_bad || relu6_bad
@@ -130,7 +131,8 @@ module cmb_cmdproc_check
                     || (desc.out_c == '0) || (desc.in_c > CH_LIMIT) || (desc.out_c > CH_LIMIT)
                     || (!is_fc && ((desc.out_w == '0) || (desc.out_h == '0)
                                    || (desc.tile_w == '0) || (desc.tile_h == '0)))
-                    || (is_fc && (desc.fc_inputs == '0))
+                    || (is_fc && ((desc.fc_inputs == '0)
+                                  || (desc.ctrl.int4 && (desc.out_c > FC4_NEURONS))))
                     || (is_dw && (desc.out_c != desc.in_c));
 
   assign fc_shape_bad = (desc.out_w != 16'd1) || (desc.out_h != 16'd1);
