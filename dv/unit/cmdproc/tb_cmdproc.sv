@@ -1412,7 +1412,8 @@ module tb_cmdproc;
     l.k = 1;
     l.pad = 0;
     l.int4 = 1;
-    add_case(cases, "INT4 with FC", l, ERR_DESC_MODE);
+    l.carry = 1;
+    add_case(cases, "INT4 FC with carry", l, ERR_DESC_MODE);
     l = b;
     l.mode = 2;
     l.k = 5;
@@ -1737,6 +1738,15 @@ module tb_cmdproc;
     l.fc_inputs = 0;
     add_case(cases, "FC no inputs", l, ERR_DESC_SHAPE);
     l = f;
+    l.int4 = 1;
+    l.blocks = 2;
+    l.block_channels = 32;
+    add_case(cases, "INT4 FC streamed weights", l, ERR_DESC_MODE);
+    l = f;
+    l.int4 = 1;
+    l.out_w = 2;
+    add_case(cases, "INT4 FC out_w of 2", l, ERR_DESC_SHAPE);
+    l = f;
     l.in_h = 33;
     add_case(cases, "FC input of 33 rows", l, ERR_DESC_TILE);
     l = f;
@@ -1786,7 +1796,10 @@ module tb_cmdproc;
     d = dw_layer();
     l = d;
     l.int4 = 1;
-    add_case(cases, "DW INT4", l, ERR_DESC_MODE);
+    l.in_dense = 1;
+    l.in_strip_w = 5;
+    l.in_band = 0;
+    add_case(cases, "DW INT4 on dense input", l, ERR_DESC_MODE);
     l = d;
     l.in_dense = 1;
     l.in_strip_w = 5;
@@ -1796,7 +1809,12 @@ module tb_cmdproc;
     l.int4 = 1;
     l.out_c = 32;
     l.ring_bank = 0;
-    add_case(cases, "DW INT4 ahead of shape and ring", l, ERR_DESC_MODE);
+    add_case(cases, "DW INT4 out_c other than in_c", l, ERR_DESC_SHAPE);
+    l = d;
+    l.int4 = 1;
+    l.blocks = 2;
+    l.block_channels = 32;
+    add_case(cases, "DW INT4 streamed weights", l, ERR_DESC_MODE);
     l = d;
     l.out_c = 32;
     add_case(cases, "DW out_c other than in_c", l, ERR_DESC_SHAPE);
@@ -2039,6 +2057,14 @@ module tb_cmdproc;
     l = base_layer();
     l.int4 = 1;
     run_layer(l, 16'h1016, DESC_AREA + 40'hA00);
+
+    // INT4 FC entries, 4,096 neurons
+    l = fc_layer();
+    l.int4 = 1;
+    l.out_c = 4096;
+    l.ring_log2 = 3;
+    l.ring_bank = 16;
+    run_layer(l, 16'h101E, DESC_AREA + 40'h1200);
 
     // dense input, clipped at the left and right edges
     l = base_layer();
@@ -2681,6 +2707,11 @@ module tb_cmdproc;
     l.weight_words = 27;
     l.param_words = 27;
     run_layer(l, 16'hD002, DESC_AREA + 40'h100);
+
+    // the same with INT4 weights, five words a slice
+    l.int4 = 1;
+    l.weight_words = 15;
+    run_layer(l, 16'hD00A, DESC_AREA + 40'h180);
 
     // 3x3 max pooling in channel-major order, with full banks of 1,024 events
     l = dw_layer();

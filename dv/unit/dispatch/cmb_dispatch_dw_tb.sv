@@ -157,7 +157,9 @@ module cmb_dispatch_dw_tb;
     int   c_in;
     int   g;
     int   widx;
+    int   g9;
     jb      = jobs[j];
+    g9      = ceil_div((ly.channels < 576) ? ly.channels : 576, 64);
     first_c = jb.slice * 576;
     last_c  = first_c + 576;
     if (last_c > ly.channels) last_c = ly.channels;
@@ -176,7 +178,7 @@ module cmb_dispatch_dw_tb;
               if (v == 0) continue;
               c_in = c - first_c;
               g    = c_in / 64;
-              widx = jb.slice * 9 + g;
+              widx = ly.int4 ? jb.slice * ceil_div(g9, 2) + g / 2 : jb.slice * 9 + g;
               expected[j][update_key(
                 c%16,
                 jb.half,
@@ -184,8 +186,8 @@ module cmb_dispatch_dw_tb;
                 (r/3)*tile_w3+(cc/3)+g*group_words,
                 3*ky+kx,
                 (c/16)%4,
-                weight_base+(ly.int4?widx/2 : widx),
-                ly.int4?widx%2 : 0,
+                weight_base + widx,
+                ly.int4 ? g % 2 : 0,
                 v
               )]++;
             end
@@ -737,6 +739,17 @@ module cmb_dispatch_dw_tb;
     l.tile_h = 3;
     l.tile_w = 5;
     l.density = 20;
+    run(l);
+
+    // Nine groups in a full slice, so each slice ends on a word with one group.
+    l = base("int4_two_slices");
+    l.int4 = 1;
+    l.channels = 1100;
+    l.in_h = 5;
+    l.in_w = 6;
+    l.tile_h = 3;
+    l.tile_w = 3;
+    l.density = 10;
     run(l);
 
     l = base("two_slices");
