@@ -150,6 +150,7 @@ module cmb_stream_tb #(
   int unsigned fc_ptr_base;
   int unsigned fc_entry_base;
   bit          fc_sub;
+  bit          fc_int4;
 
   function automatic void fc_place(int n, output int p, output int l, output int b, output int w);
     p = (n / LANES) % NUM_PE;
@@ -171,9 +172,18 @@ module cmb_stream_tb #(
       fc_weight[n] = new[inputs];
       for (int i = 0; i < inputs; i++) begin
         if ((i % 7 != 3) && ($urandom_range(99, 0) < percent)) begin
-          do begin
-            fc_weight[n][i] = $urandom_range(255, 0) - 128;
-          end while (fc_weight[n][i] == 0);
+          if (fc_int4) begin
+            unique case ($urandom_range(3, 0))
+              0:       fc_weight[n][i] = -8;
+              1:       fc_weight[n][i] = 7;
+              default: fc_weight[n][i] = $urandom_range(14, 0) - 7;
+            endcase
+            if (fc_weight[n][i] == 0) fc_weight[n][i] = -1;
+          end else begin
+            do begin
+              fc_weight[n][i] = $urandom_range(255, 0) - 128;
+            end while (fc_weight[n][i] == 0);
+          end
         end else begin
           fc_weight[n][i] = 0;
         end
@@ -206,14 +216,35 @@ module cmb_stream_tb #(
           word_t word;
           any  = 1'b0;
           word = '0;
-          for (int r = 0; r < 2; r++) begin
+          if (fc_int4) begin
+            // INT4: 27 entries of 10 bits, entry k of row r in bits 10 (9 r + k) and on,
+            // a zero weight for an empty entry.
             for (int k = 0; k < ACC_BANKS; k++) begin
-              for (int j = 0; j < pending[k].size(); j++) begin
-                if ((r == 0) || !word[16*k+15] || (word[16*k+8+:2] != pending[k][j][9:8])) begin
-                  word[16*(9*r+k)+:16] = pending[k][j];
-                  pending[k].delete(j);
-                  any = 1'b1;
-                  break;
+              bit [LANES-1:0] used;
+              used = '0;
+              for (int r = 0; r < 3; r++) begin
+                for (int j = 0; j < pending[k].size(); j++) begin
+                  if (!used[pending[k][j][9:8]]) begin
+                    used[pending[k][j][9:8]] = 1'b1;
+                    word[10*(9*r+k)+:10] = {pending[k][j][13:10], pending[k][j][9:8],
+                                            pending[k][j][3:0]};
+                    pending[k].delete(j);
+                    any = 1'b1;
+                    break;
+                  end
+                end
+              end
+            end
+          end else begin
+            for (int r = 0; r < 2; r++) begin
+              for (int k = 0; k < ACC_BANKS; k++) begin
+                for (int j = 0; j < pending[k].size(); j++) begin
+                  if ((r == 0) || !word[16*k+15] || (word[16*k+8+:2] != pending[k][j][9:8])) begin
+                    word[16*(9*r+k)+:16] = pending[k][j];
+                    pending[k].delete(j);
+                    any = 1'b1;
+                    break;
+                  end
                 end
               end
             end
@@ -700,6 +731,34 @@ module cmb_stream_tb #(
     finish_test("fc_streams", errors_before);
   endtask
 
+  // INT4 entries, three to a multiplier, with weights of -8 and 7 among them.
+  task automatic test_fc_int4();
+    int unsigned errors_before;
+    longint unsigned entries_before;
+    longint unsigned counted_before;
+    errors_before  = errors;
+    entries_before = fc_entries_expected;
+    counted_before = fc_entries_counted;
+    fc_int4        = 1'b1;
+    set_mode(MODE_FC, 1'b1);
+    for (int round = 0; round < 3; round++) begin
+      fc_sub             = 1'(round);
+      fc_ptr_base        = 1;
+      fc_entry_base      = 8 + round;
+      desc.fc_entry_base = 8'(fc_entry_base);
+      repeat (2) @(posedge clk);
+      #1;
+      run_fc(40, round != 1, round == 2, (round == 0) ? 100 : 50);
+    end
+    fc_int4 = 1'b0;
+    set_mode(MODE_CONV, 1'b0);
+    if (fc_entries_counted - counted_before != fc_entries_expected - entries_before) begin
+      fail($sformatf("%0d INT4 FC entries counted, %0d expected",
+                     fc_entries_counted - counted_before, fc_entries_expected - entries_before));
+    end
+    finish_test("fc_int4", errors_before);
+  endtask
+
   // A flush in the middle of the entry streams leaves nothing behind: the next layer's sums, retires
   // and tokens come out as if it ran alone.
   task automatic test_fc_flush();
@@ -768,6 +827,7 @@ module cmb_stream_tb #(
     fc_retires_seen     = 0;
     fc_entries_expected = 0;
     fc_entries_counted  = 0;
+    fc_int4             = 1'b0;
     cycle               = 0;
     tests_passed        = 0;
     tests_failed        = 0;
@@ -800,6 +860,7 @@ module cmb_stream_tb #(
     test_fc();
     test_fc_rate();
     test_fc_flush();
+    test_fc_int4();
 
     if ((sums_checked == 0) || (retires_checked == 0) || (fc_events_issued == 0)) begin
       fail("no sum, retire or FC item was checked");
