@@ -2,6 +2,7 @@ rtl/chk/cmb_acc_chk.sv
 rtl/chk/cmb_cmdproc_chk.sv
 rtl/chk/cmb_cmdproc_blocks_chk.sv
 rtl/chk/cmb_dispatch_chk.sv
+rtl/chk/cmb_dispatch_seq_chk.sv
 rtl/chk/cmb_dma_chk.sv
 rtl/chk/cmb_dma_eload_chk.sv
 rtl/chk/cmb_dma_store_chk.sv
