@@ -5,6 +5,8 @@ module cmb_fire_chk #(
     input logic                                                                 clk,
     input logic                                                                 rst_n,
     input logic                                                                 flush,
+    input cmb_pkg::cmb_desc_t                                                   desc,
+    input cmb_pkg::cmb_geom_t                                                   geom,
     input logic              [cmb_pkg::EVT_BANK_W-1:0]                          ring_bank,
     input logic              [                    2:0]                          ring_banks_log2,
     input logic                                                                 job_valid,
@@ -78,6 +80,12 @@ module cmb_fire_chk #(
       end
     end
   end
+
+  // Set-up, lanes, gather and ring read the descriptor and geometry directly, so both must hold
+  // from the job start to its done.
+  a_layer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (active_q && $past(active_q) && !flush) |-> ($stable(desc) && $stable(geom)));
 
   // ACCUMULATOR READS
   // Reset and flush terms sit inside the properties, because the simulators sample a disable clause
@@ -264,6 +272,8 @@ bind cmb_fire cmb_fire_chk #(
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (flush),
+    .desc           (desc),
+    .geom           (geom),
     .ring_bank      (desc.ring_bank),
     .ring_banks_log2(desc.ring_banks_log2),
     .job_valid      (job.job_valid),
