@@ -5,6 +5,8 @@ module cmb_dma_store_chk
     input logic                  clk,
     input logic                  rst_n,
     input logic                  flush,
+    input cmb_desc_t             desc,
+    input cmb_geom_t             geom,
     input logic [EVT_BANK_W-1:0] ring_base_bank,
     input logic [           2:0] ring_banks_log2,
 
@@ -335,12 +337,19 @@ module cmb_dma_store_chk
   a_flush_when_idle :
   assert property (flush |-> idle);
 
+  // The output addresses, region size, ring and table shape are read from the descriptor and
+  // geometry until the store is idle again.
+  a_layer_stable :
+  assert property (!idle && $past(!idle) |-> $stable(desc) && $stable(geom));
+
 endmodule
 
 bind cmb_dma_store cmb_dma_store_chk u_cmb_dma_store_chk (
     .clk            (clk),
     .rst_n          (rst_n),
     .flush          (flush),
+    .desc           (desc),
+    .geom           (geom),
     .ring_base_bank (desc.ring_bank),
     .ring_banks_log2(desc.ring_banks_log2),
     .job_valid      (job_valid),
