@@ -35,6 +35,8 @@ module cmb_dma_chk
 
     // DENSE TRANSFERS
     input logic              dense_busy,   // dense store running
+    input logic              dload_busy,
+    input logic [      95:0] dload_fields, // row stride, pixel bytes and channels of the layer
     input logic              store_idle,
     input logic              dense_valid,  // beats to ingest
     input logic              dense_ready,
@@ -95,6 +97,11 @@ module cmb_dma_chk
   function automatic logic crosses_4k(logic [7:0] page_beat, logic [7:0] len);
     return (9'(page_beat) + 9'(len)) > 9'd255;
   endfunction
+
+  // LAYER FIELDS
+  // The dense loader reads the stride, pixel size and channels of the descriptor while it runs.
+  a_dload_fields_stable :
+  assert property (dload_busy && $past(dload_busy) |-> $stable(dload_fields));
 
   // RESET
   a_quiet_in_reset :
@@ -280,6 +287,8 @@ bind cmb_dma cmb_dma_chk #(
     .wlast      (axi.wlast),
     .outstanding(rd_outstanding),
     .dense_busy (dstore_busy),
+    .dload_busy (dload_busy),
+    .dload_fields({desc.dense_row_stride, desc.dense_pixel_bytes, 32'(desc.in_c)}),
     .store_idle (store_idle),
     .dense_valid(dense.valid),
     .dense_ready(dense.ready),

@@ -12,6 +12,7 @@ module cmb_dma_eload_chk
     input logic                               start,
     input logic          [         3:0]       start_tag,
     input logic                               depthwise,
+    input logic                               chan_major,
     input logic                               job_ready,
     input logic                               busy,
     input logic                               done_valid,
@@ -70,6 +71,11 @@ module cmb_dma_eload_chk
 
   a_ptr_one_job :
   assert property (ptr_start |-> !ptr_busy);
+
+  // The unpacker reads the input order while a job is in flight. The depthwise flag is kept with
+  // each job.
+  a_order_stable :
+  assert property (busy && $past(busy) |-> $stable(chan_major));
 
   // COMPLETIONS
   // Completions come in the order of the jobs, and a depthwise load reports as many events as
@@ -136,6 +142,7 @@ bind cmb_dma_eload cmb_dma_eload_chk #(
     .start       (start),
     .start_tag   (job.tag),
     .depthwise   (depthwise),
+    .chan_major  (chan_major),
     .job_ready   (job_ready),
     .busy        (busy),
     .done_valid  (done_valid),
