@@ -13,6 +13,7 @@ module cmb_merge_chk
     input cmb_merge_job_t job,
     input logic           done_valid,
     input logic           busy,
+    input logic [96:0]    params,  // command parameters read by the rescale and output stages
     input logic           start,
     input logic           chan_major,
 
@@ -72,6 +73,10 @@ module cmb_merge_chk
 
   a_done_busy :
   assert property (done_valid |-> busy);
+
+  // COMMAND PARAMETERS
+  a_params_stable :
+  assert property (busy && $past(busy) |-> $stable(params));
 
   a_wr_held :
   assert property (wr_valid && !wr_ready |=> wr_valid && $stable({wr_bank, wr_addr, wr_wdata}));
@@ -147,6 +152,8 @@ bind cmb_merge cmb_merge_chk u_cmb_merge_chk (
     .job          (ctl.job),
     .done_valid   (ctl.done_valid),
     .busy         (busy_q),
+    .params       ({ctl.act, ctl.relu6_code, ctl.chan_major, ctl.mult_a, ctl.mult_b, ctl.shift,
+                    ctl.channels}),
     .start        (start),
     .chan_major   (ctl.chan_major),
     .a_valid      (a_valid),
