@@ -52,6 +52,8 @@ module cmb_dma_store
   assign run_rst_n = rst_n && !flush;
 
   // DESCRIPTOR FIELDS
+  // Read directly, not copied. A layer completes only after the store has its last B response,
+  // and the next descriptor replaces this one after that.
   logic [AXI_AW-1:0] out_region;
   logic [AXI_AW-1:0] out_ptab;
 
