@@ -175,6 +175,8 @@ module cmb_dma
   assign axi.arburst = BURST_INCR;
 
   // DENSE LOAD
+  // The loader reads the descriptor directly. Its last load ends before the layer's last
+  // dispatch, and a layer's input is never loaded before the layer starts.
   cmb_dma_dense u_dense (
       .clk        (clk),
       .rst_n      (rst_n),
