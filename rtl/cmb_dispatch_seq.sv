@@ -97,6 +97,8 @@ module cmb_dispatch_seq
   // verilator lint_on UNUSEDSIGNAL
 
   // JOB VALUES
+  // The descriptor and geometry are read only from set-up until the job leaves the sequence, and
+  // the engines behind it take copies. The next descriptor arrives after the layer's last fire.
   logic        [             2:0] ksize;
   logic signed [     COORD_W-1:0] frame_row;
   logic signed [     COORD_W-1:0] frame_col;

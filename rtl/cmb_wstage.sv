@@ -29,7 +29,8 @@ module cmb_wstage #(
   assign live = rst_n && !flush;
 
   // LAYER SETTINGS
-  // The descriptor holds still while a layer's items are in the stager.
+  // The descriptor holds still while a layer's items are in the stager, because the layer
+  // completes only after fire has taken the halves of its last tokens.
   logic              fc_mode_q;
   logic              int4_q;
   logic [WGT_AW-1:0] entry_base_q;
