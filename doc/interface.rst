@@ -738,7 +738,7 @@ Block b's image starts ``b * ceil(36 * weight_words * P / 16) * 16`` bytes after
 Fully connected layers
 ~~~~~~~~~~~~~~~~~~~~~~
 
-An FC layer reads an input vector of ``fc_inputs`` indices. A spatial input event (y, x, c) has index ``(y * in_w + x) * in_c + c``. Output neuron n lives in PE ``(n div 4) mod 16``, lane ``n mod 4``, bank ``(n div 64) mod 9`` and word ``n div 576``, so up to 16,128 neurons fit. Each PE's words hold pointer words from ``fc_ptr_base`` and entry words after ``fc_entry_base``. Pointer word k holds the pointers of inputs ``8 k`` to ``8 k + 7``, pointer i in bits ``36 i + 35`` to ``36 i``: the first entry word (bits 8:0, counted from ``fc_entry_base``) and the number of entry words (bits 17:9). An entry word holds 18 entries of 16 bits in two rows of 9, entry k of row r in bits ``16 (9 r + k) + 15`` to ``16 (9 r + k)``, and entry k of a row feeds multiplier k. An entry is the INT8 weight (bits 7:0), the lane (9:8), the word (14:10) and a valid bit (15). Its bank is its position k in the row. Two entries of one word never name the same lane and bank. Each neuron has its own parameter word slot: word ``9 a + b`` of the parameter image holds lanes 0 to 3 of bank b and word a.
+An FC layer reads an input vector of ``fc_inputs`` indices. A spatial input event (y, x, c) has index ``(y * in_w + x) * in_c + c``. Output neuron n lives in PE ``(n div 4) mod 16``, lane ``n mod 4``, bank ``(n div 64) mod 9`` and word ``n div 576``, so up to 16,128 neurons fit. Each PE's words hold pointer words from ``fc_ptr_base`` and entry words after ``fc_entry_base``. Pointer word k holds the pointers of inputs ``8 k`` to ``8 k + 7``, pointer i in bits ``36 i + 35`` to ``36 i``: the first entry word (bits 8:0, counted from ``fc_entry_base``) and the number of entry words (bits 17:9). With INT8 weights an entry word holds 18 entries of 16 bits in two rows of 9, entry k of row r in bits ``16 (9 r + k) + 15`` to ``16 (9 r + k)``, and entry k of a row feeds multiplier k. An entry is the INT8 weight (bits 7:0), the lane (9:8), the word (14:10) and a valid bit (15). Its bank is its position k in the row. Two entries of one word never name the same lane and bank. Each neuron has its own parameter word slot: word ``9 a + b`` of the parameter image holds lanes 0 to 3 of bank b and word a.
 
 With INT4 weights an entry word holds 27 entries of 10 bits in three rows of 9. Entry k of row r lies in bits ``10 (9 r + k) + 9`` to ``10 (9 r + k)``, and bits 287 to 270 are zero. An entry is the INT4 weight (bits 3:0, two's complement), the lane (bits 5:4) and the word (bits 9:6). A zero weight marks an empty entry, as there is no valid bit. Entry k of a row feeds multiplier k of the entry's lane, and its bank is k, as with INT8. Entries of one word never name the same lane and bank. Pointer words are the same as with INT8. Because the word field has 4 bits, an INT4 FC layer holds at most 16 x 576 = 9,216 neurons. ``CNT_MACS`` counts each nonzero entry once, as it counts each valid INT8 entry.
 
