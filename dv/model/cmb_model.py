@@ -105,6 +105,7 @@ SLICE_CH = 576
 MULTIPLIERS = 576
 WORD_BYTES = 36
 SUB_BANK_WORDS = 256
+FC_INT4_NEURONS = 16 * SLICE_CH
 EVENT_BANKS = 28
 BANK_WORDS = 256
 EVENTS_PER_WORD = 8
@@ -816,9 +817,9 @@ class LayerDesc:
             return False
         if self.act not in (ACT_NONE, ACT_RELU, ACT_RELU6) or self.pool not in (POOL_NONE, POOL_2X2, POOL_3X3):
             return False
-        if self.mode == MODE_FC and (self.int4 or self.stride2 or self.pool or self.carry or self.in_dense):
+        if self.mode == MODE_FC and (self.stride2 or self.pool or self.carry or self.in_dense):
             return False
-        if self.mode == MODE_DW and (self.int4 or self.in_dense):
+        if self.mode == MODE_DW and self.in_dense:
             return False
         if self.mode in (MODE_DW, MODE_FC) and self.blocks:
             return False
@@ -832,6 +833,9 @@ class LayerDesc:
         if self.in_c > 4096 or self.out_c > 4096:
             return False
         if self.mode == MODE_FC:
+            # The word field of an INT4 entry has 4 bits.
+            if self.int4 and self.out_c > FC_INT4_NEURONS:
+                return False
             sizes = (self.in_w, self.in_h, self.in_c, self.out_c, self.fc_inputs)
             return min(sizes) > 0 and self.out_w == 1 and self.out_h == 1
         sizes = (self.in_w, self.in_h, self.in_c, self.out_c, self.out_w, self.out_h, self.tile_w, self.tile_h)
@@ -1078,11 +1082,16 @@ def pw_block_image(desc, weights, first):
     return b"".join(image), count
 
 
-def dw_weight_image(desc, weights):
-    """Weight image of a DW layer, weights [C, 3, 3]."""
+def dw_weight_words(desc):
     if desc.int4:
-        raise NotImplementedError("INT4 depthwise kernels have no word layout to follow")
-    count = desc.slices * 9
+        return desc.slices * ceil_div(desc.full_groups, 2)
+    return desc.slices * 9
+
+
+def dw_weight_image(desc, weights):
+    """Weight image of a DW layer, weights [C, 3, 3]. With INT4 two groups share a word."""
+    count = dw_weight_words(desc)
+    pairs = ceil_div(desc.full_groups, 2)
     image = []
     for pe in range(NUM_PE):
         words = [bytearray(WORD_BYTES) for _ in range(count)]
@@ -1093,7 +1102,11 @@ def dw_weight_image(desc, weights):
                     if channel >= desc.out_c:
                         continue
                     for m in range(MULTS):
-                        set_weight(words[s * 9 + g], 9 * lane + m, int(weights[channel, m // 3, m % 3]), False)
+                        value = int(weights[channel, m // 3, m % 3])
+                        if desc.int4:
+                            set_weight(words[s * pairs + g // 2], 36 * (g % 2) + 9 * lane + m, value, True)
+                        else:
+                            set_weight(words[s * 9 + g], 9 * lane + m, value, False)
         image.append(b"".join(words))
     return b"".join(image), count
 
@@ -1178,9 +1191,25 @@ def fc_neuron_place(n):
     return (n // 4) % NUM_PE, n % 4, (n // 64) % 9, n // SLICE_CH
 
 
+FC_INT8_ENTRY = (16, 2)    # entry bits and rows of an entry word
+FC_INT4_ENTRY = (10, 3)
+
+
+def fc_entry(desc, weight, lane, word):
+    if desc.int4:
+        if not -8 <= weight <= 7:
+            raise ValueError(f"INT4 weight {weight}")
+        if word >= 16:
+            raise ValueError(f"INT4 FC neuron in word {word}")
+        return (weight & 0xF) | lane << 4 | word << 6
+    return (weight & 0xFF) | lane << 8 | word << 10 | 1 << 15
+
+
 def fc_weight_image(desc, weights):
-    """Pointer and entry words for every PE. Entry k of a row sits at bits 16 (9 row + k)."""
+    """Pointer and entry words for every PE. INT8 entries are 16 bits in two rows, INT4 entries 10 bits in three
+    rows, and entry k of a row sits at bits width * (9 row + k)."""
     outputs, inputs = weights.shape
+    width, rows = FC_INT4_ENTRY if desc.int4 else FC_INT8_ENTRY
     pointer_words = ceil_div(inputs, 8)
     per_pe = []
     for pe in range(NUM_PE):
@@ -1193,20 +1222,19 @@ def fc_weight_image(desc, weights):
                 weight = int(weights[n, i])
                 if weight:
                     _, lane, bank, word = fc_neuron_place(n)
-                    pending[bank].append((weight & 0xFF) | lane << 8 | word << 10 | 1 << 15)
+                    pending[bank].append((fc_entry(desc, weight, lane, word), lane))
             first = len(entry_words)
             while any(pending):
                 value = 0
-                for row in range(2):
-                    for k in range(MULTS):
-                        if pending[k]:
-                            lanes_used = {(value >> (16 * (9 * r + k) + 8)) & 3 for r in range(row)
-                                          if (value >> (16 * (9 * r + k) + 15)) & 1}
-                            for position, entry in enumerate(pending[k]):
-                                if (entry >> 8) & 3 not in lanes_used:
-                                    value |= entry << (16 * (9 * row + k))
-                                    pending[k].pop(position)
-                                    break
+                for k in range(MULTS):
+                    lanes_used = set()
+                    for row in range(rows):
+                        for position, (entry, lane) in enumerate(pending[k]):
+                            if lane not in lanes_used:
+                                value |= entry << (width * (9 * row + k))
+                                lanes_used.add(lane)
+                                pending[k].pop(position)
+                                break
                 entry_words.append(value)
             if first >= 512 or len(entry_words) - first >= 512:
                 raise ValueError("FC entry list past the pointer fields")

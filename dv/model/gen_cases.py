@@ -176,10 +176,11 @@ class Case:
 
     def fc(self, *, in_w, in_h, in_c, out_c, weights, fc_inputs=None, in_strip_w=None, in_join=1, in_band=0,
            in_slices=1, act=ACT_RELU, relu6_code=0, density=0.3, inputs=None, input_list=None, params=None,
-           ibuf_banks_log2=1, params_first=False, region_slack=256, check=True, **overrides):
+           ibuf_banks_log2=1, params_first=False, region_slack=256, check=True, int4=0, **overrides):
         desc = fc_desc(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, fc_inputs=fc_inputs, in_strip_w=in_strip_w,
                        in_join=in_join, in_band=in_band, in_slices=in_slices, act=act, relu6_code=relu6_code,
                        ibuf_banks_log2=ibuf_banks_log2)
+        desc.int4 = int4
         if params_first:
             # Parameters at word 0 and the pointer words right after them.
             desc.param_base = 0
@@ -1342,8 +1343,10 @@ def case_desc_error_pw_acc(case):
 
 
 def case_desc_error_fc_int4(case):
-    weights = sparse_weights(case.rng, (40, 48), 0.3)
-    layer = case.fc(in_w=4, in_h=2, in_c=6, out_c=40, weights=weights, check=False, int4=1)
+    # INT4 is legal in FC mode, but dense input is not.
+    weights = int4_weights(case.rng, (40, 48))
+    layer = case.fc(in_w=4, in_h=2, in_c=6, out_c=40, weights=weights, check=False, int4=1, in_dense=1,
+                    dense_row_stride=64, dense_pixel_bytes=8)
     descriptor_error_case(case, layer)
 
 

@@ -260,7 +260,8 @@ def case_dw_desc_error_kernel(case):
 
 
 def case_dw_desc_error_int4(case):
-    refused_case(case, int4=1)
+    # INT4 kernels are legal in DW mode, but streamed ones are not.
+    refused_case(case, int4=1, blocks=2, block_channels=16)
 
 
 def case_dw_desc_error_dense(case):

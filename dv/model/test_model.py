@@ -659,7 +659,8 @@ class LayerModesTest(unittest.TestCase):
 
         self.assertEqual(fc(), m.ERR_NONE)
         self.assertEqual(fc(tile_w=0, tile_h=0, groups_e=7, out_band=3), m.ERR_NONE)
-        self.assertEqual(fc(int4=1), m.ERR_DESC_MODE)
+        self.assertEqual(fc(int4=1), m.ERR_NONE)
+        self.assertEqual(fc(int4=1, in_dense=1), m.ERR_DESC_MODE)
         self.assertEqual(fc(stride2=1), m.ERR_DESC_MODE)
         self.assertEqual(fc(pool=m.POOL_2X2), m.ERR_DESC_MODE)
         self.assertEqual(fc(out_w=2), m.ERR_DESC_SHAPE)

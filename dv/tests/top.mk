@@ -200,6 +200,7 @@ top-model:
 	$(PYTHON) dv/model/test_model.py
 	$(PYTHON) dv/model/test_model_more.py
 	$(PYTHON) dv/model/test_model_st.py
+	$(PYTHON) dv/model/test_model_int4.py
 
 $(TOP_DIR)/cases/%/case.txt: $(TOP_MODEL)
 	@mkdir -p $(TOP_DIR)/cases
