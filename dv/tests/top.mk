@@ -4,7 +4,8 @@
 TOP_DIR      := $(BUILD)/top
 TOP_TB_F     := dv/tb/top_tb.f
 TOP_MODEL    := dv/model/cmb_model.py dv/model/gen_cases.py dv/model/gen_cases_more.py dv/model/gen_cases_dw.py \
-		dv/model/gen_cases_st.py dv/model/gen_cases_pf.py dv/model/cmb_reads.py
+		dv/model/gen_cases_st.py dv/model/gen_cases_pf.py dv/model/gen_cases_int4.py \
+		dv/model/cmb_reads.py
 TOP_MEASURED := target_56x56 target_pw_64x160 target_dw target_dw_s2 target_dw_c16 target_reads_strips \
 		pf_target_56x56_chain
 TOP_JOBS     ?= $(shell nproc)
@@ -189,7 +190,17 @@ TOP_CASES := \
 	pf_barrier \
 	pf_interrupt \
 	target_reads_strips \
-	pf_target_56x56_chain
+	pf_target_56x56_chain \
+	int4_dw_s1 \
+	int4_dw_s2 \
+	int4_dw_s2_pool \
+	int4_dw_desc_error_dense \
+	$(addprefix int4_dw_random_,1 2 3 4) \
+	int4_fc_unequal \
+	int4_fc_wide \
+	int4_fc_desc_error_neurons \
+	$(addprefix int4_fc_random_,1 2 3 4) \
+	int4_ring_mixed
 
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 

@@ -1,0 +1,280 @@
+import numpy as np
+
+import gen_cases_dw as dw
+import gen_cases_more as more
+from cmb_model import (
+    ACT_NONE, ACT_RELU, ACT_RELU6, ERR_NONE, FC_INT4_NEURONS, MODE_CONV, MODE_PW, NUM_PE, POOL_2X2,
+    POOL_3X3, POOL_NONE, ceil_div, depthwise_sums, dw_weight_words, fc_neuron_place, fc_weight_image,
+    param_words,
+)
+
+# Filled in by cases() with the module that defines Case and the shared helpers.
+base = None
+
+
+# WEIGHTS
+def int4_values(rng, shape, density=1.0):
+    """INT4 weights in which both ends of the range occur."""
+    values = rng.integers(-8, 8, size=shape)
+    flat = values.reshape(-1)
+    flat[::11] = -8
+    flat[5::13] = 7
+    return np.where(rng.random(shape) < density, values, 0).astype(np.int64)
+
+
+def require_extremes(case, weights):
+    if not ((weights == -8).any() and (weights == 7).any()):
+        raise ValueError(f"{case.name}: the weights must hold -8 and 7")
+
+
+# DEPTHWISE
+def int4_dw_layer(case, desc, *, inputs=None, source=None, weights=None, params=None, density=0.4):
+    desc.int4 = 1
+    if weights is None:
+        weights = int4_values(case.rng, (desc.out_c, 3, 3))
+    require_extremes(case, weights)
+    layer = dw.dw_layer(case, desc, inputs=inputs, source=source, weights=weights, params=params, density=density)
+    if desc.weight_words != dw_weight_words(desc):
+        raise ValueError(f"{case.name}: {desc.weight_words} weight words")
+    return layer
+
+
+def case_int4_dw_s1(case):
+    # 320 channels are five groups, so the high nibbles of the last word of the slice are zero.
+    desc = dw.dw_desc(in_w=12, in_h=9, channels=320, tile_w=6, tile_h=3, carry=True, act=ACT_NONE, in_band=1,
+                      out_band=1)
+    inputs = base.random_codes(case.rng, (9, 12, 320), 0.3)
+    inputs.reshape(-1)[::17] = -128
+    weights = int4_values(case.rng, (320, 3, 3))
+    params = base.saturating_params(case.rng, depthwise_sums(inputs, weights, 1, 1))
+    more.single(case, int4_dw_layer(case, desc, inputs=inputs, weights=weights, params=params))
+
+
+def case_int4_dw_s2(case):
+    # 960 channels: slices of nine and six groups, so G9 is odd and the second slice leaves whole words empty.
+    desc = dw.dw_desc(in_w=9, in_h=8, channels=960, tile_w=5, tile_h=2, stride=2, act=ACT_RELU)
+    more.single(case, int4_dw_layer(case, desc, density=0.3))
+
+
+def case_int4_dw_s2_pool(case):
+    desc = dw.dw_desc(in_w=21, in_h=17, channels=48, tile_w=6, tile_h=4, stride=2, pool=POOL_2X2, pool_avg=1,
+                      act=ACT_RELU6, relu6_code=90, chan_major=1, out_band=1)
+    more.single(case, int4_dw_layer(case, desc, density=0.4))
+
+
+def case_int4_dw_desc_error_dense(case):
+    desc = dw.dw_desc(in_w=12, in_h=6, channels=32, tile_w=12, tile_h=3)
+    layer = int4_dw_layer(case, desc)
+    desc.in_dense, desc.dense_row_stride, desc.dense_pixel_bytes = 1, 12 * 32, 32
+    if desc.check() == ERR_NONE:
+        raise ValueError(f"{case.name}: dense input passes the checks")
+    case.put(layer.address, desc.pack())
+    dw.run_refused(case, layer)
+
+
+def case_int4_dw_random(case):
+    """A random legal INT4 DW layer: stride, padding, tiling, strips, channels, pooling and order."""
+    rng = case.rng
+    while True:
+        stride = int(rng.choice([1, 2]))
+        pad = int(rng.choice([0, 1, 1, 2]))
+        channels = int(rng.choice([16, 40, 64, 130, 192, 320, 450, 700]))
+        out_w = int(rng.integers(2, 24))
+        out_h = int(rng.integers(2, 12))
+        in_w = (out_w - 1) * stride + 3 - 2 * pad + int(rng.integers(0, stride))
+        in_h = (out_h - 1) * stride + 3 - 2 * pad + int(rng.integers(0, stride))
+        if min(in_w, in_h) < 1:
+            continue
+        pool = int(rng.choice([POOL_NONE, POOL_NONE, POOL_2X2, POOL_3X3]))
+        carry = bool(rng.random() < 0.4) and pool != POOL_3X3
+        if carry:
+            tile_h = 6 if pool else 3 * int(rng.integers(1, 3))
+        else:
+            tile_h = 2 * int(rng.integers(1, 4)) if pool else int(rng.integers(1, 7))
+        extra = 1 if pool == POOL_3X3 else 0
+        groups = min(9, ceil_div(channels, 64))
+        widest = 3 * (28 // (groups * ceil_div(tile_h + extra, 3))) - extra
+        if widest < 2:
+            continue
+        tile_w = int(rng.integers(1, min(widest, out_w) + 1))
+        if pool:
+            tile_w = max(2, tile_w // 2 * 2)
+        settings = dict(in_w=in_w, in_h=in_h, channels=channels, tile_w=tile_w, tile_h=tile_h, stride=stride,
+                        pad=pad, carry=carry, pool=pool, pool_avg=int(rng.integers(0, 2)) if pool else 0,
+                        act=int(rng.integers(0, 3)), in_slices=int(rng.choice([1, 2])) if channels % 2 == 0 else 1,
+                        out_band=int(rng.integers(0, 3)), chan_major=int(rng.random() < 0.25))
+        if settings["act"] == ACT_RELU6:
+            settings["relu6_code"] = int(rng.integers(1, 128))
+        desc = dw.dw_desc(**settings)
+        desc.int4 = 1
+        desc.weight_words = dw_weight_words(desc)
+        desc.param_words = desc.slices * desc.full_groups
+        desc.param_base = desc.weight_words
+        if desc.check() == ERR_NONE:
+            break
+    positions = max((min(bottom, in_h) - max(top, 0)) * (min(right, in_w - 1) - max(left, 0) + 1)
+                    for top, bottom in (desc.owned_rows(t) for t in range(desc.tiles))
+                    for left, right in (desc.input_cols(j) for j in range(desc.strips)))
+    density = min(float(rng.uniform(0.05, 0.6)), 700 / (positions * ceil_div(channels, NUM_PE)),
+                  12000 / (in_w * in_h * channels))
+    case.script.append("note INT4 DW " + " ".join(f"{key} {value}" for key, value in settings.items())
+                       + f" density {density:.2f}")
+    more.single(case, int4_dw_layer(case, dw.dw_desc(**settings), density=density))
+
+
+# FULLY CONNECTED
+def int4_fc_layer(case, *, weights, inputs=None, params=None, act=ACT_NONE, relu6_code=0, fc_inputs=None,
+                  density=0.4, **shape):
+    desc = base.fc_desc(fc_inputs=fc_inputs, act=act, relu6_code=relu6_code, **shape)
+    desc.int4 = 1
+    require_extremes(case, weights)
+    if inputs is None:
+        inputs = base.random_codes(case.rng, (desc.in_h, desc.in_w, desc.in_c), density)
+    if params is None:
+        params = base.fc_params(case.rng, weights, inputs, desc.fc_inputs)
+    return more.place_layer(case, desc, inputs=inputs, weights=weights, params=params)
+
+
+def case_int4_fc_unequal(case):
+    """PE 5 holds every neuron of its banks with a weight for each input and the other PEs a few, so its entry
+    lists are long and theirs short."""
+    in_w, in_h, in_c, out_c = 4, 3, 5, 1000
+    inputs_count = in_w * in_h * in_c
+    weights = int4_values(case.rng, (out_c, inputs_count), 0.03)
+    busy = base.pe_neurons(out_c, 5)
+    weights[busy, :] = int4_values(case.rng, (len(busy), inputs_count), 1.0)
+    weights[busy, :] = np.where(weights[busy, :] == 0, 1, weights[busy, :])
+    layer = int4_fc_layer(case, weights=weights, in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, density=0.6)
+    more.single(case, layer)
+
+
+def case_int4_fc_wide(case):
+    # 4,096 neurons use words 0 to 7 of the entry's word field.
+    in_w, in_h, in_c, out_c = 3, 2, 4, 4096
+    weights = int4_values(case.rng, (out_c, in_w * in_h * in_c), 0.08)
+    layer = int4_fc_layer(case, weights=weights, in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, density=0.7,
+                          act=ACT_RELU)
+    if max(fc_neuron_place(n)[3] for n in np.nonzero(weights.any(axis=1))[0]) != 7:
+        raise ValueError(f"{case.name}: word 7 must hold entries")
+    more.single(case, layer)
+
+
+def case_int4_fc_desc_error_neurons(case):
+    # The descriptor names 9,217 neurons. Every mode refuses out_c above 4,096 first, with the same cause.
+    weights = int4_values(case.rng, (40, 24), 0.3)
+    desc = base.fc_desc(in_w=4, in_h=2, in_c=3, out_c=40)
+    desc.int4 = 1
+    layer = more.place_layer(case, desc, weights=weights, params=base.fc_params(
+        case.rng, weights, np.zeros((2, 4, 3), dtype=np.int64), 24))
+    desc.out_c = FC_INT4_NEURONS + 1
+    case.put(layer.address, desc.pack())
+    dw.run_refused(case, layer)
+
+
+def case_int4_fc_random(case):
+    """A random legal INT4 FC layer: list strips, bands and slices, fc_inputs below or above the list size, and
+    parameters ahead of the pointer words or after the entries."""
+    rng = case.rng
+    while True:
+        in_h = int(rng.integers(1, 6))
+        in_w = int(rng.integers(1, 20))
+        in_c = int(rng.integers(1, 11))
+        in_join = int(rng.integers(1, 4))
+        in_strip_w = ceil_div(in_w, in_join)
+        in_join = ceil_div(in_w, in_strip_w)
+        in_band = int(rng.integers(0, min(3, in_strip_w // 2) + 1)) if in_join > 1 else int(rng.integers(0, 2))
+        in_slices = 2 if in_c % 2 == 0 and rng.random() < 0.4 else 1
+        size = in_w * in_h * in_c
+        fc_inputs = int(rng.choice([size, size, max(1, size - int(rng.integers(1, 20))), size + 7]))
+        out_c = int(rng.integers(1, 2400))
+        act = int(rng.integers(0, 3))
+        relu6_code = int(rng.integers(1, 128)) if act == ACT_RELU6 else 0
+        params_first = bool(rng.random() < 0.5)
+        weights = int4_values(rng, (out_c, fc_inputs), float(rng.uniform(0.02, 0.3)))
+        if not ((weights == -8).any() and (weights == 7).any()):
+            continue
+        settings = dict(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, fc_inputs=fc_inputs, in_strip_w=in_strip_w,
+                        in_join=in_join, in_band=in_band, in_slices=in_slices, act=act, relu6_code=relu6_code)
+        desc = base.fc_desc(**settings)
+        desc.int4 = 1
+        if params_first:
+            desc.weight_base = desc.fc_ptr_base = param_words(desc)
+            desc.fc_entry_base = desc.weight_base + ceil_div(fc_inputs, 8)
+        try:
+            desc.weight_words = fc_weight_image(desc, weights)[1]
+        except ValueError:
+            continue
+        desc.param_words = param_words(desc)
+        if not params_first:
+            desc.param_base = desc.weight_words
+        if desc.check() == ERR_NONE:
+            break
+    density = float(rng.uniform(0.05, 0.6))
+    case.script.append(f"note INT4 FC in {in_w}x{in_h}x{in_c} strips {in_join} of {in_strip_w} band {in_band} "
+                       f"slices {in_slices} fc_inputs {fc_inputs} out_c {out_c} act {act} "
+                       f"params_first {int(params_first)} density {density:.2f}")
+    layer = case.fc(weights=weights, params_first=params_first, density=density, int4=1, **settings)
+    more.single(case, layer)
+
+
+# MIXED RING
+def case_int4_ring_mixed(case):
+    """INT8 CONV, INT4 DW, INT8 PW, INT4 CONV, INT8 DW and INT4 FC layers in one ring, each reading the list of
+    the one before and alternating weight sub-banks, with no barrier between them."""
+    rng = case.rng
+    conv_desc = more.layer_desc(MODE_CONV, in_w=14, in_h=10, in_c=12, out_c=96, tile_w=14, tile_h=3, carry=True,
+                                act=ACT_RELU, out_band=1)
+    conv = more.place_layer(case, conv_desc, density=0.4)
+
+    desc = dw.dw_desc(in_w=14, in_h=10, channels=96, tile_w=14, tile_h=3, act=ACT_NONE, out_band=1)
+    desc.weight_sub = 1
+    dw4 = int4_dw_layer(case, desc, source=more.stream_of(conv))
+
+    pw_desc = more.layer_desc(MODE_PW, in_w=14, in_h=10, in_c=96, out_c=40, tile_w=14, tile_h=2, act=ACT_RELU,
+                              groups=(2, 5, 4), in_band=1, out_band=1)
+    pw = more.place_layer(case, pw_desc, source=more.stream_of(dw4))
+
+    conv4_desc = more.layer_desc(MODE_CONV, in_w=14, in_h=10, in_c=40, out_c=64, tile_w=14, tile_h=3,
+                                 carry=True, act=ACT_RELU, in_slices=pw.layout.slices, out_band=1)
+    conv4_desc.int4, conv4_desc.weight_sub = 1, 1
+    conv4_weights = int4_values(rng, (64, 40, 3, 3))
+    conv4 = more.place_layer(case, conv4_desc, source=more.stream_of(pw), weights=conv4_weights)
+
+    dw8_desc = dw.dw_desc(in_w=14, in_h=10, channels=64, tile_w=7, tile_h=2, stride=2, act=ACT_RELU, in_band=1,
+                          out_band=0)
+    dw8 = dw.dw_layer(case, dw8_desc, source=more.stream_of(conv4))
+
+    # The FC layer reads the 7 x 5 x 64 list of the stride-2 layer and drops the indices from 480 on.
+    fc_inputs = 480
+    fc_weights = int4_values(rng, (300, fc_inputs), 0.015)
+    fc_desc = base.fc_desc(in_w=7, in_h=5, in_c=64, out_c=300, in_strip_w=7, fc_inputs=fc_inputs)
+    fc_desc.int4, fc_desc.weight_sub = 1, 1
+    require_extremes(case, fc_weights)
+    fc = more.place_layer(case, fc_desc, source=more.stream_of(dw8), weights=fc_weights,
+                          params=base.fc_params(rng, fc_weights, dw8.codes, fc_inputs))
+
+    layers = [conv, dw4, pw, conv4, dw8, fc]
+    more.run_commands(case, layers, "ring")
+    more.compare_all(case, list(zip(("conv", "dw4", "pw", "conv4", "dw8", "fc"), layers)))
+    case.counters("fc", base.outcome_of(case, fc))
+
+
+CASES = {
+    "int4_dw_s1": (1101, case_int4_dw_s1),
+    "int4_dw_s2": (1102, case_int4_dw_s2),
+    "int4_dw_s2_pool": (1103, case_int4_dw_s2_pool),
+    "int4_dw_desc_error_dense": (1104, case_int4_dw_desc_error_dense),
+    "int4_fc_unequal": (1111, case_int4_fc_unequal),
+    "int4_fc_wide": (1112, case_int4_fc_wide),
+    "int4_fc_desc_error_neurons": (1113, case_int4_fc_desc_error_neurons),
+    "int4_ring_mixed": (1121, case_int4_ring_mixed),
+}
+CASES.update({f"int4_dw_random_{index}": (1130 + index, case_int4_dw_random) for index in range(1, 5)})
+CASES.update({f"int4_fc_random_{index}": (1140 + index, case_int4_fc_random) for index in range(1, 5)})
+
+
+def cases(module):
+    """The cases of this file, which take Case and the shared helpers from the given module."""
+    global base
+    base = module
+    return CASES
