@@ -735,6 +735,18 @@ module tb_top #(
     return 1'b0;
   endfunction
 
+  function automatic bit last_read(window_t span, output longint unsigned at);
+    bit found = 1'b0;
+    at = 0;
+    foreach (read_log[i]) begin
+      if (read_log[i].addr < span.high && read_log[i].addr + read_log[i].bytes > span.low) begin
+        at    = read_log[i].cycle;
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
   function automatic bit last_write_response(window_t targets[2], output longint unsigned at);
     bit found = 1'b0;
     at = 0;
@@ -751,11 +763,12 @@ module tb_top #(
   endfunction
 
   // The span is read ahead when its first read burst is accepted before the last write response of the layer
-  // whose output lies in the targets, so before that layer completes. Again asks for a further read of the span
-  // after that response.
+  // whose output lies in the targets, so before that layer completes. Whole asks the same of its last read burst.
+  // Again asks for a further read of the span after that response.
   task automatic read_order(string label, string mode, window_t span, window_t targets[2]);
     longint unsigned read_at;
     longint unsigned write_at;
+    longint unsigned last_at;
 
     if (!last_write_response(targets, write_at)) begin
       fail($sformatf("%s: no write response into %h to %h or %h to %h", label, targets[0].low, targets[0].high,
@@ -778,6 +791,17 @@ module tb_top #(
           fail($sformatf("%s: %h to %h is not read ahead", label, span.low, span.high));
         end
       end
+      "whole": begin
+        void'(last_read(span, last_at));
+        if (last_at < write_at) begin
+          $display("PREFETCH %s: %h to %h read from cycle %0d to %0d, %0d cycles before the last write response at %0d",
+                   label, span.low, span.high, read_at, last_at, write_at - last_at, write_at);
+        end else begin
+          $display("PREFETCH %s missing: last read of %h to %h at cycle %0d, last write response at %0d", label,
+                   span.low, span.high, last_at, write_at);
+          fail($sformatf("%s: %h to %h is not read ahead whole", label, span.low, span.high));
+        end
+      end
       "after": begin
         if (read_at > write_at)
           $display("ORDER %s: first read of %h to %h at cycle %0d, %0d cycles after the last write response at %0d",
@@ -798,7 +822,7 @@ module tb_top #(
         fail($sformatf("%s: %h to %h not read again after the last write response at %0d", label, span.low,
                        span.high, write_at));
       end
-      default: fail($sformatf("%s: read order %s is not before, after or again", label, mode));
+      default: fail($sformatf("%s: read order %s is not before, whole, after or again", label, mode));
     endcase
   endtask
 

@@ -4,7 +4,7 @@
 TOP_DIR      := $(BUILD)/top
 TOP_TB_F     := dv/tb/top_tb.f
 TOP_MODEL    := dv/model/cmb_model.py dv/model/gen_cases.py dv/model/gen_cases_more.py dv/model/gen_cases_dw.py \
-		dv/model/gen_cases_st.py dv/model/gen_cases_pf.py dv/model/gen_cases_int4.py \
+		dv/model/gen_cases_st.py dv/model/gen_cases_pf.py dv/model/gen_cases_int4.py dv/model/gen_cases_ho.py \
 		dv/model/cmb_reads.py
 TOP_MEASURED := target_56x56 target_pw_64x160 target_dw target_dw_s2 target_dw_c16 target_reads_strips \
 		pf_target_56x56_chain
@@ -200,7 +200,11 @@ TOP_CASES := \
 	int4_fc_wide \
 	int4_fc_desc_error_neurons \
 	$(addprefix int4_fc_random_,1 2 3 4) \
-	int4_ring_mixed
+	int4_ring_mixed \
+	ho_conv \
+	ho_pw \
+	ho_dw \
+	ho_fc
 
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
