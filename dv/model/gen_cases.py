@@ -1452,6 +1452,8 @@ import gen_cases_pf  # noqa: E402
 CASES.update(gen_cases_pf.cases(sys.modules[__name__]))
 import gen_cases_int4  # noqa: E402
 CASES.update(gen_cases_int4.cases(sys.modules[__name__]))
+import gen_cases_lsb  # noqa: E402
+CASES.update(gen_cases_lsb.cases(sys.modules[__name__]))
 import gen_cases_ho  # noqa: E402
 CASES.update(gen_cases_ho.cases(sys.modules[__name__]))
 

@@ -5,7 +5,7 @@ TOP_DIR      := $(BUILD)/top
 TOP_TB_F     := dv/tb/top_tb.f
 TOP_MODEL    := dv/model/cmb_model.py dv/model/gen_cases.py dv/model/gen_cases_more.py dv/model/gen_cases_dw.py \
 		dv/model/gen_cases_st.py dv/model/gen_cases_pf.py dv/model/gen_cases_int4.py dv/model/gen_cases_ho.py \
-		dv/model/cmb_reads.py
+		dv/model/gen_cases_lsb.py dv/model/cmb_reads.py
 TOP_MEASURED := target_56x56 target_pw_64x160 target_dw target_dw_s2 target_dw_c16 target_reads_strips \
 		pf_target_56x56_chain
 TOP_JOBS     ?= $(shell nproc)
@@ -204,7 +204,17 @@ TOP_CASES := \
 	ho_conv \
 	ho_pw \
 	ho_dw \
-	ho_fc
+	ho_fc \
+	lsb_conv \
+	lsb_int4_conv \
+	lsb_pw \
+	lsb_dw \
+	lsb_int4_dw \
+	lsb_fc \
+	lsb_int4_fc \
+	lsb_pool_max2x2 \
+	lsb_pool_avg2x2_pw \
+	lsb_merge
 
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
@@ -216,6 +226,7 @@ top-model:
 	$(PYTHON) dv/model/test_model_more.py
 	$(PYTHON) dv/model/test_model_st.py
 	$(PYTHON) dv/model/test_model_int4.py
+	$(PYTHON) dv/model/test_model_lsb.py
 
 $(TOP_DIR)/cases/%/case.txt: $(TOP_MODEL)
 	@mkdir -p $(TOP_DIR)/cases
