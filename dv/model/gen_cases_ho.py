@@ -1,4 +1,5 @@
 import gen_cases_dw as dw
+import gen_cases_int4 as int4
 import gen_cases_more as more
 import gen_cases_pf as pf
 from cmb_model import (
@@ -10,12 +11,18 @@ base = None
 
 
 # LAYERS
-def fc_layer(case, *, in_w, in_h, in_c, out_c, fc_inputs, weight_density, density, weight_sub, **settings):
+def fc_layer(case, *, in_w, in_h, in_c, out_c, fc_inputs, weight_density, density, weight_sub, int4_weights=0,
+             **settings):
     desc = base.fc_desc(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, fc_inputs=fc_inputs, act=ACT_NONE,
                         **settings)
     desc.weight_sub = weight_sub
+    desc.int4 = int4_weights
     inputs = base.random_codes(case.rng, (in_h, in_w, in_c), density)
-    weights = base.sparse_weights(case.rng, (out_c, fc_inputs), weight_density)
+    if int4_weights:
+        weights = int4.int4_values(case.rng, (out_c, fc_inputs), weight_density)
+        int4.require_extremes(case, weights)
+    else:
+        weights = base.sparse_weights(case.rng, (out_c, fc_inputs), weight_density)
     params = base.fc_params(case.rng, weights, inputs, fc_inputs)
     return more.place_layer(case, desc, inputs=inputs, weights=weights, params=params)
 
@@ -26,9 +33,11 @@ def placed(case, mode, weight_sub, density=0.4, **settings):
     return more.place_layer(case, desc, density=density)
 
 
-def placed_dw(case, weight_sub, density=0.4, **settings):
+def placed_dw(case, weight_sub, density=0.4, int4_weights=0, **settings):
     desc = dw.dw_desc(**settings)
     desc.weight_sub = weight_sub
+    if int4_weights:
+        return int4.int4_dw_layer(case, desc, density=density)
     return dw.dw_layer(case, desc, density=density)
 
 
@@ -105,11 +114,31 @@ def case_ho_fc(case):
     hand_over(case, running, ahead)
 
 
+def case_ho_dw_int4(case):
+    # INT4 depthwise with 2x2 average pooling in channel-major order, then an INT4 FC layer.
+    running = placed_dw(case, 1, in_w=40, in_h=30, channels=192, tile_w=10, tile_h=4, pool=POOL_2X2, pool_avg=1,
+                        chan_major=1, act=ACT_NONE, density=0.3, int4_weights=1)
+    ahead = fc_layer(case, in_w=4, in_h=3, in_c=5, out_c=1500, fc_inputs=60, weight_density=0.05, density=0.5,
+                     weight_sub=0, int4_weights=1)
+    hand_over(case, running, ahead)
+
+
+def case_ho_fc_int4(case):
+    # INT4 FC, then INT4 depthwise at stride 2 with 3x3 max pooling in channel-major order.
+    running = fc_layer(case, in_w=32, in_h=24, in_c=16, out_c=1100, fc_inputs=160, weight_density=0.02,
+                       density=0.4, weight_sub=0, ibuf_banks_log2=2, int4_weights=1)
+    ahead = placed_dw(case, 1, in_w=23, in_h=19, channels=80, tile_w=4, tile_h=4, stride=2, pool=POOL_3X3,
+                      chan_major=1, act=ACT_RELU, in_band=3, out_band=1, int4_weights=1)
+    hand_over(case, running, ahead)
+
+
 CASES = {
     "ho_conv": (1301, case_ho_conv),
     "ho_pw": (1302, case_ho_pw),
     "ho_dw": (1303, case_ho_dw),
     "ho_fc": (1304, case_ho_fc),
+    "ho_dw_int4": (1305, case_ho_dw_int4),
+    "ho_fc_int4": (1306, case_ho_fc_int4),
 }
 
 

@@ -205,6 +205,8 @@ TOP_CASES := \
 	ho_pw \
 	ho_dw \
 	ho_fc \
+	ho_dw_int4 \
+	ho_fc_int4 \
 	lsb_conv \
 	lsb_int4_conv \
 	lsb_pw \
