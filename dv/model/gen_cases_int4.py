@@ -136,8 +136,8 @@ def int4_fc_layer(case, *, weights, inputs=None, params=None, act=ACT_NONE, relu
 
 
 def case_int4_fc_unequal(case):
-    """PE 5 holds every neuron of its banks with a weight for each input and the other PEs a few, so its entry
-    lists are long and theirs short."""
+    """Every neuron of PE 5 has a weight for every input and the other PEs have few, so the entry lists of PE 5
+    are long and the others short."""
     in_w, in_h, in_c, out_c = 4, 3, 5, 1000
     inputs_count = in_w * in_h * in_c
     weights = int4_values(case.rng, (out_c, inputs_count), 0.03)
