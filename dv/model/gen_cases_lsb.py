@@ -2,8 +2,9 @@ import numpy as np
 
 import gen_cases_dw as dw
 import gen_cases_more as more
+import gen_cases_st as st
 from cmb_model import (
-    ACT_NONE, MERGE_ADD, MODE_CONV, MODE_DW, MODE_FC, MODE_PW, POOL_2X2, POOL_NONE, Layer,
+    ACT_NONE, MERGE_ADD, MODE_CONV, MODE_DW, MODE_FC, MODE_PW, POOL_2X2, POOL_3X3, POOL_NONE, Layer,
 )
 
 # Filled in by cases() with the module that defines Case and the shared helpers.
@@ -131,6 +132,26 @@ def case_lsb_pw(case):
     lsb_single(case, more.place_layer(case, desc, inputs=inputs, weights=weights, params=unit_params(64)))
 
 
+def case_lsb_int4_pw(case):
+    # An odd in_c leaves the upper half of the last channel word empty.
+    desc = more.layer_desc(MODE_PW, in_w=10, in_h=8, in_c=15, out_c=64, tile_w=10, tile_h=4, act=ACT_NONE,
+                           groups=(2, 8, 4), out_band=1)
+    desc.int4 = 1
+    inputs = small_codes(case.rng, (8, 10, 15), 0.5)
+    weights = np.clip(small_weights(case.rng, (64, 15, 1, 1), 8), -8, 7)
+    lsb_single(case, more.place_layer(case, desc, inputs=inputs, weights=weights, params=unit_params(64)))
+
+
+def case_lsb_st_conv(case):
+    # Three streamed blocks of 8 input channels, each loaded for every work unit.
+    desc = more.layer_desc(MODE_CONV, in_w=10, in_h=6, in_c=24, out_c=64, tile_w=10, tile_h=3, act=ACT_NONE)
+    inputs = small_codes(case.rng, (6, 10, 24), 0.15)
+    weights = small_weights(case.rng, (64, 24, 3, 3), 4)
+    layer = st.place(case, st.stream(desc, 8), inputs=inputs, weights=weights, params=unit_params(64))
+    st.note(case, desc)
+    lsb_single(case, layer)
+
+
 def dw_layer(case, *, int4=0, stride=1, largest=10, density=0.35):
     # 576 channels fill all nine groups, so no weight word of the slice is padding.
     channels = 576
@@ -193,6 +214,16 @@ def case_lsb_pool_avg2x2_pw(case):
     lsb_single(case, more.place_layer(case, desc, inputs=inputs, weights=weights, params=unit_params(36)))
 
 
+def case_lsb_pool_max3x3_dw(case):
+    # 3x3 max pooling over halo tiles of 2 x 4 conv outputs, extended by a row and a column.
+    channels = 576
+    desc = dw.dw_desc(in_w=12, in_h=12, channels=channels, tile_w=4, tile_h=2, act=ACT_NONE, pool=POOL_3X3,
+                      in_band=2, out_band=0)
+    inputs = small_codes(case.rng, (12, 12, channels), 0.35, largest=3)
+    weights = small_weights(case.rng, (channels, 3, 3), 10)
+    lsb_single(case, dw.dw_layer(case, desc, inputs=inputs, weights=weights, params=unit_params(channels)))
+
+
 def case_lsb_merge(case):
     """A CONV layer of unit scale feeds a residual add of unit scale (both multipliers 2, shift 1), whose other
     input is a list of small codes. A one-LSB change of any CONV weight or of any input code of the add changes an
@@ -235,6 +266,9 @@ CASES = {
     "lsb_pool_max2x2": (1208, case_lsb_pool_max2x2),
     "lsb_pool_avg2x2_pw": (1209, case_lsb_pool_avg2x2_pw),
     "lsb_merge": (1210, case_lsb_merge),
+    "lsb_int4_pw": (1211, case_lsb_int4_pw),
+    "lsb_st_conv": (1212, case_lsb_st_conv),
+    "lsb_pool_max3x3_dw": (1213, case_lsb_pool_max3x3_dw),
 }
 
 

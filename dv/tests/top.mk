@@ -216,7 +216,10 @@ TOP_CASES := \
 	lsb_int4_fc \
 	lsb_pool_max2x2 \
 	lsb_pool_avg2x2_pw \
-	lsb_merge
+	lsb_merge \
+	lsb_int4_pw \
+	lsb_st_conv \
+	lsb_pool_max3x3_dw
 
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
