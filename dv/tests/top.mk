@@ -4,7 +4,8 @@
 TOP_DIR      := $(BUILD)/top
 TOP_TB_F     := dv/tb/top_tb.f
 TOP_MODEL    := dv/model/cmb_model.py dv/model/gen_cases.py dv/model/gen_cases_more.py dv/model/gen_cases_dw.py \
-		dv/model/gen_cases_st.py dv/model/gen_cases_pf.py dv/model/cmb_reads.py
+		dv/model/gen_cases_st.py dv/model/gen_cases_pf.py dv/model/gen_cases_int4.py dv/model/gen_cases_ho.py \
+		dv/model/gen_cases_lsb.py dv/model/cmb_reads.py
 TOP_MEASURED := target_56x56 target_pw_64x160 target_dw target_dw_s2 target_dw_c16 target_reads_strips \
 		pf_target_56x56_chain
 TOP_JOBS     ?= $(shell nproc)
@@ -189,7 +190,36 @@ TOP_CASES := \
 	pf_barrier \
 	pf_interrupt \
 	target_reads_strips \
-	pf_target_56x56_chain
+	pf_target_56x56_chain \
+	int4_dw_s1 \
+	int4_dw_s2 \
+	int4_dw_s2_pool \
+	int4_dw_desc_error_dense \
+	$(addprefix int4_dw_random_,1 2 3 4) \
+	int4_fc_unequal \
+	int4_fc_wide \
+	int4_fc_desc_error_neurons \
+	$(addprefix int4_fc_random_,1 2 3 4) \
+	int4_ring_mixed \
+	ho_conv \
+	ho_pw \
+	ho_dw \
+	ho_fc \
+	ho_dw_int4 \
+	ho_fc_int4 \
+	lsb_conv \
+	lsb_int4_conv \
+	lsb_pw \
+	lsb_dw \
+	lsb_int4_dw \
+	lsb_fc \
+	lsb_int4_fc \
+	lsb_pool_max2x2 \
+	lsb_pool_avg2x2_pw \
+	lsb_merge \
+	lsb_int4_pw \
+	lsb_st_conv \
+	lsb_pool_max3x3_dw
 
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
@@ -200,6 +230,8 @@ top-model:
 	$(PYTHON) dv/model/test_model.py
 	$(PYTHON) dv/model/test_model_more.py
 	$(PYTHON) dv/model/test_model_st.py
+	$(PYTHON) dv/model/test_model_int4.py
+	$(PYTHON) dv/model/test_model_lsb.py
 
 $(TOP_DIR)/cases/%/case.txt: $(TOP_MODEL)
 	@mkdir -p $(TOP_DIR)/cases
