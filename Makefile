@@ -15,6 +15,7 @@ include dv/unit/dma/dma.mk
 include dv/unit/merge/merge.mk
 include dv/tests/top.mk
 include dv/mutants/mutants.mk
+include dv/formal/formal.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test unit model top clean
 

@@ -1,0 +1,45 @@
+FORMAL_DIR     := dv/formal
+FORMAL_BUILD    = $(BUILD)/formal
+FORMAL_TIMEOUT ?= 240
+SBY            ?= sby
+
+FORMAL_PROOFS  := fifo fifo_pow2 rr_arb acc_slice acc_slice_full hazard
+
+# Sizes at which each proof runs, printed with its result
+FORMAL_SIZE_fifo           := WIDTH 4, DEPTH 3
+FORMAL_SIZE_fifo_pow2      := WIDTH 4, DEPTH 4
+FORMAL_SIZE_rr_arb         := 5 requesters
+FORMAL_SIZE_acc_slice      := DEPTH 3
+FORMAL_SIZE_acc_slice_full := DEPTH 28
+FORMAL_SIZE_hazard         := NUM_PE 2
+
+.PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
+
+# The test command runs the proofs too.
+test: formal
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+	@echo "PASS formal: $(words $(FORMAL_PROOFS)) proofs"
+
+# A proof passes only when the solver says PASS. A failure, an undecided induction, an error or
+# the time limit fails the target.
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@rm -rf $(FORMAL_BUILD)/$*
+	@start=$$(date +%s); \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$* $(FORMAL_DIR)/$*.sby \
+	  > $(FORMAL_BUILD)/$*.log 2>&1; status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	if [ $$status -ne 0 ] || ! grep -q "DONE (PASS, rc=0)" $(FORMAL_BUILD)/$*.log; then \
+	  tail -20 $(FORMAL_BUILD)/$*.log; \
+	  echo "FAIL formal-$* ($(FORMAL_SIZE_$*)) after $${seconds} s, log in $(FORMAL_BUILD)/$*.log"; \
+	  exit 1; \
+	fi; \
+	if grep -q "successful proof by k-induction" $(FORMAL_BUILD)/$*.log; then \
+	  result="full proof by k-induction, depth $$(sed -n 's/^depth *//p' $(FORMAL_DIR)/$*.sby)"; \
+	elif grep -q "(abc pdr) returned PASS" $(FORMAL_BUILD)/$*.log; then \
+	  result="full proof by pdr"; \
+	else \
+	  result="bounded to depth $$(sed -n 's/^depth *//p' $(FORMAL_DIR)/$*.sby), no full proof"; \
+	fi; \
+	echo "PASS formal-$* ($(FORMAL_SIZE_$*)): $$result, $${seconds} s"
