@@ -3,7 +3,7 @@ FORMAL_BUILD    = $(BUILD)/formal
 FORMAL_TIMEOUT ?= 240
 SBY            ?= sby
 
-FORMAL_PROOFS  := fifo fifo_pow2 rr_arb acc_slice acc_slice_full hazard
+FORMAL_PROOFS  := fifo fifo_pow2 rr_arb acc_slice acc_slice_full hazard apb
 
 # Sizes at which each proof runs, printed with its result
 FORMAL_SIZE_fifo           := WIDTH 4, DEPTH 3
@@ -12,6 +12,7 @@ FORMAL_SIZE_rr_arb         := 5 requesters
 FORMAL_SIZE_acc_slice      := DEPTH 3
 FORMAL_SIZE_acc_slice_full := DEPTH 28
 FORMAL_SIZE_hazard         := NUM_PE 2
+FORMAL_SIZE_apb            := full register map
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
