@@ -3,7 +3,7 @@ FORMAL_BUILD    = $(BUILD)/formal
 FORMAL_TIMEOUT ?= 240
 SBY            ?= sby
 
-FORMAL_PROOFS  := fifo fifo_pow2 rr_arb acc_slice acc_slice_full hazard apb
+FORMAL_PROOFS  := fifo fifo_pow2 rr_arb acc_slice acc_slice_full hazard apb dma_rd dma_burst dma_burst_run32
 
 # Sizes at which each proof runs, printed with its result
 FORMAL_SIZE_fifo           := WIDTH 4, DEPTH 3
@@ -13,6 +13,9 @@ FORMAL_SIZE_acc_slice      := DEPTH 3
 FORMAL_SIZE_acc_slice_full := DEPTH 28
 FORMAL_SIZE_hazard         := NUM_PE 2
 FORMAL_SIZE_apb            := full register map
+FORMAL_SIZE_dma_rd         := 5 read channels, 16 bursts
+FORMAL_SIZE_dma_burst      := RUN_W 6
+FORMAL_SIZE_dma_burst_run32 := RUN_W 32
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
