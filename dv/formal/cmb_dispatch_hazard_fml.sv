@@ -69,9 +69,12 @@ module cmb_dispatch_hazard_fml
 
   // REFERENCE COUNTS
   // Operations taken and not retired, tokens sent and not back, and the token that a reopened
-  // weight block still has to send, per half.
+  // weight block still has to send, per half. In depthwise mode each PE queues its token on its
+  // own and the half takes the token once all have, so a token can come back before the half
+  // holds it. Streamed weight blocks do not run in that mode.
   logic [1:0][COUNT_W-1:0] in_flight_q;
   logic [1:0][ NUM_PE-1:0] owed_q;
+  logic [1:0][ NUM_PE-1:0] early_q;
   logic [1:0]              issued_q;
   logic [1:0]              awaiting_q;
   logic [1:0][ NUM_PE-1:0] arrive;
@@ -90,31 +93,34 @@ module cmb_dispatch_hazard_fml
     if (!rst_n || flush) begin
       in_flight_q <= '0;
       owed_q      <= '0;
+      early_q     <= '0;
       issued_q    <= '0;
       awaiting_q  <= '0;
     end else begin
       for (int h = 0; h < 2; h++) begin
         in_flight_q[h] <= in_flight_q[h] + COUNT_W'(take[h]) - count_pes(retire[h]);
-        owed_q[h]      <= issue[h] ? token_pes : (owed_q[h] & ~arrive[h]);
-        issued_q[h]    <= issue[h] || (issued_q[h] && !release_half[h]);
-        awaiting_q[h]  <= !issue[h] && (reopen_of[h] || awaiting_q[h]);
+        owed_q[h] <= issue[h] ? (token_pes & ~(early_q[h] | arrive[h])) : (owed_q[h] & ~arrive[h]);
+        early_q[h]     <= (issue[h] || reopen_of[h]) ? '0
+                          : (early_q[h] | (!issued_q[h] ? arrive[h] : '0));
+        issued_q[h] <= issue[h] || (issued_q[h] && !release_half[h]);
+        awaiting_q[h] <= !issue[h] && (reopen_of[h] || awaiting_q[h]);
       end
     end
   end
 
   // ENVIRONMENT
   // The dispatcher queues at most one word for every PE a cycle and never more than the count
-  // holds, the accumulators retire only operations they were given and return only tokens they
-  // were sent, and fire and the next weight block take only a ready half. A token goes to at least
-  // one PE, only to a half whose tokens are back, and to a busy half only for a weight block that
-  // reopened it, because every job sends one token.
+  // holds, the accumulators retire only operations they were given and, once the half holds its
+  // token, return only tokens they were sent, and fire and the next weight block take only a
+  // ready half. A token goes to at least one PE, only to a half whose tokens are back, and to a
+  // busy half only for a weight block that reopened it, because every job sends one token.
   always_comb begin
     if (rst_n && !flush) begin
       for (int h = 0; h < 2; h++) begin
         assume (take[h] <= TAKE_W'(MAX_TAKE));
         assume ((in_flight_q[h] + COUNT_W'(take[h])) < COUNT_W'(1 << PENDING_W));
         assume (count_pes(retire[h]) <= in_flight_q[h]);
-        assume ((arrive[h] & ~owed_q[h]) == '0);
+        if (issued_q[h]) assume ((arrive[h] & ~owed_q[h]) == '0);
         if (issue[h]) assume ((owed_q[h] == '0) && (!issued_q[h] || awaiting_q[h] || reopen_of[h]));
         if (release_half[h]) assume (fire_ready[h]);
         if (reopen_of[h]) assume (fire_ready[h]);
