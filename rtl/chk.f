@@ -1,7 +1,9 @@
 rtl/chk/cmb_acc_chk.sv
 rtl/chk/cmb_cmdproc_chk.sv
 rtl/chk/cmb_cmdproc_blocks_chk.sv
+rtl/chk/cmb_cmdproc_regs_chk.sv
 rtl/chk/cmb_dispatch_chk.sv
+rtl/chk/cmb_dispatch_hazard_chk.sv
 rtl/chk/cmb_dma_chk.sv
 rtl/chk/cmb_dma_eload_chk.sv
 rtl/chk/cmb_dma_store_chk.sv
@@ -13,5 +15,6 @@ rtl/chk/cmb_fire_chunk_chk.sv
 rtl/chk/cmb_ingest_chk.sv
 rtl/chk/cmb_merge_chk.sv
 rtl/chk/cmb_pe_chk.sv
+rtl/chk/cmb_rr_arb_chk.sv
 rtl/chk/cmb_spad_chk.sv
 rtl/chk/cmb_wstage_chk.sv

@@ -1,6 +1,7 @@
 -f rtl/dispatch.f
 rtl/chk/cmb_fifo_chk.sv
 rtl/chk/cmb_dispatch_chk.sv
+rtl/chk/cmb_dispatch_hazard_chk.sv
 dv/unit/dispatch/cmb_dispatch_tb_ebank.sv
 dv/unit/dispatch/cmb_dispatch_tb_array.sv
 dv/unit/dispatch/cmb_dispatch_tb.sv

@@ -8,4 +8,5 @@ rtl/sim/fakeram7_256x32.sv
 -f rtl/spad.f
 rtl/chk/cmb_spad_chk.sv
 rtl/chk/cmb_fifo_chk.sv
+rtl/chk/cmb_rr_arb_chk.sv
 dv/unit/spad/tb_spad.sv
