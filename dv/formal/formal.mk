@@ -4,7 +4,7 @@ FORMAL_TIMEOUT ?= 240
 SBY            ?= sby
 
 FORMAL_PROOFS  := fifo fifo_pow2 rr_arb acc_slice acc_slice_full hazard apb dma_rd dma_burst \
-                  dma_burst_run32 dma_dense_wr
+                  dma_burst_run32 dma_dense_wr dma_store_wr
 
 # Proofs that find a fault not yet fixed in the RTL. The dense store drops AWVALID before
 # AWREADY when its stop input rises, which an abort or another engine's error can cause.
@@ -22,6 +22,7 @@ FORMAL_SIZE_dma_rd := 5 read channels, 16 bursts
 FORMAL_SIZE_dma_burst := RUN_W 6
 FORMAL_SIZE_dma_burst_run32 := RUN_W 32
 FORMAL_SIZE_dma_dense_wr := 16 bursts
+FORMAL_SIZE_dma_store_wr := 16 bursts, 2 job slots
 FORMAL_SIZE_dma_dense_wr_aw_held := 16 bursts
 
 .PHONY: formal formal-all $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_KNOWN))
