@@ -159,14 +159,38 @@ module cmb_dma_store_wr_fml
   end
 
   // SUBORDINATE
-  // It answers only an ID with a burst in flight, and only once every burst in flight has its
-  // last beat.
+  // It answers an ID only for a burst of that ID whose last beat is out. The IDs of the bursts
+  // whose beats are still due are kept in address order, with the head at place zero.
+  logic [MAX_OUTSTANDING-1:0] due_ptr_q;
+  logic [        COUNT_W-1:0] evt_written_q;  // last beat out, response not back, per ID
+  logic [        COUNT_W-1:0] ptr_written_q;
+  logic                       w_done;
+  logic                       w_done_ptr;
+
+  assign w_done     = w_fire && wlast;
+  assign w_done_ptr = due_ptr_q[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      evt_written_q <= '0;
+      ptr_written_q <= '0;
+    end else begin
+      for (int k = 0; k < MAX_OUTSTANDING; k++) begin
+        if (w_done) due_ptr_q[k] <= (k + 1 < MAX_OUTSTANDING) ? due_ptr_q[k+1] : 1'b0;
+        if (aw_fire && (COUNT_W'(k) == w_open - COUNT_W'(w_done))) begin
+          due_ptr_q[k] <= (awid == AXI_IDW'(CHAN_PTR_WR));
+        end
+      end
+      evt_written_q <= evt_written_q + COUNT_W'(w_done && !w_done_ptr) - COUNT_W'(b_fire && !b_ptr);
+      ptr_written_q <= ptr_written_q + COUNT_W'(w_done && w_done_ptr) - COUNT_W'(b_fire && b_ptr);
+    end
+  end
+
   always_comb begin
     if (!started_q) assume (!rst_n);
     if (rst_n && bvalid) begin
       assume ((bid == AXI_IDW'(CHAN_EVT_WR)) || (bid == AXI_IDW'(CHAN_PTR_WR)));
-      assume (b_ptr ? (ptr_open_q != '0) : (evt_open_q != '0));
-      assume (w_open == '0);
+      assume (b_ptr ? (ptr_written_q != '0) : (evt_written_q != '0));
     end
   end
 
@@ -271,7 +295,7 @@ module cmb_dma_store_wr_fml
         assert (awlen < 8'(MAX_BURST));
         assert ((9'(awaddr[11:4]) + 9'(awlen)) <= 9'd255);
       end
-      if (wvalid) assert (w_open != '0);
+      if (wvalid) assert ((w_open != '0) && (u_dut.order_head.is_ptr == w_done_ptr));
       if (wvalid && (w_seen_q == chosen)) begin
         assert (chosen_open_q && (wlast == (beat_q == chosen_len_q)));
       end
