@@ -19,6 +19,7 @@ module cmb_dma_store
     // FIRE AND OUTPUT RING
     cmb_seg_if.dma   seg,
     cmb_ebank_if.req ring_rd,
+    cmb_ebank_if.req ring_rd1,
 
     // AXI WRITE CHANNELS
     output logic [  AXI_IDW-1:0] awid,
@@ -189,6 +190,10 @@ module cmb_dma_store
   assign bready = bready_q;
 
   // RING READER
+  logic [1:0]                 ring_valid;
+  logic [1:0][EVT_BANK_W-1:0] ring_bank;
+  logic [1:0][    EVT_AW-1:0] ring_addr;
+
   cmb_dma_store_rd u_rd (
       .clk               (clk),
       .rst_n             (run_rst_n),
@@ -205,12 +210,12 @@ module cmb_dma_store
       .seg               (seg.rec),
       .free_valid        (seg.free_valid),
       .free_words        (seg.free_words),
-      .ring_valid        (ring_rd.valid),
-      .ring_ready        (ring_rd.ready),
-      .ring_bank         (ring_rd.bank),
-      .ring_addr         (ring_rd.addr),
-      .ring_rvalid       (ring_rd.rvalid),
-      .ring_rdata        (ring_rd.rdata),
+      .ring_valid        (ring_valid),
+      .ring_ready        ({ring_rd1.ready, ring_rd.ready}),
+      .ring_bank         (ring_bank),
+      .ring_addr         (ring_addr),
+      .ring_rvalid       ({ring_rd1.rvalid, ring_rd.rvalid}),
+      .ring_rdata        ({ring_rd1.rdata, ring_rd.rdata}),
       .word_valid        (word_valid),
       .word_ready        (word_ready),
       .word              (word),
@@ -220,8 +225,16 @@ module cmb_dma_store
       .quiet             (reader_quiet)
   );
 
-  assign ring_rd.write = 1'b0;
-  assign ring_rd.wdata = '0;
+  assign ring_rd.valid  = ring_valid[0];
+  assign ring_rd.bank   = ring_bank[0];
+  assign ring_rd.addr   = ring_addr[0];
+  assign ring_rd1.valid = ring_valid[1];
+  assign ring_rd1.bank  = ring_bank[1];
+  assign ring_rd1.addr  = ring_addr[1];
+  assign ring_rd.write  = 1'b0;
+  assign ring_rd.wdata  = '0;
+  assign ring_rd1.write = 1'b0;
+  assign ring_rd1.wdata = '0;
 
   // PACKER
   cmb_dma_store_pack u_pack (

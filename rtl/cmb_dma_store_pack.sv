@@ -26,6 +26,8 @@ module cmb_dma_store_pack
 );
 
   localparam int BLOCK_W = EV_CHAN_W - $clog2(PKT_BLOCK);
+  localparam int POS_W = $clog2(ITEM_EVENTS + 1);
+  localparam int STARTS = 2 * ITEM_EVENTS;  // run starts, padded for the step's z index
 
   // Row-major packets are keyed by column and channel block, channel-major ones by channel and
   // block of 32 columns counted from the segment's first column. Both keys have 14 bits.
@@ -56,26 +58,26 @@ module cmb_dma_store_pack
   endfunction
 
   // Values of events first to last - 1, from byte 0.
-  function automatic logic [7:0][7:0] run_values(cmb_event_t [7:0] ev, logic [3:0] first,
-                                                 logic [3:0] last);
-    logic [7:0][7:0] values;
-    logic [3:0]      index;
-    for (int k = 0; k < 8; k++) begin
-      index     = first + 4'(k);
-      values[k] = (index < last) ? ev[index[2:0]].value : '0;
+  function automatic logic [ITEM_EVENTS-1:0][7:0] run_values(
+      cmb_event_t [ITEM_EVENTS-1:0] ev, logic [POS_W-1:0] first, logic [POS_W-1:0] last);
+    logic [ITEM_EVENTS-1:0][7:0] values;
+    logic [        POS_W:0]      index;
+    for (int k = 0; k < ITEM_EVENTS; k++) begin
+      index     = (POS_W + 1)'(first) + (POS_W + 1)'(k);
+      values[k] = (index < (POS_W + 1)'(last)) ? ev[index[POS_W-2:0]].value : '0;
     end
     return values;
   endfunction
 
-  function automatic logic [31:0] run_mask(cmb_event_t [7:0] ev, logic chan_major,
-                                           logic [6:0] first_col, logic [3:0] first,
-                                           logic [3:0] last);
+  function automatic logic [31:0] run_mask(cmb_event_t [ITEM_EVENTS-1:0] ev, logic chan_major,
+                                           logic [6:0] first_col, logic [POS_W-1:0] first,
+                                           logic [POS_W-1:0] last);
     logic [31:0] mask;
     logic [ 4:0] position;
     mask = '0;
-    for (int j = 0; j < 8; j++) begin
+    for (int j = 0; j < ITEM_EVENTS; j++) begin
       position = chan_major ? 5'(ev[j].col - first_col) : ev[j].chan[4:0];
-      if ((4'(j) >= first) && (4'(j) < last)) begin
+      if ((POS_W'(j) >= first) && (POS_W'(j) < last)) begin
         mask = mask | (32'd1 << position);
       end
     end
@@ -83,33 +85,33 @@ module cmb_dma_store_pack
   endfunction
 
   // COMPACTION STAGE
-  cmb_event_t [7:0] in_events;
-  logic       [7:0] in_live;
-  cmb_event_t [7:0] packed_events;
-  logic       [3:0] packed_count;
+  cmb_event_t [ITEM_EVENTS-1:0] in_events;
+  logic       [ITEM_EVENTS-1:0] in_live;
+  cmb_event_t [ITEM_EVENTS-1:0] packed_events;
+  logic       [      POS_W-1:0] packed_count;
 
-  logic             comp_valid_q;
-  cmb_event_t [7:0] comp_events_q;
-  logic       [3:0] comp_count_q;
-  store_tag_t       comp_tag_q;
-  logic             comp_advance;
+  logic                         comp_valid_q;
+  cmb_event_t [ITEM_EVENTS-1:0] comp_events_q;
+  logic       [      POS_W-1:0] comp_count_q;
+  store_tag_t                   comp_tag_q;
+  logic                         comp_advance;
 
   assign in_events = word.data;
 
   always_comb begin
-    logic [3:0] position;
+    logic [POS_W-1:0] position;
     position      = '0;
     packed_events = '0;
-    for (int i = 0; i < 8; i++) begin
+    for (int i = 0; i < ITEM_EVENTS; i++) begin
       in_live[i] = (in_events[i] != NULL_EVENT);
     end
-    for (int i = 0; i < 8; i++) begin
-      for (int j = 0; j < 8; j++) begin
-        if (in_live[i] && (position == 4'(j))) begin
+    for (int i = 0; i < ITEM_EVENTS; i++) begin
+      for (int j = 0; j < ITEM_EVENTS; j++) begin
+        if (in_live[i] && (position == POS_W'(j))) begin
           packed_events[j] = in_events[i];
         end
       end
-      position = position + 4'(in_live[i]);
+      position = position + POS_W'(in_live[i]);
     end
     packed_count = position;
   end
@@ -133,24 +135,24 @@ module cmb_dma_store_pack
   end
 
   // RUN STAGE
-  pkt_key_t   [ 7:0]      comp_keys;
-  logic       [ 7:0]      run_start;
-  logic       [15:0][3:0] start_at;  // position of the k-th run start
-  logic       [ 3:0]      start_count;
+  pkt_key_t   [ITEM_EVENTS-1:0]            comp_keys;
+  logic       [ITEM_EVENTS-1:0]            run_start;
+  logic       [     STARTS-1:0][POS_W-1:0] start_at;  // position of the k-th run start
+  logic       [      POS_W-1:0]            start_count;
 
-  logic                   prev_valid_q;  // last event of the segment so far
-  pkt_key_t               prev_key_q;
+  logic                                    prev_valid_q;  // last event of the segment so far
+  pkt_key_t                                prev_key_q;
 
-  logic                   run_valid_q;
-  cmb_event_t [ 7:0]      run_events_q;
-  logic       [15:0][3:0] run_start_at_q;
-  logic       [ 3:0]      run_starts_q;
-  store_tag_t             run_tag_q;
-  logic                   run_advance;
+  logic                                    run_valid_q;
+  cmb_event_t [ITEM_EVENTS-1:0]            run_events_q;
+  logic       [     STARTS-1:0][POS_W-1:0] run_start_at_q;
+  logic       [      POS_W-1:0]            run_starts_q;
+  store_tag_t                              run_tag_q;
+  logic                                    run_advance;
 
   always_comb begin
-    logic [3:0] rank;
-    for (int j = 0; j < 8; j++) begin
+    logic [POS_W-1:0] rank;
+    for (int j = 0; j < ITEM_EVENTS; j++) begin
       comp_keys[j] = key_of(
         comp_events_q[j].col,
         comp_events_q[j].chan,
@@ -159,18 +161,18 @@ module cmb_dma_store_pack
       );
     end
     run_start[0] = !(prev_valid_q && (comp_keys[0] == prev_key_q)) && (comp_count_q != '0);
-    for (int j = 1; j < 8; j++) begin
-      run_start[j] = (comp_keys[j] != comp_keys[j-1]) && (4'(j) < comp_count_q);
+    for (int j = 1; j < ITEM_EVENTS; j++) begin
+      run_start[j] = (comp_keys[j] != comp_keys[j-1]) && (POS_W'(j) < comp_count_q);
     end
     rank     = '0;
-    start_at = {16{comp_count_q}};
-    for (int j = 0; j < 8; j++) begin
-      for (int k = 0; k < 8; k++) begin
-        if (run_start[j] && (rank == 4'(k))) begin
-          start_at[k] = 4'(j);
+    start_at = {STARTS{comp_count_q}};
+    for (int j = 0; j < ITEM_EVENTS; j++) begin
+      for (int k = 0; k < ITEM_EVENTS; k++) begin
+        if (run_start[j] && (rank == POS_W'(k))) begin
+          start_at[k] = POS_W'(j);
         end
       end
-      rank = rank + 4'(run_start[j]);
+      rank = rank + POS_W'(run_start[j]);
     end
     start_count = rank;
   end
@@ -189,7 +191,7 @@ module cmb_dma_store_pack
     end else begin
       if (comp_advance) begin
         if (comp_count_q != '0) begin
-          prev_key_q   <= comp_keys[comp_count_q[2:0]-3'd1];
+          prev_key_q   <= comp_keys[(POS_W-1)'(comp_count_q-POS_W'(1))];
           prev_valid_q <= !comp_tag_q.seg_last;
         end else if (comp_tag_q.seg_last) begin
           prev_valid_q <= 1'b0;
@@ -209,20 +211,20 @@ module cmb_dma_store_pack
 
   // PACKET STAGE
   // Each step closes at most two packets: the open one (with the runs that continue it) and one
-  // run wholly inside the word. The run after them stays open.
+  // run wholly inside the item. The run after them stays open.
   logic                                      acc_open_q;
   pkt_key_t                                  acc_key_q;
   logic         [           31:0]            acc_mask_q;
   logic         [           31:0][      7:0] acc_values_q;
   logic         [            5:0]            acc_count_q;
-  logic         [            2:0]            pair_q;  // pairs of runs already taken from the word
+  logic         [      POS_W-2:0]            pair_q;  // pairs of runs already taken from the item
   logic         [            2:0][LEN_W-1:0] seg_len_q;
 
-  logic         [            3:0]            runs_left;
-  logic         [            3:0]            cont_len;
-  logic         [            3:0]            x_first;
-  logic         [            3:0]            y_first;
-  logic         [            3:0]            z_first;
+  logic         [      POS_W-1:0]            runs_left;
+  logic         [      POS_W-1:0]            cont_len;
+  logic         [      POS_W-1:0]            x_first;
+  logic         [      POS_W-1:0]            y_first;
+  logic         [      POS_W-1:0]            z_first;
   logic                                      final_word;
   logic                                      close_open;
   logic                                      close_x;
@@ -231,24 +233,24 @@ module cmb_dma_store_pack
   logic                                      need_out;
   logic                                      step;
 
-  logic         [            7:0][      7:0] cont_values;
+  logic         [ITEM_EVENTS-1:0][      7:0] cont_values;
   logic         [           31:0][      7:0] joined_values;
   logic         [           31:0]            joined_mask;
   logic         [            5:0]            joined_count;
-  logic         [            7:0][      7:0] x_values;
+  logic         [ITEM_EVENTS-1:0][      7:0] x_values;
   logic         [           31:0]            x_mask;
-  logic         [            3:0]            x_count;
+  logic         [      POS_W-1:0]            x_count;
   pkt_key_t                                  x_key;
-  logic         [            7:0][      7:0] y_values;
+  logic         [ITEM_EVENTS-1:0][      7:0] y_values;
   logic         [           31:0]            y_mask;
-  logic         [            3:0]            y_count;
+  logic         [      POS_W-1:0]            y_count;
   pkt_key_t                                  y_key;
 
   logic         [CHUNK_LEN_W-1:0]            len_open;
   logic         [CHUNK_LEN_W-1:0]            len_x;
   logic         [CHUNK_LEN_W-1:0]            x_index;
   logic         [            9:0][     31:0] open_words;
-  logic         [            3:0][     31:0] x_words;
+  logic         [            7:0][     31:0] x_words;  // words 6 and 7 stay zero
   store_chunk_t                              next_chunk;
   logic         [      LEN_W-1:0]            step_words;
 
@@ -260,21 +262,21 @@ module cmb_dma_store_pack
     cont_len   = (pair_q == '0) ? run_start_at_q[0] : '0;
     x_first    = run_start_at_q[{pair_q, 1'b0}];
     y_first    = run_start_at_q[{pair_q, 1'b1}];
-    z_first    = run_start_at_q[{pair_q, 1'b0}+4'd2];
+    z_first    = run_start_at_q[{pair_q, 1'b0}+POS_W'(2)];
     final_word = run_tag_q.seg_last;
 
     close_open = acc_open_q && ((runs_left != '0) || final_word);
-    close_x    = (runs_left >= 4'd2) || ((runs_left == 4'd1) && final_word);
-    consume    = !((runs_left >= 4'd3) || ((runs_left == 4'd2) && final_word));
+    close_x    = (runs_left >= POS_W'(2)) || ((runs_left == POS_W'(1)) && final_word);
+    consume    = !((runs_left >= POS_W'(3)) || ((runs_left == POS_W'(2)) && final_word));
     tile_end   = consume && run_tag_q.rec_last;
   end
 
   // Run contents
   always_comb begin
-    cont_values = run_values(run_events_q, 4'd0, cont_len);
+    cont_values = run_values(run_events_q, '0, cont_len);
     joined_values = acc_values_q | (256'(cont_values) << {acc_count_q, 3'd0});
     joined_mask = acc_mask_q |
-        run_mask(run_events_q, run_tag_q.chan_major, run_tag_q.first_col[6:0], 4'd0, cont_len);
+        run_mask(run_events_q, run_tag_q.chan_major, run_tag_q.first_col[6:0], '0, cont_len);
     joined_count = acc_count_q + 6'(cont_len);
 
     x_values = run_values(run_events_q, x_first, y_first);
@@ -282,8 +284,8 @@ module cmb_dma_store_pack
         run_mask(run_events_q, run_tag_q.chan_major, run_tag_q.first_col[6:0], x_first, y_first);
     x_count = y_first - x_first;
     x_key = key_of(
-      run_events_q[x_first[2:0]].col,
-      run_events_q[x_first[2:0]].chan,
+      run_events_q[x_first[POS_W-2:0]].col,
+      run_events_q[x_first[POS_W-2:0]].chan,
       run_tag_q.chan_major,
       run_tag_q.first_col[6:0]
     );
@@ -293,8 +295,8 @@ module cmb_dma_store_pack
         run_mask(run_events_q, run_tag_q.chan_major, run_tag_q.first_col[6:0], y_first, z_first);
     y_count = z_first - y_first;
     y_key = key_of(
-      run_events_q[y_first[2:0]].col,
-      run_events_q[y_first[2:0]].chan,
+      run_events_q[y_first[POS_W-2:0]].col,
+      run_events_q[y_first[POS_W-2:0]].chan,
       run_tag_q.chan_major,
       run_tag_q.first_col[6:0]
     );
@@ -303,7 +305,7 @@ module cmb_dma_store_pack
   // Chunk of packed words
   always_comb begin
     len_open = close_open ? CHUNK_LEN_W'(6'd2 + ((joined_count + 6'd3) >> 2)) : '0;
-    len_x = close_x ? CHUNK_LEN_W'(4'd2 + ((x_count + 4'd3) >> 2)) : '0;
+    len_x = close_x ? CHUNK_LEN_W'(POS_W'(2) + ((x_count + POS_W'(3)) >> 2)) : '0;
 
     open_words[0] =
         header_of(acc_key_q, run_tag_q.chan_major, run_tag_q.first_col[6:0], rec.col_base);
@@ -311,10 +313,12 @@ module cmb_dma_store_pack
     for (int i = 0; i < 8; i++) begin
       open_words[2+i] = joined_values[4*i+:4];
     end
+    x_words    = '0;
     x_words[0] = header_of(x_key, run_tag_q.chan_major, run_tag_q.first_col[6:0], rec.col_base);
     x_words[1] = x_mask;
-    x_words[2] = x_values[3:0];
-    x_words[3] = x_values[7:4];
+    for (int i = 0; i < ITEM_EVENTS / 4; i++) begin
+      x_words[2+i] = x_values[4*i+:4];
+    end
 
     next_chunk.words = '0;
     for (int k = 0; k < CHUNK_WORDS; k++) begin
@@ -322,7 +326,7 @@ module cmb_dma_store_pack
       if (CHUNK_LEN_W'(k) < len_open) begin
         next_chunk.words[k] = (k < 10) ? open_words[k] : '0;
       end else if (x_index < len_x) begin
-        next_chunk.words[k] = x_words[x_index[1:0]];
+        next_chunk.words[k] = x_words[x_index[2:0]];
       end
     end
     next_chunk.len      = len_open + len_x;
@@ -346,18 +350,18 @@ module cmb_dma_store_pack
       acc_count_q  <= '0;
       pair_q       <= '0;
     end else if (step) begin
-      pair_q <= consume ? '0 : pair_q + 3'd1;
+      pair_q <= consume ? '0 : pair_q + (POS_W - 1)'(1);
       if (runs_left == '0) begin
         acc_open_q   <= acc_open_q && !final_word;
         acc_mask_q   <= final_word ? '0 : joined_mask;
         acc_values_q <= final_word ? '0 : joined_values;
         acc_count_q  <= final_word ? '0 : joined_count;
-      end else if ((runs_left == 4'd1) && final_word) begin
+      end else if ((runs_left == POS_W'(1)) && final_word) begin
         acc_open_q   <= 1'b0;
         acc_mask_q   <= '0;
         acc_values_q <= '0;
         acc_count_q  <= '0;
-      end else if (runs_left == 4'd1) begin
+      end else if (runs_left == POS_W'(1)) begin
         acc_open_q   <= 1'b1;
         acc_key_q    <= x_key;
         acc_mask_q   <= x_mask;

@@ -5,8 +5,9 @@ package cmb_dma_store_pkg;
   // SIZES
   localparam int RING_W = EVT_AW + 3;  // ring word index, up to 8 banks
   localparam int LEN_W = 16;  // 4-byte words of one segment
-  localparam int CHUNK_WORDS = 14;  // one packet of 32 values and one of 8
-  localparam int CHUNK_LEN_W = 4;
+  localparam int CHUNK_WORDS = 16;  // one packet of 32 values and one of 16
+  localparam int CHUNK_LEN_W = 5;
+  localparam int ITEM_EVENTS = 2 * EVT_PER_WORD;  // two ring words per reader item
   localparam int JOB_BEATS_W = 24;
   localparam int SLOTS = 2;  // jobs in flight
 
@@ -16,19 +17,19 @@ package cmb_dma_store_pkg;
     SEG_RIGHT = 2'd2
   } store_seg_e;
 
-  // Ring word from the reader
+  // One or two ring words of one segment from the reader
   typedef struct packed {
     store_seg_e seg;
-    logic       seg_last;    // last word of a segment
-    logic       rec_last;    // last word of a storage tile record
+    logic       seg_last;    // holds the last word of a segment
+    logic       rec_last;    // holds the last word of a storage tile record
     logic       empty;       // stands for a record without words
     logic       chan_major;
     logic [7:0] first_col;   // first column of the segment, from col_base
   } store_tag_t;
 
   typedef struct packed {
-    logic [EVT_WORD_W-1:0] data;
-    store_tag_t            tag;
+    logic [1:0][EVT_WORD_W-1:0] data;  // second word zero when the item has one
+    store_tag_t                 tag;
   } store_word_t;
 
   // Storage tile record as the packer and pointer stages need it

@@ -24,12 +24,13 @@ module cmb_dma_store_rd
     output logic     [11:0] free_words,
 
     // RING READS
-    output logic                  ring_valid,
-    input  logic                  ring_ready,
-    output logic [EVT_BANK_W-1:0] ring_bank,
-    output logic [    EVT_AW-1:0] ring_addr,
-    input  logic                  ring_rvalid,
-    input  logic [EVT_WORD_W-1:0] ring_rdata,
+    // An item's first word is read on port 0 and its second on port 1.
+    output logic [1:0]                 ring_valid,
+    input  logic [1:0]                 ring_ready,
+    output logic [1:0][EVT_BANK_W-1:0] ring_bank,
+    output logic [1:0][    EVT_AW-1:0] ring_addr,
+    input  logic [1:0]                 ring_rvalid,
+    input  logic [1:0][EVT_WORD_W-1:0] ring_rdata,
 
     // TO THE PACKER
     output logic        word_valid,
@@ -48,50 +49,63 @@ module cmb_dma_store_rd
   localparam int REC_COUNT_W = $clog2(REC_DEPTH + 1);
 
   // RECORD STATE
-  logic                                     rec_active_q;
-  logic        [            2:0][LEN_W-1:0] remain_q;  // words left per segment
-  logic                                     empty_q;  // empty item still to send
-  logic        [     RING_W-1:0]            ring_word_q;
-  logic        [            7:0]            taken_q;
+  logic                                          rec_active_q;
+  logic        [            2:0][     LEN_W-1:0] remain_q;  // words left per segment
+  logic                                          empty_q;  // empty item still to send
+  logic        [     RING_W-1:0]                 ring_word_q;
+  logic        [            7:0]                 taken_q;
 
   // REQUEST AND RETURN PIPELINE
-  logic                                     req_valid_q;
-  store_tag_t                               req_tag_q;
-  logic        [ EVT_BANK_W-1:0]            req_bank_q;
-  logic        [     EVT_AW-1:0]            req_addr_q;
-  logic                                     flight1_valid_q;
-  store_tag_t                               flight1_tag_q;
-  logic                                     flight2_valid_q;
-  store_tag_t                               flight2_tag_q;
-  logic        [           11:0]            free_count_q;
+  logic                                          req_valid_q;
+  store_tag_t                                    req_tag_q;
+  logic                                          req_two_q;  // the item has two words
+  logic        [            1:0]                 req_pending_q;  // ports not yet granted
+  logic        [            1:0][EVT_BANK_W-1:0] req_bank_q;
+  logic        [            1:0][    EVT_AW-1:0] req_addr_q;
+  logic        [            1:0]                 granted;
+  logic                                          flight1_valid_q;
+  store_tag_t                                    flight1_tag_q;
+  logic                                          flight1_two_q;
+  logic                                          flight2_valid_q;
+  store_tag_t                                    flight2_tag_q;
+  logic                                          flight2_two_q;
+  logic        [            1:0]                 grant1_q;
+  logic        [            1:0]                 grant2_q;
+  logic        [            1:0][EVT_WORD_W-1:0] hold_q;
+  logic        [           11:0]                 free_count_q;
 
-  logic                                     req_done;
-  logic                                     req_free;
-  logic                                     credit_ok;
-  logic                                     has_item;
-  store_seg_e                               item_seg;
-  logic                                     item_seg_last;
-  logic                                     item_rec_last;
-  logic                                     load;
-  logic                                     can_start;
-  logic                                     take_record;
-  logic                                     take_stand_in;
-  logic                                     last_record;
-  logic        [     RING_W-1:0]            ring_mask;
-  logic        [     RING_W-1:0]            bank_mask;
+  logic                                          req_done;
+  logic                                          req_free;
+  logic                                          credit_ok;
+  logic                                          has_item;
+  logic                                          item_two;
+  logic        [      LEN_W-1:0]                 item_words;
+  logic        [      LEN_W-1:0]                 item_remain;
+  store_seg_e                                    item_seg;
+  logic                                          item_seg_last;
+  logic                                          item_rec_last;
+  logic                                          load;
+  logic                                          can_start;
+  logic                                          take_record;
+  logic                                          take_stand_in;
+  logic                                          last_record;
+  logic        [     RING_W-1:0]                 ring_mask;
+  logic        [     RING_W-1:0]                 bank_mask;
+  logic        [     RING_W-1:0]                 second_word;
 
-  logic                                     ret_ready;
-  logic        [RET_COUNT_W-1:0]            ret_count;
-  logic                                     rec_in_ready;
-  logic        [REC_COUNT_W-1:0]            rec_count;
-  store_word_t                              ret_in;
-  store_rec_t                               rec_in;
+  logic                                          ret_ready;
+  logic        [RET_COUNT_W-1:0]                 ret_count;
+  logic                                          rec_in_ready;
+  logic        [REC_COUNT_W-1:0]                 rec_count;
+  store_word_t                                   ret_in;
+  store_rec_t                                    rec_in;
 
   // RING GEOMETRY
   assign ring_mask = RING_W'((EVT_DEPTH << ring_banks_log2) - 1);
   assign bank_mask = RING_W'((1 << ring_banks_log2) - 1);
 
   // NEXT ITEM
+  // An item takes the next two words of the current segment, or its last one.
   always_comb begin
     has_item = rec_active_q && (empty_q || (remain_q != '0));
     if (empty_q || (remain_q[SEG_LEFT] != '0)) begin
@@ -102,23 +116,33 @@ module cmb_dma_store_rd
       item_seg = SEG_RIGHT;
     end
     unique case (item_seg)
+      SEG_LEFT: item_remain = remain_q[SEG_LEFT];
+      SEG_BODY: item_remain = remain_q[SEG_BODY];
+      default:  item_remain = remain_q[SEG_RIGHT];
+    endcase
+    item_two   = !empty_q && (item_remain > LEN_W'(1));
+    item_words = item_two ? LEN_W'(2) : LEN_W'(1);
+    unique case (item_seg)
       SEG_LEFT: begin
-        item_seg_last = empty_q || (remain_q[SEG_LEFT] == LEN_W'(1));
+        item_seg_last = empty_q || (remain_q[SEG_LEFT] == item_words);
         item_rec_last = item_seg_last && (remain_q[SEG_BODY] == '0) && (remain_q[SEG_RIGHT] == '0);
       end
       SEG_BODY: begin
-        item_seg_last = (remain_q[SEG_BODY] == LEN_W'(1));
+        item_seg_last = (remain_q[SEG_BODY] == item_words);
         item_rec_last = item_seg_last && (remain_q[SEG_RIGHT] == '0);
       end
       default: begin
-        item_seg_last = (remain_q[SEG_RIGHT] == LEN_W'(1));
+        item_seg_last = (remain_q[SEG_RIGHT] == item_words);
         item_rec_last = item_seg_last;
       end
     endcase
   end
 
-  // An empty item needs no grant, and it passes the request stage in one cycle.
-  assign req_done = req_valid_q && (req_tag_q.empty || ring_ready);
+  // An empty item needs no grant, and it passes the request stage in one cycle. The two ports
+  // are granted by different banks, so either may be granted first, and the item leaves once
+  // both are.
+  assign granted = ring_valid & ring_ready;
+  assign req_done = req_valid_q && ((req_pending_q & ~granted) == '0);
   assign req_free = !req_valid_q || req_done;
   assign credit_ok = (int'(ret_count) + int'(req_valid_q) + int'(flight1_valid_q)
                       + int'(flight2_valid_q)) < RET_DEPTH;
@@ -183,11 +207,11 @@ module cmb_dma_store_rd
           empty_q <= 1'b0;
         end else begin
           unique case (item_seg)
-            SEG_LEFT: remain_q[SEG_LEFT] <= remain_q[SEG_LEFT] - LEN_W'(1);
-            SEG_BODY: remain_q[SEG_BODY] <= remain_q[SEG_BODY] - LEN_W'(1);
-            default:  remain_q[SEG_RIGHT] <= remain_q[SEG_RIGHT] - LEN_W'(1);
+            SEG_LEFT: remain_q[SEG_LEFT] <= item_remain - item_words;
+            SEG_BODY: remain_q[SEG_BODY] <= item_remain - item_words;
+            default:  remain_q[SEG_RIGHT] <= item_remain - item_words;
           endcase
-          ring_word_q <= (ring_word_q + RING_W'(1)) & ring_mask;
+          ring_word_q <= (ring_word_q + RING_W'(item_words)) & ring_mask;
         end
         if (item_rec_last) begin
           rec_active_q <= 1'b0;
@@ -210,14 +234,19 @@ module cmb_dma_store_rd
   end
 
   // RING REQUEST
+  assign second_word = (ring_word_q + RING_W'(1)) & ring_mask;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_valid_q <= 1'b0;
-      req_tag_q   <= '0;
-      req_bank_q  <= '0;
-      req_addr_q  <= '0;
+      req_valid_q   <= 1'b0;
+      req_tag_q     <= '0;
+      req_two_q     <= 1'b0;
+      req_pending_q <= '0;
+      req_bank_q    <= '0;
+      req_addr_q    <= '0;
     end else if (req_free) begin
-      req_valid_q <= load;
+      req_valid_q   <= load;
+      req_pending_q <= '0;
       if (load) begin
         req_tag_q.seg        <= item_seg;
         req_tag_q.seg_last   <= item_seg_last;
@@ -225,33 +254,67 @@ module cmb_dma_store_rd
         req_tag_q.empty      <= empty_q;
         req_tag_q.chan_major <= chan_major_q;
         req_tag_q.first_col  <= item_first_col;
-        req_bank_q           <= ring_base_bank + EVT_BANK_W'(ring_word_q & bank_mask);
-        req_addr_q           <= EVT_AW'(ring_word_q >> ring_banks_log2);
+        req_two_q            <= item_two;
+        req_pending_q        <= {item_two, !empty_q};
+        req_bank_q[0]        <= ring_base_bank + EVT_BANK_W'(ring_word_q & bank_mask);
+        req_addr_q[0]        <= EVT_AW'(ring_word_q >> ring_banks_log2);
+        req_bank_q[1]        <= ring_base_bank + EVT_BANK_W'(second_word & bank_mask);
+        req_addr_q[1]        <= EVT_AW'(second_word >> ring_banks_log2);
       end
+    end else begin
+      req_pending_q <= req_pending_q & ~granted;
     end
   end
 
-  assign ring_valid = req_valid_q && !req_tag_q.empty;
-  assign ring_bank  = req_bank_q;
-  assign ring_addr  = req_addr_q;
+  for (genvar q = 0; q < 2; q++) begin : g_port
+    assign ring_valid[q] = req_valid_q && req_pending_q[q];
+    assign ring_bank[q]  = req_bank_q[q];
+    assign ring_addr[q]  = req_addr_q[q];
+  end
 
   // READ LATENCY
+  // A port's word comes back two cycles after its grant. The earlier of the two is held until
+  // the item's last grant returns.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       flight1_valid_q <= 1'b0;
       flight1_tag_q   <= '0;
+      flight1_two_q   <= 1'b0;
       flight2_valid_q <= 1'b0;
       flight2_tag_q   <= '0;
+      flight2_two_q   <= 1'b0;
+      grant1_q        <= '0;
+      grant2_q        <= '0;
     end else begin
       flight1_valid_q <= req_done;
       flight1_tag_q   <= req_tag_q;
+      flight1_two_q   <= req_two_q;
       flight2_valid_q <= flight1_valid_q;
       flight2_tag_q   <= flight1_tag_q;
+      flight2_two_q   <= flight1_two_q;
+      grant1_q        <= granted;
+      grant2_q        <= grant1_q;
     end
   end
 
-  assign ret_in.data = flight2_tag_q.empty ? '0 : ring_rdata;
-  assign ret_in.tag  = flight2_tag_q;
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < 2; q++) begin
+      if (grant2_q[q]) begin
+        hold_q[q] <= ring_rdata[q];
+      end
+    end
+  end
+
+  always_comb begin
+    ret_in.tag  = flight2_tag_q;
+    ret_in.data = '0;
+    if (!flight2_tag_q.empty) begin
+      ret_in.data[0] = grant2_q[0] ? ring_rdata[0] : hold_q[0];
+    end
+    if (flight2_two_q) begin
+      ret_in.data[1] = grant2_q[1] ? ring_rdata[1] : hold_q[1];
+    end
+  end
 
   // RING SPACE BACK TO FIRE
   always_ff @(posedge clk) begin
@@ -264,10 +327,10 @@ module cmb_dma_store_rd
       if (flight2_valid_q && !flight2_tag_q.empty) begin
         if (flight2_tag_q.rec_last) begin
           free_valid   <= 1'b1;
-          free_words   <= free_count_q + 12'd1;
+          free_words   <= free_count_q + (flight2_two_q ? 12'd2 : 12'd1);
           free_count_q <= '0;
         end else begin
-          free_count_q <= free_count_q + 12'd1;
+          free_count_q <= free_count_q + (flight2_two_q ? 12'd2 : 12'd1);
         end
       end
     end
@@ -308,7 +371,7 @@ module cmb_dma_store_rd
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_rd;  // room is reserved by the credit count, and the read latency is fixed
-  assign unused_rd = ret_ready ^ ring_rvalid ^ (|rec_count) ^ seg.first_of_unit ^ seg.last_of_unit;
+  assign unused_rd = ret_ready ^ (^ring_rvalid) ^ (|rec_count) ^ seg.first_of_unit ^ seg.last_of_unit;
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

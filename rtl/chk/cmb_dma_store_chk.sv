@@ -18,22 +18,22 @@ module cmb_dma_store_chk
     input cmb_dma_done_t       done,
 
     // FIRE AND RING
-    input logic                  seg_valid,
-    input logic                  seg_ready,
-    input logic [    EVT_AW+2:0] seg_start,
-    input logic [          17:0] seg_words,
-    input logic                  seg_first,
-    input logic                  seg_last,
-    input logic [           7:0] seg_body_first,
-    input logic [           7:0] seg_right_first,
-    input logic                  free_valid,
-    input logic [          11:0] free_words,
-    input logic                  ring_valid,
-    input logic                  ring_ready,
-    input logic                  ring_write,
-    input logic [EVT_BANK_W-1:0] ring_bank,
-    input logic [    EVT_AW-1:0] ring_addr,
-    input logic                  ring_rvalid,
+    input logic                              seg_valid,
+    input logic                              seg_ready,
+    input logic [EVT_AW+2:0]                 seg_start,
+    input logic [      17:0]                 seg_words,
+    input logic                              seg_first,
+    input logic                              seg_last,
+    input logic [       7:0]                 seg_body_first,
+    input logic [       7:0]                 seg_right_first,
+    input logic                              free_valid,
+    input logic [      11:0]                 free_words,
+    input logic [       1:0]                 ring_valid,
+    input logic [       1:0]                 ring_ready,
+    input logic [       1:0]                 ring_write,
+    input logic [       1:0][EVT_BANK_W-1:0] ring_bank,
+    input logic [       1:0][    EVT_AW-1:0] ring_addr,
+    input logic [       1:0]                 ring_rvalid,
 
     // AXI WRITE CHANNELS
     input logic [  AXI_IDW-1:0] awid,
@@ -79,7 +79,7 @@ module cmb_dma_store_chk
   logic                           w_fire;
   logic                           b_fire;
   logic                           seg_fire;
-  logic                           ring_fire;
+  logic    [      1:0]            ring_fire;
   logic                           job_fire;
   logic                           done_fire;
   logic                           aw_stalled_q;
@@ -90,17 +90,19 @@ module cmb_dma_store_chk
   logic    [      4:0]            w_len_head;
   logic                           done_slot_q;
   logic    [      1:0][OUT_W-1:0] slot_writes_q;
-  logic                           ring_match;
+  logic    [      1:0]            ring_match;
+  logic                           ahead_q;  // port 1 has read the word after read_index_q
+  logic    [      1:0]            advance;
   logic                           ring_expected;
   logic                           free_match;
   logic                           seg_order_ok;
 
-  logic    [      4:0]            aw_len_q                                             [$];
-  logic                           evt_slot_q                                           [$];
-  logic                           ptr_slot_q                                           [$];
-  record_t                        records_q                                            [$];
-  logic    [     17:0]            free_q                                               [$];
-  logic    [      7:0]            job_records_q                                        [$];
+  logic    [      4:0]            aw_len_q                                                [$];
+  logic                           evt_slot_q                                              [$];
+  logic                           ptr_slot_q                                              [$];
+  record_t                        records_q                                               [$];
+  logic    [     17:0]            free_q                                                  [$];
+  logic    [      7:0]            job_records_q                                           [$];
   logic    [     17:0]            read_index_q;
   logic    [      7:0]            taken_q;
 
@@ -108,7 +110,7 @@ module cmb_dma_store_chk
   assign w_fire    = wvalid && wready;
   assign b_fire    = bvalid && bready;
   assign seg_fire  = seg_valid && seg_ready;
-  assign ring_fire = ring_valid && ring_ready;
+  assign ring_fire = ring_valid & ring_ready;
   assign job_fire  = job_valid && job_ready;
   assign done_fire = done_valid && done_ready;
 
@@ -122,20 +124,38 @@ module cmb_dma_store_chk
   always_comb begin
     logic [EVT_AW+2:0] word;
     logic [EVT_AW+2:0] head_start;
+    logic [      17:0] head_words;
     logic [      17:0] free_head;
     logic [       7:0] records_head;
     head_start    = '0;
+    head_words    = '0;
     free_head     = '0;
     records_head  = '0;
     ring_expected = (records_q.size() != 0);
-    if (ring_expected) head_start = records_q[0].start;
+    if (ring_expected) begin
+      head_start = records_q[0].start;
+      head_words = records_q[0].words;
+    end
     if (free_q.size() != 0) free_head = free_q[0];
     if (job_records_q.size() != 0) records_head = job_records_q[0];
     w_len_head = '0;
     if (aw_len_q.size() != 0) w_len_head = aw_len_q[0];
-    word = ring_word(head_start, (EVT_AW + 3)'(read_index_q));
-    ring_match   = (ring_bank == ring_base_bank + EVT_BANK_W'(word & ((1 << ring_banks_log2) - 1)))
-                   && (ring_addr == EVT_AW'(word >> ring_banks_log2));
+    // Port 0 reads the oldest unread word. Port 1 reads the word after it while port 0 still
+    // waits, and the oldest one once port 0 has been granted.
+    for (int q = 0; q < 2; q++) begin
+      word = ring_word(head_start,
+                       (EVT_AW + 3)'(read_index_q) + (EVT_AW + 3)'((q == 1) && ring_valid[0]));
+      ring_match[q] = (ring_bank[q] == ring_base_bank
+                       + EVT_BANK_W'(word & ((1 << ring_banks_log2) - 1)))
+                      && (ring_addr[q] == EVT_AW'(word >> ring_banks_log2))
+                      && ((q == 0) || !ring_valid[0]
+                          || ((read_index_q + 18'd1) < head_words));
+    end
+    if (ring_fire[0]) begin
+      advance = ring_fire[1] ? 2'd2 : 2'd1 + 2'(ahead_q);
+    end else begin
+      advance = (ring_fire[1] && !ring_valid[0]) ? 2'd1 : 2'd0;
+    end
     free_match = (free_q.size() != 0) && (18'(free_words) == free_head);
     seg_order_ok = (job_records_q.size() != 0) && (seg_first == (taken_q == '0))
                    && (seg_last == ((taken_q + 8'd1) == records_head));
@@ -151,6 +171,7 @@ module cmb_dma_store_chk
       done_slot_q   <= 1'b0;
       slot_writes_q <= '0;
       read_index_q  <= '0;
+      ahead_q       <= 1'b0;
       taken_q       <= '0;
       aw_len_q.delete();
       evt_slot_q.delete();
@@ -221,12 +242,17 @@ module cmb_dma_store_chk
         records_q.push_back('{seg_start, seg_words});
         free_q.push_back(seg_words);
       end
-      if (ring_fire && (records_q.size() != 0)) begin
-        if ((read_index_q + 18'd1) == records_q[0].words) begin
+      if (ring_fire[0]) begin
+        ahead_q <= 1'b0;
+      end else if (ring_fire[1] && ring_valid[0]) begin
+        ahead_q <= 1'b1;
+      end
+      if ((advance != '0) && (records_q.size() != 0)) begin
+        if ((read_index_q + 18'(advance)) >= records_q[0].words) begin
           read_index_q <= '0;
           void'(records_q.pop_front());
         end else begin
-          read_index_q <= read_index_q + 18'd1;
+          read_index_q <= read_index_q + 18'(advance);
         end
       end
       if (free_valid && (free_q.size() != 0)) begin
@@ -276,17 +302,24 @@ module cmb_dma_store_chk
   assert property ((awvalid && !aw_stalled_q) |-> !halted_q);
 
   // RING READS
-  a_ring_read_only :
-  assert property (ring_valid |-> !ring_write);
+  for (genvar q = 0; q < 2; q++) begin : g_ring_port
+    a_ring_read_only :
+    assert property (ring_valid[q] |-> !ring_write[q]);
 
-  a_ring_held :
-  assert property ((ring_valid && !ring_ready) |=> (ring_valid && $stable({ring_bank, ring_addr})));
+    a_ring_held :
+    assert property ((ring_valid[q] && !ring_ready[q]) |=> (ring_valid[q] && $stable(
+        {ring_bank[q], ring_addr[q]}
+    )));
 
-  a_ring_in_record :
-  assert property (ring_valid |-> (ring_expected && ring_match));
+    a_ring_in_record :
+    assert property (ring_valid[q] |-> (ring_expected && ring_match[q]));
 
-  a_ring_latency :
-  assert property (ring_fire |-> ##SPAD_RD_LATENCY ring_rvalid);
+    a_ring_latency :
+    assert property (ring_fire[q] |-> ##SPAD_RD_LATENCY ring_rvalid[q]);
+  end
+
+  a_ring_second_after_first :
+  assert property (ring_fire[1] && ring_valid[0] && !ring_fire[0] |-> !ahead_q);
 
   a_free_in_order :
   assert property (free_valid |-> free_match);
@@ -360,12 +393,12 @@ bind cmb_dma_store cmb_dma_store_chk u_cmb_dma_store_chk (
     .seg_right_first(seg.rec.right_first),
     .free_valid     (seg.free_valid),
     .free_words     (seg.free_words),
-    .ring_valid     (ring_rd.valid),
-    .ring_ready     (ring_rd.ready),
-    .ring_write     (ring_rd.write),
-    .ring_bank      (ring_rd.bank),
-    .ring_addr      (ring_rd.addr),
-    .ring_rvalid    (ring_rd.rvalid),
+    .ring_valid     ({ring_rd1.valid, ring_rd.valid}),
+    .ring_ready     ({ring_rd1.ready, ring_rd.ready}),
+    .ring_write     ({ring_rd1.write, ring_rd.write}),
+    .ring_bank      ({ring_rd1.bank, ring_rd.bank}),
+    .ring_addr      ({ring_rd1.addr, ring_rd.addr}),
+    .ring_rvalid    ({ring_rd1.rvalid, ring_rd.rvalid}),
     .awid           (awid),
     .awaddr         (awaddr),
     .awlen          (awlen),

@@ -92,6 +92,7 @@ module tb_store;
 
   cmb_seg_if seg_if ();
   cmb_ebank_if ring_if ();
+  cmb_ebank_if ring1_if ();
 
   cmb_dma_store u_dut (
       .clk        (clk),
@@ -107,6 +108,7 @@ module tb_store;
       .done       (done),
       .seg        (seg_if),
       .ring_rd    (ring_if),
+      .ring_rd1   (ring1_if),
       .awid       (awid),
       .awaddr     (awaddr),
       .awlen      (awlen),
@@ -175,19 +177,28 @@ module tb_store;
 
   // OUTPUT RING BANKS
   // Reads take the word at the grant and return it two cycles later, as the scratchpad does.
-  logic [EVT_WORD_W-1:0] ring_mem      [EVT_BANKS] [EVT_DEPTH];
+  // The two read ports are granted independently, so either may go first.
+  logic [EVT_WORD_W-1:0] ring_mem       [EVT_BANKS] [EVT_DEPTH];
   logic                  grant_q;
   logic [           1:0] ring_rvalid_q;
-  logic [EVT_WORD_W-1:0] ring_rdata_q  [        2];
+  logic [EVT_WORD_W-1:0] ring_rdata_q   [        2];
+  logic                  grant1_q;
+  logic [           1:0] ring1_rvalid_q;
+  logic [EVT_WORD_W-1:0] ring1_rdata_q  [        2];
 
-  assign ring_if.ready  = ring_if.valid && grant_q && rst_n;
-  assign ring_if.rvalid = ring_rvalid_q[1];
-  assign ring_if.rdata  = ring_rdata_q[1];
+  assign ring_if.ready   = ring_if.valid && grant_q && rst_n;
+  assign ring_if.rvalid  = ring_rvalid_q[1];
+  assign ring_if.rdata   = ring_rdata_q[1];
+  assign ring1_if.ready  = ring1_if.valid && grant1_q && rst_n;
+  assign ring1_if.rvalid = ring1_rvalid_q[1];
+  assign ring1_if.rdata  = ring1_rdata_q[1];
 
   always @(posedge clk) begin
-    grant_q <= ($urandom_range(99) < ring_ready_percent);
+    grant_q  <= ($urandom_range(99) < ring_ready_percent);
+    grant1_q <= ($urandom_range(99) < ring_ready_percent);
     if (!rst_n) begin
-      ring_rvalid_q <= '0;
+      ring_rvalid_q  <= '0;
+      ring1_rvalid_q <= '0;
     end else begin
       ring_rvalid_q[0] <= ring_if.valid && ring_if.ready;
       ring_rvalid_q[1] <= ring_rvalid_q[0];
@@ -195,7 +206,14 @@ module tb_store;
         if (ring_if.write) fail("the store wrote the output ring");
         ring_rdata_q[0] <= ring_mem[ring_if.bank][ring_if.addr];
       end
-      ring_rdata_q[1] <= ring_rdata_q[0];
+      ring_rdata_q[1]   <= ring_rdata_q[0];
+      ring1_rvalid_q[0] <= ring1_if.valid && ring1_if.ready;
+      ring1_rvalid_q[1] <= ring1_rvalid_q[0];
+      if (ring1_if.valid && ring1_if.ready) begin
+        if (ring1_if.write) fail("the store wrote the output ring");
+        ring1_rdata_q[0] <= ring_mem[ring1_if.bank][ring1_if.addr];
+      end
+      ring1_rdata_q[1] <= ring1_rdata_q[0];
     end
   end
 
