@@ -14,6 +14,7 @@ module cmb_spad #(
           cmb_ebank_if.spad  merge_rd0,
           cmb_ebank_if.spad  merge_rd1,
           cmb_ebank_if.spad  merge_wr,
+          cmb_ebank_if.spad  dma_rd1,
           cmb_pebank_if.spad pe_bank,
     // weight banks
           cmb_wbank_if.spad  dma_wgt,
@@ -24,7 +25,7 @@ module cmb_spad #(
   import cmb_pkg::*;
 
   // EVENT PORTS
-  localparam int EVT_PORTS = 9;
+  localparam int EVT_PORTS = 10;
   localparam int P_DMA_WR = 0;
   localparam int P_DMA_RD = 1;
   localparam int P_INGEST_WR = 2;
@@ -34,10 +35,11 @@ module cmb_spad #(
   localparam int P_MERGE_RD0 = 6;
   localparam int P_MERGE_RD1 = 7;
   localparam int P_MERGE_WR = 8;
+  localparam int P_DMA_RD1 = 9;
 
   // Read ports never write and write ports never read. A request of the wrong kind still takes
   // its grant, but it leaves the bank unchanged and returns no data.
-  localparam logic [EVT_PORTS-1:0] READ_PORTS = 9'b011001010;
+  localparam logic [EVT_PORTS-1:0] READ_PORTS = 10'b1011001010;
   localparam logic [EVT_PORTS-1:0] WRITE_PORTS = ~READ_PORTS;
 
   logic [EVT_PORTS-1:0]                 port_valid;
@@ -130,6 +132,15 @@ module cmb_spad #(
   assign merge_wr.ready              = port_ready[P_MERGE_WR];
   assign merge_wr.rvalid             = port_rvalid[P_MERGE_WR];
   assign merge_wr.rdata              = port_rdata[P_MERGE_WR];
+
+  assign port_valid[P_DMA_RD1]       = dma_rd1.valid;
+  assign port_write_req[P_DMA_RD1]   = dma_rd1.write;
+  assign port_bank[P_DMA_RD1]        = dma_rd1.bank;
+  assign port_addr[P_DMA_RD1]        = dma_rd1.addr;
+  assign port_wdata[P_DMA_RD1]       = '0;
+  assign dma_rd1.ready               = port_ready[P_DMA_RD1];
+  assign dma_rd1.rvalid              = port_rvalid[P_DMA_RD1];
+  assign dma_rd1.rdata               = port_rdata[P_DMA_RD1];
 
   assign port_write                  = port_write_req & WRITE_PORTS;
 

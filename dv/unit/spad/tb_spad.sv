@@ -5,8 +5,8 @@ module tb_spad #(
   import cmb_pkg::*;
 
   // PORTS UNDER TEST
-  localparam int EVT_PORTS = 9;
-  localparam logic [EVT_PORTS-1:0] READERS = 9'b011001010;  // dma_rd, disp_rd, merge_rd0, merge_rd1
+  localparam int EVT_PORTS = 10;
+  localparam logic [EVT_PORTS-1:0] READERS = 10'b1011001010;  // dma_rd, disp_rd, merge_rd0, merge_rd1, dma_rd1
 
   // Wait limits of the round-robin arbitration, in cycles with valid high and ready low. Banks 0
   // to 15 also serve the per-PE read and write ports.
@@ -48,7 +48,8 @@ module tb_spad #(
       "fire_wr1",
       "merge_rd0",
       "merge_rd1",
-      "merge_wr"
+      "merge_wr",
+      "dma_rd1"
   };
 
   logic clk;
@@ -75,6 +76,7 @@ module tb_spad #(
       .merge_rd0(ev_if[6]),
       .merge_rd1(ev_if[7]),
       .merge_wr (ev_if[8]),
+      .dma_rd1  (ev_if[9]),
       .pe_bank  (pe_if),
       .dma_wgt  (wgt_if),
       .stage_rd (stage_if),
