@@ -67,6 +67,7 @@ module cmb_top
   cmb_dense_if dense ();
   cmb_ebank_if dma_evt_wr ();
   cmb_ebank_if dma_evt_rd ();
+  cmb_ebank_if dma_evt_rd1 ();
   cmb_ebank_if ingest_wr ();
   cmb_ebank_if disp_rd ();
   cmb_ebank_if fire_wr0 ();
@@ -164,6 +165,7 @@ module cmb_top
     .ctl     (dma_ctl),
     .evt_wr  (dma_evt_wr),
     .evt_rd  (dma_evt_rd),
+    .evt_rd1 (dma_evt_rd1),
     .wgt_wr  (dma_wgt),
     .seg     (seg),
     .dense   (dense),
@@ -216,6 +218,7 @@ module cmb_top
     .merge_rd0 (merge_rd0),
     .merge_rd1 (merge_rd1),
     .merge_wr  (merge_wr),
+    .dma_rd1   (dma_evt_rd1),
     .pe_bank   (pe_bank),
     .dma_wgt   (dma_wgt),
     .stage_rd  (stage_rd),

@@ -28,6 +28,7 @@ module tb_dma
   cmb_dma_ctl_if ctl ();
   cmb_ebank_if evt_wr ();
   cmb_ebank_if evt_rd ();
+  cmb_ebank_if evt_rd1 ();
   cmb_wbank_if #(.NUM_PE(NUM_PE)) wgt_wr ();
   cmb_seg_if seg ();
   cmb_dense_if dense ();
@@ -49,6 +50,7 @@ module tb_dma
       .ctl   (ctl),
       .evt_wr(evt_wr),
       .evt_rd(evt_rd),
+      .evt_rd1(evt_rd1),
       .wgt_wr(wgt_wr),
       .seg   (seg),
       .dense (dense),
@@ -202,6 +204,16 @@ module tb_dma
 
   // The store engine's ring reads get zero data two cycles after the grant.
   logic [1:0] ring_pipe;
+  logic [1:0] ring_pipe1;
+
+  assign evt_rd1.ready  = evt_rd1.valid;
+  assign evt_rd1.rvalid = ring_pipe1[1];
+  assign evt_rd1.rdata  = '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) ring_pipe1 <= '0;
+    else ring_pipe1 <= {ring_pipe1[0], evt_rd1.valid && evt_rd1.ready && !evt_rd1.write};
+  end
 
   assign evt_rd.ready  = evt_rd.valid;
   assign evt_rd.rvalid = ring_pipe[1];
