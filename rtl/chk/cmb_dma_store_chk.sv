@@ -352,18 +352,18 @@ module cmb_dma_store_chk
   // RESET
   a_quiet_in_reset :
   assert property (disable iff (1'b0) (!rst_n ##1 !rst_n) |-> (!job_ready && !seg_ready
-    && !done_valid && !awvalid && !wvalid && !bready && !ring_valid && !free_valid));
+    && !done_valid && !awvalid && !wvalid && !bready && (ring_valid == '0) && !free_valid));
 
   a_quiet_leaving_reset :
   assert property (disable iff (1'b0) (!rst_n ##1 rst_n) |-> (!job_ready && !seg_ready
-    && !done_valid && !awvalid && !wvalid && !bready && !ring_valid));
+    && !done_valid && !awvalid && !wvalid && !bready && (ring_valid == '0)));
 
   // ERRORS AND IDLE
   a_error_held :
   assert property ((error && !flush) |=> error);
 
   a_idle_quiet :
-  assert property (idle |-> ((outstanding_q == '0) && !awvalid && !wvalid && !ring_valid));
+  assert property (idle |-> ((outstanding_q == '0) && !awvalid && !wvalid && (ring_valid == '0)));
 
   a_flush_when_idle :
   assert property (flush |-> idle);

@@ -67,7 +67,10 @@ module tb_store;
   cmb_dma_job_t                  job;
   logic                          done_valid;
   logic                          done_ready;
+  // The error cause, channel and address of a done are checked on the status ports instead.
+  // verilator lint_off UNUSEDSIGNAL
   cmb_dma_done_t                 done;
+  // verilator lint_on UNUSEDSIGNAL
   logic                          stop;
   logic                          error;
   cmb_err_e                      error_cause;
