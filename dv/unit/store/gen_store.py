@@ -299,6 +299,9 @@ def cases():
         "rate_dense": ("+AXI_WLAT_MIN=20 +AXI_WLAT_MAX=40 +MIN_RATE=950", [
             LayerSpec(width=56, rows=3, strip_w=56, channels=160, slice_ch=160, tile_h=3, band=0,
                       density=0.5, ring_log2=3, **base)]),
+        "rate_strips": ("+AXI_WLAT_MIN=20 +AXI_WLAT_MAX=40 +MIN_RATE=950", [
+            LayerSpec(width=56, rows=6, strip_w=14, channels=160, slice_ch=160, tile_h=6, band=1,
+                      density=0.5, ring_log2=3, **base)]),
         "chan_major": ("+RING_READY=80 +SEG_GAP=20", [
             LayerSpec(width=110, rows=3, strip_w=70, channels=100, slice_ch=60, tile_h=2, band=2,
                       density=0.3, null_rate=0.05, ring_log2=2, chan_major=True, **base),
