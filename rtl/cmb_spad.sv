@@ -15,6 +15,7 @@ module cmb_spad #(
           cmb_ebank_if.spad  merge_rd1,
           cmb_ebank_if.spad  merge_wr,
           cmb_ebank_if.spad  ingest_wr_odd,
+          cmb_ebank_if.spad  dma_rd1,
           cmb_pebank_if.spad pe_bank,
     // weight banks
           cmb_wbank_if.spad  dma_wgt,
@@ -25,7 +26,7 @@ module cmb_spad #(
   import cmb_pkg::*;
 
   // EVENT PORTS
-  localparam int EVT_PORTS = 10;
+  localparam int EVT_PORTS = 11;
   localparam int P_DMA_WR = 0;
   localparam int P_DMA_RD = 1;
   localparam int P_INGEST_WR = 2;
@@ -36,10 +37,11 @@ module cmb_spad #(
   localparam int P_MERGE_RD1 = 7;
   localparam int P_MERGE_WR = 8;
   localparam int P_INGEST_WR_ODD = 9;
+  localparam int P_DMA_RD1 = 10;
 
   // Read ports never write and write ports never read. A request of the wrong kind still takes
   // its grant, but it leaves the bank unchanged and returns no data.
-  localparam logic [EVT_PORTS-1:0] READ_PORTS = 10'b0011001010;
+  localparam logic [EVT_PORTS-1:0] READ_PORTS = 11'b10011001010;
   localparam logic [EVT_PORTS-1:0] WRITE_PORTS = ~READ_PORTS;
 
   logic [EVT_PORTS-1:0]                 port_valid;
@@ -52,86 +54,86 @@ module cmb_spad #(
   logic [EVT_PORTS-1:0][EVT_WORD_W-1:0] port_rdata;
   logic [EVT_PORTS-1:0]                 port_write_req;
 
-  assign port_valid[P_DMA_WR]        = dma_wr.valid;
-  assign port_write_req[P_DMA_WR]    = dma_wr.write;
-  assign port_bank[P_DMA_WR]         = dma_wr.bank;
-  assign port_addr[P_DMA_WR]         = dma_wr.addr;
-  assign port_wdata[P_DMA_WR]        = dma_wr.wdata;
-  assign dma_wr.ready                = port_ready[P_DMA_WR];
-  assign dma_wr.rvalid               = port_rvalid[P_DMA_WR];
-  assign dma_wr.rdata                = port_rdata[P_DMA_WR];
+  assign port_valid[P_DMA_WR]            = dma_wr.valid;
+  assign port_write_req[P_DMA_WR]        = dma_wr.write;
+  assign port_bank[P_DMA_WR]             = dma_wr.bank;
+  assign port_addr[P_DMA_WR]             = dma_wr.addr;
+  assign port_wdata[P_DMA_WR]            = dma_wr.wdata;
+  assign dma_wr.ready                    = port_ready[P_DMA_WR];
+  assign dma_wr.rvalid                   = port_rvalid[P_DMA_WR];
+  assign dma_wr.rdata                    = port_rdata[P_DMA_WR];
 
-  assign port_valid[P_DMA_RD]        = dma_rd.valid;
-  assign port_write_req[P_DMA_RD]    = dma_rd.write;
-  assign port_bank[P_DMA_RD]         = dma_rd.bank;
-  assign port_addr[P_DMA_RD]         = dma_rd.addr;
-  assign port_wdata[P_DMA_RD]        = '0;
-  assign dma_rd.ready                = port_ready[P_DMA_RD];
-  assign dma_rd.rvalid               = port_rvalid[P_DMA_RD];
-  assign dma_rd.rdata                = port_rdata[P_DMA_RD];
+  assign port_valid[P_DMA_RD]            = dma_rd.valid;
+  assign port_write_req[P_DMA_RD]        = dma_rd.write;
+  assign port_bank[P_DMA_RD]             = dma_rd.bank;
+  assign port_addr[P_DMA_RD]             = dma_rd.addr;
+  assign port_wdata[P_DMA_RD]            = '0;
+  assign dma_rd.ready                    = port_ready[P_DMA_RD];
+  assign dma_rd.rvalid                   = port_rvalid[P_DMA_RD];
+  assign dma_rd.rdata                    = port_rdata[P_DMA_RD];
 
-  assign port_valid[P_INGEST_WR]     = ingest_wr.valid;
-  assign port_write_req[P_INGEST_WR] = ingest_wr.write;
-  assign port_bank[P_INGEST_WR]      = ingest_wr.bank;
-  assign port_addr[P_INGEST_WR]      = ingest_wr.addr;
-  assign port_wdata[P_INGEST_WR]     = ingest_wr.wdata;
-  assign ingest_wr.ready             = port_ready[P_INGEST_WR];
-  assign ingest_wr.rvalid            = port_rvalid[P_INGEST_WR];
-  assign ingest_wr.rdata             = port_rdata[P_INGEST_WR];
+  assign port_valid[P_INGEST_WR]         = ingest_wr.valid;
+  assign port_write_req[P_INGEST_WR]     = ingest_wr.write;
+  assign port_bank[P_INGEST_WR]          = ingest_wr.bank;
+  assign port_addr[P_INGEST_WR]          = ingest_wr.addr;
+  assign port_wdata[P_INGEST_WR]         = ingest_wr.wdata;
+  assign ingest_wr.ready                 = port_ready[P_INGEST_WR];
+  assign ingest_wr.rvalid                = port_rvalid[P_INGEST_WR];
+  assign ingest_wr.rdata                 = port_rdata[P_INGEST_WR];
 
-  assign port_valid[P_DISP_RD]       = disp_rd.valid;
-  assign port_write_req[P_DISP_RD]   = disp_rd.write;
-  assign port_bank[P_DISP_RD]        = disp_rd.bank;
-  assign port_addr[P_DISP_RD]        = disp_rd.addr;
-  assign port_wdata[P_DISP_RD]       = '0;
-  assign disp_rd.ready               = port_ready[P_DISP_RD];
-  assign disp_rd.rvalid              = port_rvalid[P_DISP_RD];
-  assign disp_rd.rdata               = port_rdata[P_DISP_RD];
+  assign port_valid[P_DISP_RD]           = disp_rd.valid;
+  assign port_write_req[P_DISP_RD]       = disp_rd.write;
+  assign port_bank[P_DISP_RD]            = disp_rd.bank;
+  assign port_addr[P_DISP_RD]            = disp_rd.addr;
+  assign port_wdata[P_DISP_RD]           = '0;
+  assign disp_rd.ready                   = port_ready[P_DISP_RD];
+  assign disp_rd.rvalid                  = port_rvalid[P_DISP_RD];
+  assign disp_rd.rdata                   = port_rdata[P_DISP_RD];
 
-  assign port_valid[P_FIRE_WR0]      = fire_wr0.valid;
-  assign port_write_req[P_FIRE_WR0]  = fire_wr0.write;
-  assign port_bank[P_FIRE_WR0]       = fire_wr0.bank;
-  assign port_addr[P_FIRE_WR0]       = fire_wr0.addr;
-  assign port_wdata[P_FIRE_WR0]      = fire_wr0.wdata;
-  assign fire_wr0.ready              = port_ready[P_FIRE_WR0];
-  assign fire_wr0.rvalid             = port_rvalid[P_FIRE_WR0];
-  assign fire_wr0.rdata              = port_rdata[P_FIRE_WR0];
+  assign port_valid[P_FIRE_WR0]          = fire_wr0.valid;
+  assign port_write_req[P_FIRE_WR0]      = fire_wr0.write;
+  assign port_bank[P_FIRE_WR0]           = fire_wr0.bank;
+  assign port_addr[P_FIRE_WR0]           = fire_wr0.addr;
+  assign port_wdata[P_FIRE_WR0]          = fire_wr0.wdata;
+  assign fire_wr0.ready                  = port_ready[P_FIRE_WR0];
+  assign fire_wr0.rvalid                 = port_rvalid[P_FIRE_WR0];
+  assign fire_wr0.rdata                  = port_rdata[P_FIRE_WR0];
 
-  assign port_valid[P_FIRE_WR1]      = fire_wr1.valid;
-  assign port_write_req[P_FIRE_WR1]  = fire_wr1.write;
-  assign port_bank[P_FIRE_WR1]       = fire_wr1.bank;
-  assign port_addr[P_FIRE_WR1]       = fire_wr1.addr;
-  assign port_wdata[P_FIRE_WR1]      = fire_wr1.wdata;
-  assign fire_wr1.ready              = port_ready[P_FIRE_WR1];
-  assign fire_wr1.rvalid             = port_rvalid[P_FIRE_WR1];
-  assign fire_wr1.rdata              = port_rdata[P_FIRE_WR1];
+  assign port_valid[P_FIRE_WR1]          = fire_wr1.valid;
+  assign port_write_req[P_FIRE_WR1]      = fire_wr1.write;
+  assign port_bank[P_FIRE_WR1]           = fire_wr1.bank;
+  assign port_addr[P_FIRE_WR1]           = fire_wr1.addr;
+  assign port_wdata[P_FIRE_WR1]          = fire_wr1.wdata;
+  assign fire_wr1.ready                  = port_ready[P_FIRE_WR1];
+  assign fire_wr1.rvalid                 = port_rvalid[P_FIRE_WR1];
+  assign fire_wr1.rdata                  = port_rdata[P_FIRE_WR1];
 
-  assign port_valid[P_MERGE_RD0]     = merge_rd0.valid;
-  assign port_write_req[P_MERGE_RD0] = merge_rd0.write;
-  assign port_bank[P_MERGE_RD0]      = merge_rd0.bank;
-  assign port_addr[P_MERGE_RD0]      = merge_rd0.addr;
-  assign port_wdata[P_MERGE_RD0]     = '0;
-  assign merge_rd0.ready             = port_ready[P_MERGE_RD0];
-  assign merge_rd0.rvalid            = port_rvalid[P_MERGE_RD0];
-  assign merge_rd0.rdata             = port_rdata[P_MERGE_RD0];
+  assign port_valid[P_MERGE_RD0]         = merge_rd0.valid;
+  assign port_write_req[P_MERGE_RD0]     = merge_rd0.write;
+  assign port_bank[P_MERGE_RD0]          = merge_rd0.bank;
+  assign port_addr[P_MERGE_RD0]          = merge_rd0.addr;
+  assign port_wdata[P_MERGE_RD0]         = '0;
+  assign merge_rd0.ready                 = port_ready[P_MERGE_RD0];
+  assign merge_rd0.rvalid                = port_rvalid[P_MERGE_RD0];
+  assign merge_rd0.rdata                 = port_rdata[P_MERGE_RD0];
 
-  assign port_valid[P_MERGE_RD1]     = merge_rd1.valid;
-  assign port_write_req[P_MERGE_RD1] = merge_rd1.write;
-  assign port_bank[P_MERGE_RD1]      = merge_rd1.bank;
-  assign port_addr[P_MERGE_RD1]      = merge_rd1.addr;
-  assign port_wdata[P_MERGE_RD1]     = '0;
-  assign merge_rd1.ready             = port_ready[P_MERGE_RD1];
-  assign merge_rd1.rvalid            = port_rvalid[P_MERGE_RD1];
-  assign merge_rd1.rdata             = port_rdata[P_MERGE_RD1];
+  assign port_valid[P_MERGE_RD1]         = merge_rd1.valid;
+  assign port_write_req[P_MERGE_RD1]     = merge_rd1.write;
+  assign port_bank[P_MERGE_RD1]          = merge_rd1.bank;
+  assign port_addr[P_MERGE_RD1]          = merge_rd1.addr;
+  assign port_wdata[P_MERGE_RD1]         = '0;
+  assign merge_rd1.ready                 = port_ready[P_MERGE_RD1];
+  assign merge_rd1.rvalid                = port_rvalid[P_MERGE_RD1];
+  assign merge_rd1.rdata                 = port_rdata[P_MERGE_RD1];
 
-  assign port_valid[P_MERGE_WR]      = merge_wr.valid;
-  assign port_write_req[P_MERGE_WR]  = merge_wr.write;
-  assign port_bank[P_MERGE_WR]       = merge_wr.bank;
-  assign port_addr[P_MERGE_WR]       = merge_wr.addr;
-  assign port_wdata[P_MERGE_WR]      = merge_wr.wdata;
-  assign merge_wr.ready              = port_ready[P_MERGE_WR];
-  assign merge_wr.rvalid             = port_rvalid[P_MERGE_WR];
-  assign merge_wr.rdata              = port_rdata[P_MERGE_WR];
+  assign port_valid[P_MERGE_WR]          = merge_wr.valid;
+  assign port_write_req[P_MERGE_WR]      = merge_wr.write;
+  assign port_bank[P_MERGE_WR]           = merge_wr.bank;
+  assign port_addr[P_MERGE_WR]           = merge_wr.addr;
+  assign port_wdata[P_MERGE_WR]          = merge_wr.wdata;
+  assign merge_wr.ready                  = port_ready[P_MERGE_WR];
+  assign merge_wr.rvalid                 = port_rvalid[P_MERGE_WR];
+  assign merge_wr.rdata                  = port_rdata[P_MERGE_WR];
 
   assign port_valid[P_INGEST_WR_ODD]     = ingest_wr_odd.valid;
   assign port_write_req[P_INGEST_WR_ODD] = ingest_wr_odd.write;
@@ -142,7 +144,16 @@ module cmb_spad #(
   assign ingest_wr_odd.rvalid            = port_rvalid[P_INGEST_WR_ODD];
   assign ingest_wr_odd.rdata             = port_rdata[P_INGEST_WR_ODD];
 
-  assign port_write                  = port_write_req & WRITE_PORTS;
+  assign port_valid[P_DMA_RD1]           = dma_rd1.valid;
+  assign port_write_req[P_DMA_RD1]       = dma_rd1.write;
+  assign port_bank[P_DMA_RD1]            = dma_rd1.bank;
+  assign port_addr[P_DMA_RD1]            = dma_rd1.addr;
+  assign port_wdata[P_DMA_RD1]           = '0;
+  assign dma_rd1.ready                   = port_ready[P_DMA_RD1];
+  assign dma_rd1.rvalid                  = port_rvalid[P_DMA_RD1];
+  assign dma_rd1.rdata                   = port_rdata[P_DMA_RD1];
+
+  assign port_write                      = port_write_req & WRITE_PORTS;
 
   // PER-PE BANK PORTS
   // Banks 0 to 15 take two more requesters in depthwise layers: the dispatcher's read of PE p in

@@ -67,6 +67,7 @@ module cmb_top
   cmb_dense_if dense ();
   cmb_ebank_if dma_evt_wr ();
   cmb_ebank_if dma_evt_rd ();
+  cmb_ebank_if dma_evt_rd1 ();
   cmb_ebank_if ingest_wr ();
   cmb_ebank_if ingest_wr_odd ();
   cmb_ebank_if disp_rd ();
@@ -165,6 +166,7 @@ module cmb_top
     .ctl     (dma_ctl),
     .evt_wr  (dma_evt_wr),
     .evt_rd  (dma_evt_rd),
+    .evt_rd1 (dma_evt_rd1),
     .wgt_wr  (dma_wgt),
     .seg     (seg),
     .dense   (dense),
@@ -219,6 +221,7 @@ module cmb_top
     .merge_rd1 (merge_rd1),
     .merge_wr  (merge_wr),
     .ingest_wr_odd(ingest_wr_odd),
+    .dma_rd1   (dma_evt_rd1),
     .pe_bank   (pe_bank),
     .dma_wgt   (dma_wgt),
     .stage_rd  (stage_rd),

@@ -5,8 +5,8 @@ module tb_spad #(
   import cmb_pkg::*;
 
   // PORTS UNDER TEST
-  localparam int EVT_PORTS = 10;
-  localparam logic [EVT_PORTS-1:0] READERS = 10'b0011001010;  // dma_rd, disp_rd, merge_rd0, merge_rd1
+  localparam int EVT_PORTS = 11;
+  localparam logic [EVT_PORTS-1:0] READERS = 11'b10011001010;  // dma_rd, disp_rd, merge_rd0, merge_rd1, dma_rd1
 
   // Wait limits of the round-robin arbitration, in cycles with valid high and ready low. Banks 0
   // to 15 also serve the per-PE read and write ports.
@@ -49,7 +49,8 @@ module tb_spad #(
       "merge_rd0",
       "merge_rd1",
       "merge_wr",
-      "ingest_wr_odd"
+      "ingest_wr_odd",
+      "dma_rd1"
   };
 
   logic clk;
@@ -65,22 +66,23 @@ module tb_spad #(
   cmb_spad #(
       .NUM_PE(NUM_PE)
   ) dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .dma_wr   (ev_if[0]),
-      .dma_rd   (ev_if[1]),
-      .ingest_wr(ev_if[2]),
-      .disp_rd  (ev_if[3]),
-      .fire_wr0 (ev_if[4]),
-      .fire_wr1 (ev_if[5]),
-      .merge_rd0(ev_if[6]),
-      .merge_rd1(ev_if[7]),
-      .merge_wr (ev_if[8]),
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .dma_wr       (ev_if[0]),
+      .dma_rd       (ev_if[1]),
+      .ingest_wr    (ev_if[2]),
+      .disp_rd      (ev_if[3]),
+      .fire_wr0     (ev_if[4]),
+      .fire_wr1     (ev_if[5]),
+      .merge_rd0    (ev_if[6]),
+      .merge_rd1    (ev_if[7]),
+      .merge_wr     (ev_if[8]),
       .ingest_wr_odd(ev_if[9]),
-      .pe_bank  (pe_if),
-      .dma_wgt  (wgt_if),
-      .stage_rd (stage_if),
-      .fire_rd  (fire_if)
+      .dma_rd1      (ev_if[10]),
+      .pe_bank      (pe_if),
+      .dma_wgt      (wgt_if),
+      .stage_rd     (stage_if),
+      .fire_rd      (fire_if)
   );
 
   // DRIVEN AND OBSERVED SIGNALS
@@ -395,9 +397,9 @@ module tb_spad #(
     bit known;
     int key;
 
-    ev_taken  = ev_valid & ev_ready;
+    ev_taken = ev_valid & ev_ready;
     dma_taken = dma_valid && wgt_if.ready;
-    rd_taken  = rd_valid & rd_ready;
+    rd_taken = rd_valid & rd_ready;
     pe_rd_grant = pe_if.rd_ready;
     pe_wr_grant = pe_if.wr_ready;
 
@@ -410,8 +412,8 @@ module tb_spad #(
       for (int slot = 0; slot < SLOTS; slot++) begin
         pending[slot].delete();
       end
-      ev_wait  = '{default: 0};
-      rd_wait  = '{default: '{default: 0}};
+      ev_wait = '{default: 0};
+      rd_wait = '{default: '{default: 0}};
       dma_wait = 0;
       pe_rd_wait = '{default: 0};
       pe_wr_wait = '{default: 0};
@@ -429,8 +431,13 @@ module tb_spad #(
           fail($sformatf("first cycle after reset: weight reads taken %b", rd_taken));
         end
         if ((pe_rd_grant != pe_rd_valid) || (pe_wr_grant != pe_wr_valid)) begin
-          fail($sformatf("first cycle after reset: per-PE reads %b of %b, writes %b of %b",
-                         pe_rd_grant, pe_rd_valid, pe_wr_grant, pe_wr_valid));
+          fail($sformatf(
+               "first cycle after reset: per-PE reads %b of %b, writes %b of %b",
+               pe_rd_grant,
+               pe_rd_valid,
+               pe_wr_grant,
+               pe_wr_valid
+               ));
         end
       end
 
@@ -498,7 +505,7 @@ module tb_spad #(
           ev_bank_used[p] = 1'b1;
           key = evt_key(p, int'(pe_rd_addr[p]));
           known = evt_mem.exists(key);
-          word  = known ? WGT_WORD_W'(evt_mem[key]) : '0;
+          word = known ? WGT_WORD_W'(evt_mem[key]) : '0;
           pending[PE_SLOT+p].push_back('{due: cycle + SPAD_RD_LATENCY, known: known, data: word,
                                        key: key});
         end
@@ -572,8 +579,8 @@ module tb_spad #(
         pe_rd_wait[p] = (pe_rd_valid[p] && !pe_rd_grant[p]) ? pe_rd_wait[p] + 1 : 0;
         pe_wr_wait[p] = (pe_wr_valid[p] && !pe_wr_grant[p]) ? pe_wr_wait[p] + 1 : 0;
         if ((pe_rd_wait[p] > EVT_MAX_WAIT) || (pe_wr_wait[p] > EVT_MAX_WAIT)) begin
-          fail($sformatf("per-PE port %0d: waiting %0d and %0d cycles", p, pe_rd_wait[p],
-                         pe_wr_wait[p]));
+          fail($sformatf(
+               "per-PE port %0d: waiting %0d and %0d cycles", p, pe_rd_wait[p], pe_wr_wait[p]));
         end
       end
       dma_wait = (dma_valid && !dma_taken) ? dma_wait + 1 : 0;
@@ -657,13 +664,16 @@ module tb_spad #(
     end
     for (int p = 0; p < PE_BANKS; p++) begin
       if ((pe_rd_taken[p] == 0) || (pe_wr_taken[p] == 0)) begin
-        fail($sformatf("per-PE port %0d: %0d reads and %0d writes taken", p, pe_rd_taken[p],
-                       pe_wr_taken[p]));
+        fail($sformatf(
+             "per-PE port %0d: %0d reads and %0d writes taken", p, pe_rd_taken[p], pe_wr_taken[p]));
       end
     end
     if ((multi_writes == 0) || (pe_conflicts == 0)) begin
-      fail($sformatf("%0d multi-bank write cycles and %0d conflicts with other ports seen",
-                     multi_writes, pe_conflicts));
+      fail($sformatf(
+           "%0d multi-bank write cycles and %0d conflicts with other ports seen",
+           multi_writes,
+           pe_conflicts
+           ));
     end
     if (resets_done < 3) begin
       fail($sformatf("only %0d resets ended", resets_done));
