@@ -75,11 +75,25 @@ module cmb_dma_dense_wr
   logic                  len_ready;
   logic                  addr_ready;
   logic                  halt;
+  logic                  halted;  // this job has seen a halt
+  logic                  aw_waiting_q;  // offered last cycle and not taken
 
   assign halt      = stop || error_q;
+  assign halted    = halt || failed_q;
   assign run_beats = RUN_W'((job.bytes + 16'd15) >> 4);
   assign run_valid = (state_q == S_RUN) && !run_given_q;
   assign aw_room   = (outstanding_q != OUT_MAX) && len_ready && addr_ready;
+
+  // A halt reaches the burst former only between bursts, so that an offered address is held
+  // until AWREADY. The halt is kept until the next job to avoid resuming the run if stop falls
+  // before the flush. Only a handshake fills the room, so it cannot shrink while an address waits.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      aw_waiting_q <= 1'b0;
+    end else begin
+      aw_waiting_q <= awvalid && !awready;
+    end
+  end
 
   cmb_dma_burst #(
       .RUN_W(RUN_W)
@@ -87,7 +101,7 @@ module cmb_dma_dense_wr
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear || start),
-      .stop     (halt || !aw_room),
+      .stop     ((halted && !aw_waiting_q) || !aw_room),
       .run_valid(run_valid),
       .run_ready(run_ready),
       .run_beat (job_beat_q),
@@ -178,7 +192,7 @@ module cmb_dma_dense_wr
   assign error       = error_q;
   assign error_cause = error_cause_q;
   assign error_addr  = error_addr_q;
-  assign idle        = (outstanding_q == '0) && !len_valid;
+  assign idle        = (outstanding_q == '0) && !len_valid && !awvalid;
 
   // JOB STATE
   always_ff @(posedge clk) begin
@@ -207,7 +221,7 @@ module cmb_dma_dense_wr
         S_RUN: begin
           if (run_valid && run_ready) run_given_q <= 1'b1;
           if (halt) failed_q <= 1'b1;
-          if ((halt || (run_given_q && (issued_q == run_beats_q))) && idle) state_q <= S_DONE;
+          if ((halted || (run_given_q && (issued_q == run_beats_q))) && idle) state_q <= S_DONE;
         end
         S_DONE: begin
           if (done_ready) state_q <= S_IDLE;

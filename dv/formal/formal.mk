@@ -4,11 +4,10 @@ FORMAL_TIMEOUT ?= 240
 SBY            ?= sby
 
 FORMAL_PROOFS  := fifo fifo_pow2 rr_arb acc_slice acc_slice_full hazard apb dma_rd dma_burst \
-                  dma_burst_run32 dma_dense_wr dma_store_wr
+                  dma_burst_run32 dma_dense_wr dma_store_wr dma_dense_wr_aw_held
 
-# Proofs that find a fault not yet fixed in the RTL. The dense store drops AWVALID before
-# AWREADY when its stop input rises, which an abort or another engine's error can cause.
-FORMAL_KNOWN   := dma_dense_wr_aw_held
+# Proofs that find a fault not yet fixed in the RTL
+FORMAL_KNOWN   :=
 
 # Sizes at which each proof runs, printed with its result
 FORMAL_SIZE_fifo := WIDTH 4, DEPTH 3
