@@ -38,6 +38,7 @@ module cmb_dma_chk
     input logic              dload_busy,
     input logic [      95:0] dload_fields, // row stride, pixel bytes and channels of the layer
     input logic              store_idle,
+    input logic              dense_idle,   // dense store quiet on AXI
     input logic              dense_valid,  // beats to ingest
     input logic              dense_ready,
     input logic              dense_last,
@@ -194,6 +195,23 @@ module cmb_dma_chk
   a_dense_id :
   assert property (awvalid && dense_busy |-> (awid == AXI_IDW'(CHAN_DENSE_WR)));
 
+  // DENSE STORE IDLE
+  // The flush waits for the dense store's idle, so no address may be offered and no beat owed.
+  logic [9:0] dense_owed_q;  // W beats of accepted dense addresses not yet sent
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      dense_owed_q <= '0;
+    end else begin
+      dense_owed_q <= dense_owed_q
+                      + ((awvalid && awready && dense_busy) ? 10'(awlen) + 10'd1 : 10'd0)
+                      - 10'(wvalid && wready && dense_busy);
+    end
+  end
+
+  a_dense_idle :
+  assert property (dense_busy && dense_idle |-> !awvalid && (dense_owed_q == '0));
+
   // DENSE INGEST BEATS
   a_dense_held :
   assert property (dense_valid && !dense_ready && !dense_stop && !flush |=> dense_stop || dense_valid);
@@ -290,6 +308,7 @@ bind cmb_dma cmb_dma_chk #(
     .dload_busy (dload_busy),
     .dload_fields({desc.dense_row_stride, desc.dense_pixel_bytes, 32'(desc.in_c)}),
     .store_idle (store_idle),
+    .dense_idle (dstore_idle),
     .dense_valid(dense.valid),
     .dense_ready(dense.ready),
     .dense_last (dense.last),
