@@ -673,6 +673,38 @@ def test_dense_store_error(t):
     t.say("expect_no_error")
 
 
+def test_dense_store_stop(t):
+    t.say("latency", 20, 60)
+    addr = 0x200F80
+    data = t.rng.integers(1, 128, size=1280).astype(np.int8).tobytes()
+    # the first burst ends at the page boundary
+    first_beats = min(16, (len(data) + BEAT - 1) // BEAT, (0x1000 - (addr & 0xFFF)) // BEAT)
+    t.say("aw_stall", 100)
+    t.say("count_writes")
+    dstore(t, 1, addr, data)
+    t.say("await_aw")
+    t.say("stop", 1)
+    t.say("expect_aw_held", 20, addr, first_beats - 1)
+    t.say("aw_stall", 0)
+    t.say("wait")
+    t.say("bwait")
+    t.say("expect_done", 1, "x", 1)
+    t.say("expect_writes", 1, first_beats, 1)
+    t.say("expect_drained")
+    t.say("stop", 0)
+    t.say("flush")
+    image = Memory()
+    image.lines = {k: bytearray(v) for k, v in t.mem.lines.items()}
+    second = t.rng.integers(-128, 128, size=300).astype(np.int8).tobytes()
+    dstore(t, 2, 0x400000, second)
+    image.write(0x400000, second)
+    t.say("wait")
+    t.say("bwait")
+    t.say("expect_done", 2, 0, 0)
+    expect_lines(t, 0x400000, 0x400000 + 300, image)
+    t.say("expect_no_error")
+
+
 # DEPTHWISE LOADS
 DW_BANKS = 16
 DW_HALF_WORDS = EVT_DEPTH // 2
@@ -1026,6 +1058,7 @@ TESTS = {
     "dense_error": test_dense_error,
     "dense_store": test_dense_store,
     "dense_store_error": test_dense_store_error,
+    "dense_store_stop": test_dense_store_stop,
     "dw_channels": test_dw_channels,
     "dw_skew": test_dw_skew,
     "dw_overflow": test_dw_overflow,

@@ -110,6 +110,19 @@ module tb_dma
     else cycle <= cycle + 1;
   end
 
+  // WRITE COUNTS
+  int unsigned aw_count;
+  int unsigned w_count;
+  int unsigned wlast_count;
+
+  always @(posedge clk) begin
+    if (rst_n && axi.awvalid && axi.awready) aw_count++;
+    if (rst_n && axi.wvalid && axi.wready) begin
+      w_count++;
+      if (axi.wlast) wlast_count++;
+    end
+  end
+
   // EVENT BANKS
   int unsigned evt_stall;
   logic evt_gate;
@@ -574,6 +587,54 @@ module tb_dma
           void'($fscanf(script, "%h", v[0]));
           mem.set_backpressure(int'(v[0]), 0, 0);
         end
+        "aw_stall": begin
+          void'($fscanf(script, "%h", v[0]));
+          mem.set_backpressure(0, int'(v[0]), 0);
+        end
+        // Stop changes just after a rising edge, as a register output would.
+        "stop": begin
+          void'($fscanf(script, "%h", v[0]));
+          @(posedge clk);
+          ctl.stop <= v[0][0];
+        end
+        // The address channel is sampled on falling edges, away from the updates.
+        "await_aw": begin
+          longint unsigned start = cycle;
+          do begin
+            @(negedge clk);
+            if (cycle - start > TIMEOUT) begin
+              fail("timeout waiting for AWVALID");
+              break;
+            end
+          end while (!axi.awvalid);
+        end
+        "expect_aw_held": begin
+          void'($fscanf(script, "%h %h %h", v[0], v[1], v[2]));
+          for (int i = 0; i < int'(v[0]); i++) begin
+            @(negedge clk);
+            if (!axi.awvalid || axi.awready) begin
+              fail($sformatf("AWVALID %0b AWREADY %0b in cycle %0d of the stall", axi.awvalid,
+                             axi.awready, i));
+              break;
+            end
+            if (axi.awaddr !== AXI_AW'(v[1]) || axi.awlen !== 8'(v[2]))
+              fail($sformatf("address %h length %0d offered, expected %h %0d", axi.awaddr,
+                             axi.awlen, v[1], v[2]));
+            if (axi.wvalid) fail("a W beat ahead of its address");
+          end
+        end
+        "count_writes": begin
+          aw_count    = 0;
+          w_count     = 0;
+          wlast_count = 0;
+        end
+        "expect_writes": begin
+          void'($fscanf(script, "%h %h %h", v[0], v[1], v[2]));
+          if (aw_count != int'(v[0]) || w_count != int'(v[1]) || wlast_count != int'(v[2]))
+            fail($sformatf("%0d addresses, %0d beats and %0d last beats, expected %0d %0d %0d",
+                           aw_count, w_count, wlast_count, v[0], v[1], v[2]));
+          else $display("%0d addresses and %0d write beats as expected", aw_count, w_count);
+        end
         "evt_stall": begin
           void'($fscanf(script, "%h", v[0]));
           evt_stall = int'(v[0]);
@@ -820,6 +881,9 @@ module tb_dma
     pkt_beats    = 0;
     pkt_held     = 0;
     wgt_stall    = 0;
+    aw_count     = 0;
+    w_count      = 0;
+    wlast_count  = 0;
     failures     = 0;
     jobs_taken   = 0;
     dones        = 0;
