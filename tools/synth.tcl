@@ -28,6 +28,7 @@ set_dont_use [setting SYNTH_DONT_USE]
 set units {}
 set shares {}
 set srams {}
+set repeated {}
 set kept {}
 set fh [open $units_file]
 foreach line [split [read $fh] "\n"] {
@@ -52,6 +53,9 @@ foreach line [split [read $fh] "\n"] {
     sram {
       lappend srams [list $name $instance $detail]
     }
+    repeated {
+      lappend repeated [list $name $instance $detail]
+    }
     default {
       error "$units_file: unknown kind '$kind'"
     }
@@ -62,6 +66,12 @@ if {[llength $units] == 0 || [llength $shares] == 0 || [llength $srams] == 0} {
   error "$units_file: it needs unit, share and sram lines"
 }
 set_keep_hierarchy {*}[lsort -unique $kept]
+
+# Repeated modules are built once and instantiated, with their ports as written, so that the
+# accumulator slices never stand flat in one netlist.
+if {[llength $repeated] > 0} {
+  set_keep_hierarchy -ports {*}[lsort -unique [lmap entry $repeated {lindex $entry 2}]]
+}
 
 # DESIGN
 set parameters {}
