@@ -65,12 +65,16 @@ module cmb_dma_store_ptr
   logic        [            15:0] s0_strip_q;
   logic        [             7:0] s0_slice_q;
   logic        [            15:0] s0_row_q;
+  logic        [             7:0] s0_slices_q;
+  logic        [            15:0] s0_rows_q;
   logic        [            23:0] s1_group_q;  // strip * slices + slice
   logic        [            15:0] s1_row_q;
+  logic        [            15:0] s1_rows_q;
   logic        [            31:0] s2_low_q;
   logic        [            31:0] s2_high_q;
   logic        [            15:0] s2_row_q;
   logic        [     INDEX_W-1:0] s3_index_q;
+  logic        [      AXI_AW-1:0] s3_ptab_q;
   logic        [      AXI_AW-1:0] s4_addr_q;
 
   logic        [ REQ_COUNT_W-1:0] req_count;
@@ -143,6 +147,9 @@ module cmb_dma_store_ptr
 
   // ADDRESS PIPELINE
   // index = 1 + (strip * slices + slice) * rows + row, over four stages for the multiplies.
+  // The geometry rides along from the issue, and the table base is taken a stage early, so that
+  // the multiplies and the last add start from registers and not from the merge select in front
+  // of the ports.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid_q <= '0;
@@ -150,12 +157,16 @@ module cmb_dma_store_ptr
       s0_strip_q    <= '0;
       s0_slice_q    <= '0;
       s0_row_q      <= '0;
+      s0_slices_q   <= '0;
+      s0_rows_q     <= '0;
       s1_group_q    <= '0;
       s1_row_q      <= '0;
+      s1_rows_q     <= '0;
       s2_low_q      <= '0;
       s2_high_q     <= '0;
       s2_row_q      <= '0;
       s3_index_q    <= '0;
+      s3_ptab_q     <= '0;
       s4_addr_q     <= '0;
     end else begin
       stage_valid_q <= {stage_valid_q[STAGES-2:0], issue};
@@ -175,17 +186,21 @@ module cmb_dma_store_ptr
         s0_strip_q <= (kind == ENTRY_PAD_LAST) ? strips : head.strip;
         s0_slice_q <= (kind == ENTRY_TILE) ? head.slice : '0;
         s0_row_q <= (kind == ENTRY_TILE) ? head.row : '0;
+        s0_slices_q <= slices;
+        s0_rows_q <= rows;
       end
 
-      s1_group_q <= 24'(s0_strip_q) * 24'(slices) + 24'(s0_slice_q);
+      s1_group_q <= 24'(s0_strip_q) * 24'(s0_slices_q) + 24'(s0_slice_q);
       s1_row_q <= s0_row_q;
-      s2_low_q <= 32'(s1_group_q) * 32'(rows[7:0]);
-      s2_high_q <= 32'(s1_group_q) * 32'(rows[15:8]);
+      s1_rows_q <= s0_rows_q;
+      s2_low_q <= 32'(s1_group_q) * 32'(s1_rows_q[7:0]);
+      s2_high_q <= 32'(s1_group_q) * 32'(s1_rows_q[15:8]);
       s2_row_q <= s1_row_q;
       s3_index_q <= stage_entry_q[2].index_zero ? '0
                     : INDEX_W'(s2_low_q) + (INDEX_W'(s2_high_q) << 8) + INDEX_W'(s2_row_q)
                       + INDEX_W'(1);
-      s4_addr_q <= out_ptab + {s3_index_q, 4'd0};
+      s3_ptab_q <= out_ptab;
+      s4_addr_q <= s3_ptab_q + {s3_index_q, 4'd0};
     end
   end
 
