@@ -69,19 +69,23 @@ module cmb_merge_scale
   // SUMS
   logic signed [P_W-1:0] outer_q;
   logic signed [P_W-1:0] inner_q;
-  logic signed [P_W-1:0] round;
+  logic signed [P_W-1:0] round_q;
 
-  assign round = (shift == '0) ? '0 : (P_W'(1) <<< (shift - 1'b1));
+  // The rounding term is decoded from the shift, which holds for the whole merge, and joins the
+  // last sum so that each stage adds three words.
+  always_ff @(posedge clk) begin
+    round_q <= (shift == '0) ? '0 : (P_W'(1) <<< (shift - 1'b1));
+  end
 
   always_ff @(posedge clk) begin
     outer_q <= (P_W'(hh_q) <<< 32) + P_W'(ll_q) + (P_W'(bh_q) <<< 16);
-    inner_q <= ((P_W'(lh_q) + P_W'(hl_q)) <<< 16) + P_W'(bl_q) + round;
+    inner_q <= ((P_W'(lh_q) + P_W'(hl_q)) <<< 16) + P_W'(bl_q);
   end
 
   logic signed [P_W-1:0] total_q;
 
   always_ff @(posedge clk) begin
-    total_q <= outer_q + inner_q;
+    total_q <= outer_q + inner_q + round_q;
   end
 
   // SHIFT AND CLAMP
