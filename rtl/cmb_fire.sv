@@ -316,6 +316,7 @@ module cmb_fire #(
   logic [ACC_LATENCY-1:0]               flight_last_q;
   logic [     QCOUNT_W:0]               in_flight;
   logic [     SLOT_W-1:0]               sum_slot;
+  logic [     SLOT_W-1:0]               sum_slot_next;  // slot of the sums of the next cycle
   logic                                 sum_first;
   logic                                 sum_end;
   logic [            3:0]               sum_count;
@@ -349,6 +350,7 @@ module cmb_fire #(
   end
 
   assign {sum_slot, sum_first, sum_end, sum_count} = flight_tag_q[ACC_LATENCY-1];
+  assign sum_slot_next = flight_tag_q[ACC_LATENCY-2][FLIGHT_W-1-:SLOT_W];
 
   for (genvar p = 0; p < NUM_PE; p++) begin : g_acc_rd
     assign acc_rd.valid[p] = issue;
@@ -462,6 +464,7 @@ module cmb_fire #(
         .prm_rdata    (prm.rdata[p]),
         .sum_valid    (flight_valid_q[ACC_LATENCY-1] && acc_rd.rvalid[p]),
         .sum_slot     (sum_slot),
+        .sum_slot_next(sum_slot_next),
         .sum_first    (sum_first),
         .sum_end      (sum_end),
         .sum_count    (sum_count),

@@ -40,6 +40,7 @@ module cmb_fire_lane #(
     // SUMS
     input  logic                                          sum_valid,
     input  logic [        SLOT_W-1:0]                     sum_slot,
+    input  logic [        SLOT_W-1:0]                     sum_slot_next,
     input  logic                                          sum_first,
     input  logic                                          sum_end,
     input  logic [               3:0]                     sum_count,
@@ -152,17 +153,20 @@ module cmb_fire_lane #(
   logic [LANES*SCALE_W-1:0] scale_rdata;
   logic [       SLOT_W-1:0] head_slot;
 
+  // The bias is read a cycle ahead of its sums, so that the add starts from a register. Its slot
+  // was written before the read was issued, and cannot be loaded again until the step has left the
+  // queue.
   cmb_ram_1r1w #(
       .WIDTH          (LANES * BIAS_W),
       .DEPTH          (MAX_GROUPS),
-      .REGISTERED_READ(1'b0)
+      .REGISTERED_READ(1'b1)
   ) u_bias_ram (
       .clk  (clk),
       .we   (param_write),
       .waddr(write_slot_q),
       .wdata(bias_wdata),
       .re   (1'b1),
-      .raddr(sum_slot),
+      .raddr(sum_slot_next),
       .rdata(bias_rdata)
   );
 
