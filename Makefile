@@ -152,5 +152,11 @@ synth:
 	$(call synth_run,$(RTL_F),$(TOP),$(BUILD)/synth,NUM_PE_P=$(NUM_PE))
 	@cat $(BUILD)/synth/synth_report.txt
 
+# EQUIVALENCE
+# Proves the netlist of the last synthesis run, so give it the same NUM_PE.
+.PHONY: equiv
+equiv:
+	$(call equiv_run,$(RTL_F),$(TOP),$(BUILD),NUM_PE_P=$(NUM_PE))
+
 clean:
 	rm -rf $(BUILD)
