@@ -162,6 +162,7 @@ set cells_slack [dict create]
 foreach name [dict keys $unit_ends] {
   set file $out_dir/cells_only_$name.txt
   report_checks -to [dict get $unit_ends $name] -no_wires -format end > $file
+  report_checks -to [dict get $unit_ends $name] > $out_dir/worst_path_$name.txt
   set fh [open $file]
   set text [read $fh]
   close $fh
@@ -183,13 +184,19 @@ dict set unit_area top_level 0.0
 foreach entry $shares {
   dict set share_area [lindex $entry 0] 0.0
 }
+set places [dict create]
 foreach cell [get_cells -hierarchical *] {
   set area [get_property $cell area]
   if {[get_property $cell is_macro]} {
     set macro_area [expr {$macro_area + $area}]
     continue
   }
-  set path [cell_path [get_full_name $cell]]
+  set name [get_full_name $cell]
+  set path [cell_path $name]
+  set place [instance_of $name]
+  if {![dict exists $places $place]} {
+    dict set places $place 1
+  }
   set logic_area [expr {$logic_area + $area}]
   set unit [owner $path $units]
   if {$unit eq ""} {
@@ -215,6 +222,24 @@ foreach entry $units {
   if {[dict get $unit_slack [lindex $entry 0]] >= 1e29} {
     error "no timed end found under [lindex $entry 1]"
   }
+}
+
+# REPEATED MODULES
+# Cells are listed by their path, so the places of a repeated module are the kept instances whose
+# path matches its pattern.
+set repeated_count [dict create]
+foreach entry $repeated {
+  lassign $entry name pattern module
+  set count 0
+  foreach place [dict keys $places] {
+    if {[string match $pattern $place]} {
+      incr count
+    }
+  }
+  if {$count == 0} {
+    error "no instance of the repeated module $module ($name) matches $pattern"
+  }
+  dict set repeated_count $name [list $module $count]
 }
 
 # ON-CHIP SRAM
@@ -304,6 +329,10 @@ foreach name [dict keys $flop_bits] {
   lappend lines [format "%-27s %s KiB (%d flops)" "SRAM in flops, $name" [kib $bits] $bits]
 }
 lappend lines [format "%-27s %s KiB" "on-chip SRAM total" [kib $sram_bits]]
+lappend lines ""
+dict for {name entry} $repeated_count {
+  lappend lines [format "%-27s %s, built once, %d instances" "repeated, $name" {*}$entry]
+}
 lappend lines ""
 set share_total 0.0
 foreach name [dict keys $share_area] {

@@ -31,3 +31,10 @@ synth_run       = mkdir -p $(3) && \
                   SYNTH_UNITS='$(SYNTH_UNITS)' SYNTH_OUT='$(3)' SYNTH_THREADS='$(SYNTH_THREADS)' \
                   TMPDIR=/tmp $(SYNTH) tools/synth.tcl > $(3)/synth.log 2>&1 \
                   || { tail -30 $(3)/synth.log; echo "FAIL synthesis, log in $(3)/synth.log"; exit 1; }
+
+# $(call equiv_run,FILELIST,TOP,BUILD,PARAMETERS): the netlist of synthesis proved against the
+# RTL, the repeated modules alone and the top with them as boxes
+EQUIV_WALL     ?= 3000
+equiv_run       = EQUIV_LIBS='$(WC_LIB_FILES) $(MACRO_LIBS)' EQUIV_MACROS='$(MACROS)' \
+                  EQUIV_WALL='$(EQUIV_WALL)' TMPDIR=/tmp \
+                  tools/equiv.sh $(3) $(2) '$(4)' $(1) $(SYNTH_UNITS)
