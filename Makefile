@@ -153,9 +153,11 @@ synth:
 	@cat $(BUILD)/synth/synth_report.txt
 
 # EQUIVALENCE
-# Proves the netlist of the last synthesis run, so give it the same NUM_PE.
+# Proves the netlist of the last full-size synthesis run. The units are proved with their default
+# parameters, which are those of 16 PEs.
 .PHONY: equiv
 equiv:
+	@[ "$(NUM_PE)" = 16 ] || { echo "FAIL equivalence: it runs at 16 PEs only"; exit 1; }
 	$(call equiv_run,$(RTL_F),$(TOP),$(BUILD),NUM_PE_P=$(NUM_PE))
 
 clean:
