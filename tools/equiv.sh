@@ -1,6 +1,7 @@
 #!/bin/bash
 # Usage: equiv.sh BUILD_DIR TOP PARAMETERS FILELIST UNITS_FILE
-# Settings from tools.mk: EQUIV_LIBS, EQUIV_MACROS (macro models), EQUIV_WALL (seconds per job)
+# Settings from tools.mk: EQUIV_LIBS, EQUIV_MACROS (macro models), EQUIV_WALL (seconds per job),
+# EQUIV_JOBS (jobs at a time)
 set -u
 
 build=$(readlink -f "$1")
@@ -8,47 +9,57 @@ top=$2
 parameters=$3
 filelist=$4
 units_file=$5
-netlist=synth/$top.v
+netlist=$build/synth/$top.v
 out=equiv
 report=$build/$out/equiv_report.txt
 
-# The checker refuses inputs in its working folder, so it runs in the build folder and reads
-# everything one level below.
-if [ ! -s "$build/$netlist" ]; then
-  echo "FAIL equivalence: no netlist $build/$netlist, run the synthesis first"
+if [ ! -s "$netlist" ]; then
+  echo "FAIL equivalence: no netlist $netlist, run the synthesis first"
   exit 1
 fi
 rm -rf "${build:?}/$out"
 mkdir -p "$build/$out"
 
-# The modules that synthesis builds once are proved alone and stand as boxes in the top.
-repeated=$(awk '$1 == "repeated" {print $4}' "$units_file")
-if [ -z "$repeated" ]; then
-  echo "FAIL equivalence: $units_file names no repeated module"
+# Synthesis keeps these modules with the ports of their text. Each is proved alone, with the
+# others as boxes, and the top last.
+modules=$(awk '$1 ~ /^(unit|share|repeated)$/ {print $4}' "$units_file" | sort -u)
+if [ -z "$modules" ]; then
+  echo "FAIL equivalence: $units_file names no kept module"
   exit 1
 fi
 
-macro_flags=""
 macro_names=none
 for model in $EQUIV_MACROS; do
-  name=$(basename "${model%.*}")
-  macro_flags="$macro_flags --blackbox $name"
-  macro_names="$macro_names|$name"
+  macro_names="$macro_names|$(basename "${model%.*}")"
 done
 libraries=$(printf "'%s', " $EQUIV_LIBS)
 
-# $1 job and module name, $2 netlist, further words for the reference
+# $1 module, further words for the reference
 prove() {
-  local module=$1 candidate=$2
-  shift 2
+  local module=$1
+  shift
   local ref=$out/ref_$module.v
   local boxes=$out/boxes_$module.v
+  local candidate=$out/net_$module.v
   local start=$SECONDS
+  local flags=""
+  for other in $modules ${macro_names//|/ }; do
+    if [ "$other" != "$module" ] && [ "$other" != none ]; then
+      flags="$flags --blackbox $other"
+    fi
+  done
 
-  if ! gatesyn ref --top "$module" --ignore-assertions "$@" $macro_flags -o "$build/$ref" \
+  awk -v name="^module $module\\\\(" '$0 ~ name {keep = 1} keep {print} keep && /^endmodule/ {keep = 0}' \
+    "$netlist" > "$build/$candidate"
+  if [ ! -s "$build/$candidate" ]; then
+    echo "$module ERROR 0 not_in_netlist" >> "$report.tmp"
+    return
+  fi
+
+  if ! gatesyn ref --top "$module" --ignore-assertions "$@" $flags -o "$build/$ref" \
       --findings "$build/$out/findings_$module.txt" $EQUIV_MACROS -f "$filelist" \
       > "$build/$out/ref_$module.log" 2>&1; then
-    echo "$module ERROR 0 reference" >> "$report.tmp"
+    echo "$module ERROR $((SECONDS - start)) reference" >> "$report.tmp"
     return
   fi
 
@@ -81,6 +92,8 @@ log_file: '$out/$module.log'
 budget_wall_s: $EQUIV_WALL
 EOF
 
+  # The checker refuses inputs in its working folder, so it runs in the build folder and reads
+  # everything one level below.
   (cd "$build" && eqcheck --config "$out/$module.yaml" > "$out/$module.out" 2>&1)
   local status=$?
   local verdict
@@ -93,26 +106,26 @@ EOF
   echo "$module $verdict $((SECONDS - start)) golden_x:$golden_x" >> "$report.tmp"
 }
 
+# EQUIV_JOBS modules are proved at a time.
 : > "$report.tmp"
-
-# REPEATED MODULES
-for module in $repeated; do
-  prove "$module" "$netlist"
-done
-
-# TOP
-box_flags=""
-for module in $repeated; do
-  box_flags="$box_flags --blackbox $module"
-done
-pattern=$(echo $repeated | tr ' ' '|')
-awk -v names="^module ($pattern)\\\\(" '$0 ~ names {skip = 1} !skip {print} /^endmodule/ {skip = 0}' \
-  "$build/$netlist" > "$build/$out/net_$top.v"
 parameter_flags=""
 for assignment in $parameters; do
   parameter_flags="$parameter_flags -G $assignment"
 done
-prove "$top" "$out/net_$top.v" $parameter_flags $box_flags
+running=0
+for module in $modules $top; do
+  if [ "$module" = "$top" ]; then
+    prove "$module" $parameter_flags &
+  else
+    prove "$module" &
+  fi
+  running=$((running + 1))
+  if [ "$running" -ge "$EQUIV_JOBS" ]; then
+    wait -n
+    running=$((running - 1))
+  fi
+done
+wait
 
 # REPORT
 {
@@ -124,9 +137,9 @@ prove "$top" "$out/net_$top.v" $parameter_flags $box_flags
 rm -f "$report.tmp"
 cat "$report"
 
-expected=$(($(echo $repeated | wc -w) + 1))
+expected=$(($(echo $modules | wc -w) + 1))
 passed=$(grep -c ' EQUIVALENT ' "$report")
 if [ "$passed" -ne "$expected" ]; then
-  echo "FAIL equivalence: $passed of $expected proved, logs in $build/$out"
+  echo "FAIL equivalence: $passed of $expected modules proved, logs in $build/$out"
   exit 1
 fi

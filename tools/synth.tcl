@@ -65,13 +65,10 @@ close $fh
 if {[llength $units] == 0 || [llength $shares] == 0 || [llength $srams] == 0} {
   error "$units_file: it needs unit, share and sram lines"
 }
-set_keep_hierarchy {*}[lsort -unique $kept]
 
-# Repeated modules are built once and instantiated, with their ports as written, so that the
-# accumulator slices never stand flat in one netlist.
-if {[llength $repeated] > 0} {
-  set_keep_hierarchy -ports {*}[lsort -unique [lmap entry $repeated {lindex $entry 2}]]
-}
+# Every kept module is built apart with the ports of its text, so that each can be proved alone
+# against its RTL, and a repeated one is built once for all its places.
+set_keep_hierarchy -ports {*}[lsort -unique [concat $kept [lmap entry $repeated {lindex $entry 2}]]]
 
 # DESIGN
 set parameters {}

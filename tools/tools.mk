@@ -35,6 +35,7 @@ synth_run       = mkdir -p $(3) && \
 # $(call equiv_run,FILELIST,TOP,BUILD,PARAMETERS): the netlist of synthesis proved against the
 # RTL, the repeated modules alone and the top with them as boxes
 EQUIV_WALL     ?= 3000
+EQUIV_JOBS     ?= 3
 equiv_run       = EQUIV_LIBS='$(WC_LIB_FILES) $(MACRO_LIBS)' EQUIV_MACROS='$(MACROS)' \
-                  EQUIV_WALL='$(EQUIV_WALL)' TMPDIR=/tmp \
+                  EQUIV_WALL='$(EQUIV_WALL)' EQUIV_JOBS='$(EQUIV_JOBS)' TMPDIR=/tmp \
                   tools/equiv.sh $(3) $(2) '$(4)' $(1) $(SYNTH_UNITS)
