@@ -129,7 +129,7 @@ wait
 
 # REPORT
 {
-  printf "%-16s %-12s %9s  %s\n" module verdict "wall (s)" reference
+  printf "%-16s %-12s %9s  %s\n" module verdict "wall (s)" setting
   while read -r name verdict seconds setting; do
     printf "%-16s %-12s %9s  %s\n" "$name" "$verdict" "$seconds" "$setting"
   done < "$report.tmp"
