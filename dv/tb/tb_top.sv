@@ -354,6 +354,40 @@ module tb_top #(
     irq_seen <= irq === 1'b1;
   end
 
+  // DENSE INGEST
+  typedef struct {
+    longint unsigned addr;
+    longint unsigned cycle;
+    bit              taken;
+  } dense_beat_t;
+
+  burst_t      dense_bursts[$];    // dense reads accepted and not yet finished
+  int unsigned dense_beat;
+  dense_beat_t dense_offers[$];    // every cycle a dense beat was offered, taken or held
+  window_t     ingest_windows[$];
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      dense_bursts.delete();
+      dense_offers.delete();
+      dense_beat = 0;
+    end else begin
+      if (m_axi_rvalid && m_axi_rid == 4'd4 && dense_bursts.size() != 0) begin
+        dense_offers.push_back('{dense_bursts[0].addr + 64'(16 * dense_beat), cycle, m_axi_rready});
+        if (m_axi_rready) begin
+          if (dense_beat == dense_bursts[0].len) begin
+            void'(dense_bursts.pop_front());
+            dense_beat = 0;
+          end else begin
+            dense_beat++;
+          end
+        end
+      end
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == 4'd4)
+        dense_bursts.push_back('{64'(m_axi_araddr), int'(m_axi_arlen), 4});
+    end
+  end
+
   // RESET AND APB RULES
   // Every ready and valid output must be low in reset and in the cycle rst_n
   // rises. The first edge of a reset is left out, because a synchronous reset
@@ -629,6 +663,11 @@ module tb_top #(
       $display("COUNTERS %s: CNT_CYCLES within %0d to %0d", label, lower, upper);
   endtask
 
+  function automatic void stall_line(string label, longint unsigned values[9]);
+    $display("UTILIZATION %s stalls of CNT_CYCLES %0d: hazard %0d input %0d output %0d weight %0d", label, values[0],
+             values[4], values[5], values[6], values[7]);
+  endfunction
+
   task automatic utilization(string label, longint unsigned model_macs, int unsigned target);
     longint unsigned values[9];
     longint unsigned busy;
@@ -650,6 +689,7 @@ module tb_top #(
              label, measured, target, values[3] << 32 | values[2], busy);
     $display("UTILIZATION %s from the model's %0d effectual MACs %.1f%%, from CNT_MACS over CNT_CYCLES %.1f%%",
              label, model_macs, modelled, counted);
+    stall_line(label, values);
     if (measured < real'(target))
       $display("UTILIZATION %s misses the %0d%% target", label, target);
   endtask
@@ -666,7 +706,7 @@ module tb_top #(
   // A tile's cycles run from the previous tile's last write response into its
   // storage tiles to its own. The first tile also carries the start-up, so it
   // is reported apart from the worst tile.
-  task automatic cycle_bound(string label, longint unsigned bound, longint unsigned events);
+  task automatic cycle_bound(string label, longint unsigned bound, longint unsigned events, bit judged);
     longint unsigned values[9];
     longint unsigned previous;
     longint unsigned done;
@@ -719,7 +759,8 @@ module tb_top #(
     if (later != 0)
       $display("UTILIZATION %s tiles after the first: %0d cycles each against a bound of %.0f, on average", label,
                later_spent / later, later_allowed / real'(later));
-    if (values[0] > bound) $display("UTILIZATION %s misses the bound", label);
+    if (!judged) $display("UTILIZATION %s timing only, the sum is not a target here", label);
+    else if (values[0] > bound) $display("UTILIZATION %s misses the bound", label);
     tile_spans.delete();
   endtask
 
@@ -849,7 +890,82 @@ module tb_top #(
              macs, values[0]);
     $display("UTILIZATION %s from the model's %0d effectual MACs %.1f%%", label, model_macs,
              100.0 * real'(model_macs) / (real'(MULTIPLIERS) * real'(values[0])));
+    stall_line(label, values);
     if (measured < real'(target)) $display("UTILIZATION %s misses the %0d%% target", label, target);
+  endtask
+
+  // INGEST RATE
+  // A dense tile load spans its first to its last beat taken. Within it the block may hold RREADY low against an
+  // offered dense beat for at most the limit. Cycles held before the first beat are reported apart.
+  task automatic ingest_bound(string label, int unsigned limit);
+    longint unsigned beats;
+    longint unsigned held;
+    longint unsigned early;
+    longint unsigned first;
+    longint unsigned last;
+    longint unsigned worst_held = 0;
+    int              worst_tile = -1;
+
+    if (ingest_windows.size() == 0) fail($sformatf("%s: no dense tile to measure", label));
+    foreach (ingest_windows[t]) begin
+      beats = 0;
+      first = 0;
+      last  = 0;
+      foreach (dense_offers[i]) begin
+        if (dense_offers[i].taken && dense_offers[i].addr >= ingest_windows[t].low
+            && dense_offers[i].addr < ingest_windows[t].high) begin
+          if (beats == 0) first = dense_offers[i].cycle;
+          last = dense_offers[i].cycle;
+          beats++;
+        end
+      end
+      if (beats == 0) begin
+        fail($sformatf("%s: no dense beat taken from %h to %h", label, ingest_windows[t].low,
+                       ingest_windows[t].high));
+        continue;
+      end
+      held  = 0;
+      early = 0;
+      foreach (dense_offers[i]) begin
+        if (!dense_offers[i].taken && dense_offers[i].addr >= ingest_windows[t].low
+            && dense_offers[i].addr < ingest_windows[t].high) begin
+          if (dense_offers[i].cycle < first) early++;
+          else if (dense_offers[i].cycle < last) held++;
+        end
+      end
+      $display("RATE %s tile %0d: %0d beats in %0d cycles, RREADY held low %0d cycles within and %0d before the load",
+               label, t, beats, last - first + 1, held, early);
+      if (worst_tile < 0 || held > worst_held) begin
+        worst_held = held;
+        worst_tile = t;
+      end
+    end
+    if (worst_tile >= 0) begin
+      $display("RATE %s worst tile %0d: RREADY held low %0d cycles within its load, limit %0d", label, worst_tile,
+               worst_held, limit);
+      if (worst_held > limit) $display("RATE %s misses the limit", label);
+    end
+    ingest_windows.delete();
+  endtask
+
+  // MERGE RATE
+  // Each stream's input events over the merge command's CNT_CYCLES.
+  task automatic merge_rate(string label, longint unsigned events_a, longint unsigned events_b, real target);
+    longint unsigned values[9];
+    real             rate_a;
+    real             rate_b;
+
+    read_counters(values);
+    if (values[0] == 0) begin
+      fail($sformatf("%s: CNT_CYCLES is zero", label));
+      return;
+    end
+    rate_a = real'(events_a) / real'(values[0]);
+    rate_b = real'(events_b) / real'(values[0]);
+    $display("RATE %s A %.3f B %.3f input events per cycle per stream, target %.1f (%0d and %0d events over CNT_CYCLES %0d)",
+             label, rate_a, rate_b, target, events_a, events_b, values[0]);
+    $display("RATE %s stalls of CNT_CYCLES %0d: input %0d output %0d", label, values[0], values[5], values[6]);
+    if (rate_a < target || rate_b < target) $display("RATE %s misses the %.1f target", label, target);
   endtask
 
   // SCRIPT
@@ -1058,7 +1174,12 @@ module tb_top #(
 
         "dw_bound": begin
           if ($sscanf(text, "%s %s %d %d", word, label, a, b) != 4) fail($sformatf("line %0d: %s", number, text));
-          cycle_bound(label, a, b);
+          cycle_bound(label, a, b, 1'b1);
+        end
+
+        "dw_timing": begin
+          if ($sscanf(text, "%s %s %d %d", word, label, a, b) != 4) fail($sformatf("line %0d: %s", number, text));
+          cycle_bound(label, a, b, 1'b0);
         end
 
         "read_order": begin
@@ -1089,6 +1210,22 @@ module tb_top #(
         "counted_utilization": begin
           if ($sscanf(text, "%s %s %d %d", word, label, a, b) != 4) fail($sformatf("line %0d: %s", number, text));
           counted_utilization(label, a, 32'(b));
+        end
+
+        "ingest_tile": begin
+          if ($sscanf(text, "%s %h %h", word, a, b) != 3) fail($sformatf("line %0d: %s", number, text));
+          ingest_windows.push_back('{a, b});
+        end
+
+        "ingest_bound": begin
+          if ($sscanf(text, "%s %s %d", word, label, a) != 3) fail($sformatf("line %0d: %s", number, text));
+          ingest_bound(label, 32'(a));
+        end
+
+        "merge_rate": begin
+          if ($sscanf(text, "%s %s %d %d %f", word, label, a, b, ratio) != 5)
+            fail($sformatf("line %0d: %s", number, text));
+          merge_rate(label, a, b, ratio);
         end
 
         "end": begin
