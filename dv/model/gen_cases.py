@@ -1354,9 +1354,15 @@ def case_desc_error_fc_pointers(case):
     descriptor_error_case(case, layer)
 
 
+def target_pw_layer(case, **overrides):
+    # Strips of 14 columns and tiles of 6 rows fill the accumulator with 84 positions, and the last tile of each
+    # strip has 2 rows. The layer then ends on a third of a work unit, which keeps its last fire and store short.
+    return case.pw(in_w=56, in_h=56, in_c=64, out_c=160, tile_w=14, tile_h=6, groups_e=3, groups_g=5,
+                   pe_filters=32, act=ACT_RELU, density=0.5, ibuf_banks_log2=2, **overrides)
+
+
 def case_target_pw_64x160(case):
-    layer = case.pw(in_w=56, in_h=56, in_c=64, out_c=160, tile_w=28, tile_h=3, groups_e=3, groups_g=5,
-                    pe_filters=32, act=ACT_RELU, density=0.5, ibuf_banks_log2=2)
+    layer = target_pw_layer(case)
     case.axi = (150, 250, 50, 100, 5, 5, 5, 5, 5)
     case.program()
     case.push(OP_LAYER, layer)

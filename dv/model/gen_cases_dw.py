@@ -3,9 +3,11 @@ import numpy as np
 import gen_cases_more as more
 from cmb_model import (
     ACT_NONE, ACT_RELU, ACT_RELU6, ERR_NONE, ID_VALUE, IRQ_CMD,
-    MODE_CONV, MODE_DW, MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_3X3, POOL_NONE,
-    REG_CNT_LAYERS, REG_ID, REG_RING_TAIL, REG_STATUS, ceil_div, depthwise_sums,
+    MAX_TILE_COLS, MAX_TILE_ROWS, MODE_CONV, MODE_DW, MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_3X3,
+    POOL_NONE, REG_CNT_LAYERS, REG_ID, REG_RING_TAIL, REG_STATUS, SLICE_CH, ceil_div, depthwise_sums,
 )
+
+DW_BANK_EVENTS = 1024
 
 # Filled in by cases() with the module that defines Case and the shared helpers.
 base = None
@@ -35,6 +37,53 @@ def dw_single(case, density=0.4, inputs=None, **settings):
     layer = dw_layer(case, dw_desc(**settings), inputs=inputs, density=density)
     more.single(case, layer)
     return layer
+
+
+# TILING RULE
+def dense_positions(desc):
+    """Input positions inside the layer of the largest input tile."""
+    largest = 0
+    for strip in range(desc.strips):
+        left, right = desc.input_cols(strip)
+        columns = min(right, desc.in_w - 1) - max(left, 0) + 1
+        for tile in range(desc.tiles):
+            top, bottom = desc.owned_rows(tile)
+            largest = max(largest, (bottom - top) * columns)
+    return largest
+
+
+def dw_tiling(*, in_w, in_h, channels, stride=1, pad=1, pool=POOL_NONE, **settings):
+    """The tiling a driver picks for a depthwise layer: carry tiling when the layer allows it, then the fewest
+    strips and of those the fewest tiles whose accumulator words fit and whose largest input tile stays within
+    the bank limit even when every input position holds an event in every channel. Strips and tiles are then
+    evened out over the layer."""
+    bank_channels = ceil_div(channels, NUM_PE)
+    positions = DW_BANK_EVENTS // bank_channels
+    carry = ceil_div(channels, SLICE_CH) == 1 and pool != POOL_3X3
+    step = 2 if pool != POOL_NONE else 1
+    probe = dw_desc(in_w=in_w, in_h=in_h, channels=channels, tile_w=1, tile_h=1, stride=stride, pad=pad,
+                    pool=pool)
+    out_w, out_h = probe.out_w, probe.out_h
+    unit = (6 if pool != POOL_NONE else 3) if carry else step
+    best = None
+    for tile_h in range(unit, MAX_TILE_ROWS + 1, unit):
+        for tile_w in range(step, min(out_w, MAX_TILE_COLS) + 1, step):
+            desc = dw_desc(in_w=in_w, in_h=in_h, channels=channels, tile_w=tile_w, tile_h=tile_h, stride=stride,
+                           pad=pad, pool=pool, carry=carry)
+            if not (desc.check_acc() and desc.check_tile() and desc.check_carry()):
+                break
+            if dense_positions(desc) > positions:
+                break
+            units = (desc.strips, desc.tiles)
+            if best is None or units < best[0]:
+                best = (units, tile_w, tile_h)
+    if best is None:
+        raise ValueError(f"no depthwise tiling for {channels} channels at stride {stride}")
+    (strips, tiles), tile_w, tile_h = best
+    tile_w = ceil_div(ceil_div(out_w, strips), step) * step
+    tile_h = min(tile_h, ceil_div(ceil_div(out_h, tiles), unit) * unit)
+    return dict(in_w=in_w, in_h=in_h, channels=channels, stride=stride, pad=pad, pool=pool, carry=carry,
+                tile_w=tile_w, tile_h=tile_h, **settings)
 
 
 def pe_channels(channels, pe):
@@ -470,10 +519,10 @@ def case_dw_random(case):
 
 
 # DEPTHWISE TARGET
-def target_case(case, label, density=0.5, **settings):
+def target_case(case, label, density=0.5, judged=True, **layer_shape):
     """Whole-layer cycles against the sum over tiles of 1.2 x events / 16 + 300, where a tile's events are those
-    loaded into its per-PE banks (halo included)."""
-    layer = dw_layer(case, dw_desc(**settings), density=density)
+    loaded into its per-PE banks (halo included). The tiles follow the depthwise tiling rule."""
+    layer = dw_layer(case, dw_desc(**dw_tiling(**layer_shape)), density=density)
     desc = layer.desc
     case.axi = (150, 250, 50, 100, 5, 5, 5, 5, 5)
     case.program()
@@ -497,7 +546,7 @@ def target_case(case, label, density=0.5, **settings):
     for index, (strip, tile, events) in enumerate(counts):
         low, high = spans.get((strip, tile), (0, 0))
         case.script.append(f"dw_tile {index} {low:x} {high:x} {events}")
-    case.script.append(f"dw_bound {label} {bound} {total}")
+    case.script.append(f"{'dw_bound' if judged else 'dw_timing'} {label} {bound} {total}")
 
     case.acknowledge(IRQ_CMD)
     case.wait_idle("idle")
@@ -506,15 +555,25 @@ def target_case(case, label, density=0.5, **settings):
 
 
 def case_target_dw(case):
-    target_case(case, "target_dw", in_w=56, in_h=56, channels=64, tile_w=56, tile_h=3, carry=True)
+    target_case(case, "target_dw", in_w=56, in_h=56, channels=64)
 
 
 def case_target_dw_s2(case):
-    target_case(case, "target_dw_s2", in_w=56, in_h=56, channels=64, tile_w=28, tile_h=3, stride=2, carry=True)
+    target_case(case, "target_dw_s2", in_w=56, in_h=56, channels=64, stride=2)
 
 
 def case_target_dw_c16(case):
-    target_case(case, "target_dw_c16", in_w=56, in_h=56, channels=16, tile_w=56, tile_h=3, carry=True)
+    target_case(case, "target_dw_c16", in_w=56, in_h=56, channels=16)
+
+
+def case_target_dw_c256(case):
+    target_case(case, "target_dw_c256", in_w=28, in_h=28, channels=256)
+
+
+def case_time_dw_c960(case):
+    # Two output-channel slices read from a list of two slices. The cycles are reported against the same sum,
+    # which is not a target for this layer.
+    target_case(case, "time_dw_c960", judged=False, in_w=7, in_h=7, channels=960, in_slices=2)
 
 
 CASES = {
@@ -558,6 +617,8 @@ CASES = {
     "target_dw": (650, case_target_dw),
     "target_dw_s2": (651, case_target_dw_s2),
     "target_dw_c16": (652, case_target_dw_c16),
+    "target_dw_c256": (653, case_target_dw_c256),
+    "time_dw_c960": (654, case_time_dw_c960),
 }
 CASES.update({f"dw_random_{index}": (660 + index, case_dw_random) for index in range(1, 9)})
 

@@ -14,6 +14,9 @@ from cmb_model import (
 # Filled in by cases() with the module that defines Case and the shared helpers.
 base = None
 
+INGEST_SLACK = 16    # cycles with a dense beat held, within one tile load
+MERGE_RATE = 1.0     # input events per cycle and stream
+
 
 @dataclass
 class Stream:
@@ -596,6 +599,34 @@ def case_dense_ibuf_overflow(case):
     compare_all(case, [("clean", clean)])
 
 
+def case_target_ingest(case):
+    """A 120-column frame of 8 channels in 8-byte pixels, so a beat carries 16 events when no byte is zero. Even
+    carry tiles have no zero byte and odd ones have random zeros. The memory offers read beats back to back."""
+    in_w, in_h, channels = 120, 48, 8
+    desc = dense_desc(in_w=in_w, in_h=in_h, in_c=channels, out_c=16, tile_w=60, tile_h=3, pixel_bytes=channels,
+                      row_stride=channels * in_w, stride=2, carry=True)
+    inputs = base.random_codes(case.rng, (in_h, in_w, channels), 1.0)
+    for tile in range(1, desc.tiles, 2):
+        top, bottom = desc.owned_rows(tile)
+        inputs[top:bottom] = base.random_codes(case.rng, (bottom - top, in_w, channels), 0.5)
+    layer = place_layer(case, desc, inputs=inputs)
+    case.axi = (20, 40, 10, 30, 0, 0, 0, 0, 0)
+    case.program()
+    case.push(OP_LAYER, layer)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("irq")
+    for tile in range(desc.tiles):
+        top, bottom = desc.owned_rows(tile)
+        low, high = (desc.dense_addr + row * desc.dense_row_stride for row in (top, bottom))
+        case.script.append(f"ingest_tile {low:x} {high:x}")
+    case.script.append(f"ingest_bound target_ingest {INGEST_SLACK}")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(layer, "target")
+    case.counters("target", base.outcome_of(case, layer))
+
+
 # MERGE CASES
 def two_lists(case, shape, strip_w, band, bounds, order="row", density=0.3):
     """Two lists with overlapping coordinates, a block only A holds and a block only B holds."""
@@ -729,6 +760,26 @@ def case_merge_random(case):
     run_commands(case, [merge])
     compare_all(case, [("merge", merge)])
     case.counters("merge", base.outcome_of(case, merge))
+
+
+def case_target_merge(case):
+    """A residual add of two 56x56x64 lists at 50 % density, stored as a 3x3 layer would write them."""
+    shape = (56, 56, 64)
+    a, b = (place_list(case, base.random_codes(case.rng, shape, 0.5), 56, 1, slice_bounds(64, 64))
+            for _ in range(2))
+    merge = place_merge(case, MERGE_ADD, a, b, act=ACT_RELU, mult_a=3 << 13, mult_b=5 << 12, shift=15)
+    case.axi = (150, 250, 50, 100, 5, 5, 5, 5, 5)
+    case.program()
+    case.push(OP_MERGE, merge)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("irq")
+    events = [int(np.count_nonzero(stream.codes)) for stream in (a, b)]
+    case.script.append(f"merge_rate target_merge {events[0]} {events[1]} {MERGE_RATE}")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    compare_all(case, [("add", merge)])
+    case.counters("add", base.outcome_of(case, merge))
 
 
 def case_desc_error_merge(case):
@@ -912,6 +963,8 @@ CASES = {
     "dma_error_merge": (353, case_dma_error_merge),
     "dma_error_merge_write": (354, case_dma_error_merge_write),
     "reset_merge_traffic": (355, case_reset_merge_traffic),
+    "target_ingest": (356, case_target_ingest),
+    "target_merge": (357, case_target_merge),
 }
 CASES.update({f"pool_random_{index}": (360 + index, case_pool_random) for index in range(1, 9)})
 CASES.update({f"merge_random_{index}": (380 + index, case_merge_random) for index in range(1, 7)})

@@ -303,6 +303,28 @@ def case_pf_target_56x56_chain(case):
     case.counters("target", outcome)
 
 
+def case_pf_target_pw_64x160_chain(case):
+    """The layer of target_pw_64x160 after a small one, each in its own sub-bank, with the seed of
+    target_pw_64x160 so that the layer is the same."""
+    target = base.target_pw_layer(case, weight_sub=1)
+    first = small_conv(case, 0)
+    case.axi = MEASURED_AXI
+    case.program()
+    case.push(OP_LAYER, first)
+    case.push(OP_LAYER, target)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("irq")
+    case.script.append("irq_writes_idle")
+    outcome = base.outcome_of(case, target)
+    case.script.append(f"counted_utilization pf_target_pw_64x160_chain {outcome.macs} 75")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(first, "first")
+    case.compare_layer(target, "target")
+    case.counters("target", outcome)
+
+
 def case_target_reads_strips(case):
     """Three strips of 16 columns with bands of one column and halo tiles of 6 rows, so every tile loads its
     halo rows again and a band of each neighbour strip."""
@@ -358,6 +380,8 @@ def cases(module):
     registered = dict(CASES)
     seed, _ = module.CASES["target_56x56"]
     registered["pf_target_56x56_chain"] = (seed, case_pf_target_56x56_chain)
+    seed, _ = module.CASES["target_pw_64x160"]
+    registered["pf_target_pw_64x160_chain"] = (seed, case_pf_target_pw_64x160_chain)
     for name in ("target_56x56", "target_pw_64x160"):
         seed, build = module.CASES[name]
         registered[name] = (seed, measure_reads(name, build))

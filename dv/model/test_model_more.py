@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import cmb_model as m  # noqa: E402
 import gen_cases  # noqa: E402
 import gen_cases_more  # noqa: E402
+import gen_cases_dw  # noqa: E402
 
 
 def random_int8(rng, shape, density=1.0):
@@ -304,6 +305,62 @@ class MergeDescriptorTest(unittest.TestCase):
         codes = m.read_list(events.memory, merge.layout, merge.desc.out_ptab)
         self.assertEqual(codes.shape, (1, 1, 1280))
         self.assertTrue(codes.any())
+
+
+class DepthwiseTilingTest(unittest.TestCase):
+    LAYERS = [dict(in_w=size, in_h=size, channels=channels, stride=stride)
+              for size, channels in ((56, 16), (56, 64), (28, 256), (14, 576), (7, 960), (7, 1280), (112, 32),
+                                     (20, 100))
+              for stride in (1, 2)]
+    LAYERS += [dict(in_w=28, in_h=20, channels=64, pool=m.POOL_2X2), dict(in_w=28, in_h=20, channels=48,
+                                                                         pool=m.POOL_3X3)]
+
+    @staticmethod
+    def described(tiling):
+        desc = gen_cases_dw.dw_desc(**tiling)
+        desc.weight_words = 9 * desc.slices
+        desc.param_words = desc.slices * desc.full_groups
+        desc.param_base = desc.weight_words
+        return desc
+
+    @staticmethod
+    def fullest_bank(desc):
+        channels = desc.out_c
+        layer = m.Layer(desc, np.zeros((channels, 3, 3), dtype=np.int64), np.zeros(channels, dtype=np.int64),
+                        np.ones(channels, dtype=np.int64), np.zeros(channels, dtype=np.int64))
+        return layer.max_tile_events(np.ones((desc.in_h, desc.in_w, channels), dtype=np.int64))
+
+    def test_dense_input_fits(self):
+        for shape in self.LAYERS:
+            with self.subTest(**shape):
+                desc = self.described(gen_cases_dw.dw_tiling(**shape))
+                self.assertEqual(desc.check(), m.ERR_NONE)
+                self.assertEqual(bool(desc.carry), desc.slices == 1 and desc.pool != m.POOL_3X3)
+                self.assertLessEqual(self.fullest_bank(desc), 1024)
+
+    def test_one_strip_fewer_does_not_fit(self):
+        # Even the lowest legal tile is refused or overflows a bank with one strip fewer.
+        for shape in self.LAYERS:
+            tiling = gen_cases_dw.dw_tiling(**shape)
+            desc = self.described(tiling)
+            if desc.strips == 1:
+                continue
+            with self.subTest(**shape):
+                fewer = dict(tiling, tile_w=m.ceil_div(desc.out_w, desc.strips - 1))
+                fewer["tile_w"] += fewer["tile_w"] % 2 if desc.pool != m.POOL_NONE else 0
+                fewer["tile_h"] = (6 if desc.pool != m.POOL_NONE else 3) if desc.carry else \
+                    (2 if desc.pool != m.POOL_NONE else 1)
+                wider = self.described(fewer)
+                self.assertTrue(wider.check() != m.ERR_NONE or self.fullest_bank(wider) > 1024)
+
+    def test_specification_examples(self):
+        examples = {(56, 64, 1): (56, 3, 1, 19), (56, 64, 2): (14, 3, 2, 10), (56, 16, 1): (56, 3, 1, 19),
+                    (28, 256, 1): (14, 3, 2, 10), (7, 960, 1): (4, 1, 2, 7)}
+        for (size, channels, stride), expected in examples.items():
+            with self.subTest(size=size, channels=channels, stride=stride):
+                tiling = gen_cases_dw.dw_tiling(in_w=size, in_h=size, channels=channels, stride=stride)
+                desc = self.described(tiling)
+                self.assertEqual((desc.tile_w, desc.tile_h, desc.strips, desc.tiles), expected)
 
 
 class CaseTest(unittest.TestCase):

@@ -6,12 +6,13 @@ TOP_TB_F     := dv/tb/top_tb.f
 TOP_MODEL    := dv/model/cmb_model.py dv/model/gen_cases.py dv/model/gen_cases_more.py dv/model/gen_cases_dw.py \
 		dv/model/gen_cases_st.py dv/model/gen_cases_pf.py dv/model/cmb_reads.py
 TOP_MEASURED := target_56x56 target_pw_64x160 target_dw target_dw_s2 target_dw_c16 target_reads_strips \
-		pf_target_56x56_chain
+		pf_target_56x56_chain pf_target_pw_64x160_chain target_dw_c256 time_dw_c960 target_ingest target_merge
 TOP_JOBS     ?= $(shell nproc)
 
 # Cases that fail against the model or miss their target, each listed in the README under Known
 # issues.
-TOP_KNOWN    := target_pw_64x160 target_dw target_dw_s2
+TOP_KNOWN    := target_pw_64x160 target_dw target_dw_s2 target_dw_c256 target_ingest target_merge \
+		pf_target_pw_64x160_chain
 
 TOP_CASES := \
 	conv3x3_s1_p1_relu \
@@ -118,6 +119,8 @@ TOP_CASES := \
 	dma_error_merge \
 	dma_error_merge_write \
 	reset_merge_traffic \
+	target_ingest \
+	target_merge \
 	$(addprefix merge_random_,1 2 3 4 5 6) \
 	dw_c16_s1 \
 	dw_c32_s1_carry \
@@ -160,6 +163,8 @@ TOP_CASES := \
 	target_dw \
 	target_dw_s2 \
 	target_dw_c16 \
+	target_dw_c256 \
+	time_dw_c960 \
 	st_conv_256 \
 	st_pw_320_1280 \
 	$(addprefix st_random_,1 2 3) \
@@ -189,7 +194,8 @@ TOP_CASES := \
 	pf_barrier \
 	pf_interrupt \
 	target_reads_strips \
-	pf_target_56x56_chain
+	pf_target_56x56_chain \
+	pf_target_pw_64x160_chain
 
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
@@ -214,10 +220,10 @@ top-$(1): $(TOP_DIR)/cases/$(1)/case.txt
 	@$(call sim_run,$(TOP_TB_F),tb_top,$(SEED),+CASE=$(TOP_DIR)/cases/$(1) $(call sim_random_state,$(SEED),cmb_top)) \
 		> $(TOP_DIR)/$(1).log 2>&1 || { tail -40 $(TOP_DIR)/$(1).log; echo "FAIL top-$(1)"; exit 1; }
 	@grep -q "^PASS $(1)$$$$" $(TOP_DIR)/$(1).log || { tail -40 $(TOP_DIR)/$(1).log; echo "FAIL top-$(1): no PASS line"; exit 1; }
-	@grep "^UTILIZATION\|^ACT_READS\|^PREFETCH\|^COUNTERS" $(TOP_DIR)/$(1).log || true
-	$(if $(filter $(1),$(TOP_MEASURED)),@grep "^UTILIZATION\|^ACT_READS" $(TOP_DIR)/$(1).log > $(TOP_DIR)/$(1).utilization \
+	@grep "^UTILIZATION\|^ACT_READS\|^RATE\|^PREFETCH\|^COUNTERS" $(TOP_DIR)/$(1).log || true
+	$(if $(filter $(1),$(TOP_MEASURED)),@grep "^UTILIZATION\|^ACT_READS\|^RATE" $(TOP_DIR)/$(1).log > $(TOP_DIR)/$(1).utilization \
 		|| { echo "FAIL top-$(1): no measured figure"; exit 1; })
-	$(if $(filter $(1),$(TOP_MEASURED)),@! grep -q "^UTILIZATION .* misses \|^ACT_READS .* misses " $(TOP_DIR)/$(1).log \
+	$(if $(filter $(1),$(TOP_MEASURED)),@! grep -q "^UTILIZATION .* misses \|^ACT_READS .* misses \|^RATE .* misses " $(TOP_DIR)/$(1).log \
 		|| { echo "FAIL top-$(1): target missed"; exit 1; })
 	@touch $(TOP_DIR)/$(1).pass
 endef
