@@ -582,6 +582,45 @@ Pooling
 
 With pooling, ``tile_h`` and ``tile_w`` must be even. 2x2 pooling gives ``floor(out_h / 2)`` by ``floor(out_w / 2)`` outputs from whole windows. 3x3 pooling with padding 1 gives ``ceil(out_h / 2)`` by ``ceil(out_w / 2)`` outputs, windows at the edges holding fewer conv outputs. It needs halo tiling, and each tile's conv region is extended by one row above and one column left (except at the layer's top and left edge), so that every window lies in one tile. The input tile of a strip after the first then starts S columns further left, so its left halo is ``pad + S``: the right band of the strip to the left is loaded even with ``pad`` of zero, and a layer of more than one strip needs ``in_band`` of at least ``pad + S``. The output storage strip is the conv strip divided by the pooling stride.
 
+Depthwise tiling
+~~~~~~~~~~~~~~~~
+
+A driver chooses the tiles of a DW layer so that no input tile can overflow an event bank, whatever the density of its input. The fullest bank takes ``ceil(out_c / 16)`` channels, so an input tile may cover at most ``floor(1024 / ceil(out_c / 16))`` input positions. The positions of an input tile are its rows and columns (section Input tile) that lie inside the layer. The driver follows these steps for every DW layer:
+
+#. It uses carry tiling when the layer has one output-channel slice and no 3x3 pooling, and halo tiling otherwise. Under carry tiling ``tile_h`` is a multiple of 3, or of 6 with 2x2 pooling.
+#. Of the tile sizes whose sums fit the accumulator (section Accumulator capacity), whose input tiles have at most 32 rows and 128 columns and whose largest input tile stays within the position limit, it takes the one with the fewest strips, and of those the one with the fewest tiles.
+#. It evens out the strips and tiles. ``tile_w`` becomes ``ceil(out_w / strips)``, and ``tile_h`` the smallest legal height of at least ``ceil(out_h / tiles)``, both rounded up to an even number under pooling.
+
+Strips come first because every strip boundary loads band columns and pointer entries again. A tile chosen this way holds at most 16,384 events.
+
+.. list-table:: Examples
+   :header-rows: 1
+
+   * - layer
+     - tiling
+     - ``tile_w`` x ``tile_h``
+     - strips x tiles
+   * - 56x56, 64 channels, stride 1
+     - carry
+     - 56 x 3
+     - 1 x 19
+   * - 56x56, 64 channels, stride 2
+     - carry
+     - 14 x 3
+     - 2 x 10
+   * - 56x56, 16 channels, stride 1
+     - carry
+     - 56 x 3
+     - 1 x 19
+   * - 28x28, 256 channels, stride 1
+     - carry
+     - 14 x 3
+     - 2 x 10
+   * - 7x7, 960 channels, stride 1
+     - halo
+     - 4 x 1
+     - 2 x 7
+
 Events
 ------
 
@@ -684,6 +723,8 @@ Dense input
 ~~~~~~~~~~~
 
 With ``in_dense`` set, the input is an HWC INT8 tensor: channel c of pixel (y, x) is the byte at ``dense_addr + y * dense_row_stride + x * dense_pixel_bytes + c``. The block reads the tile's rows and turns every nonzero byte with ``c < in_c`` into an event. Bytes of channels at or above ``in_c`` are ignored.
+
+The block takes the R beats of a dense tile load at one beat per cycle, whatever their zero bytes. When the memory offers the beats of one tile load back to back, at most the number of beats plus 16 cycles pass from its first to its last R beat, so the block holds ``m_axi_rready`` low for at most 16 cycles in that window.
 
 Weights and parameters
 ----------------------
