@@ -724,8 +724,6 @@ Dense input
 
 With ``in_dense`` set, the input is an HWC INT8 tensor: channel c of pixel (y, x) is the byte at ``dense_addr + y * dense_row_stride + x * dense_pixel_bytes + c``. The block reads the tile's rows and turns every nonzero byte with ``c < in_c`` into an event. Bytes of channels at or above ``in_c`` are ignored.
 
-The block takes the R beats of a dense tile load at one beat per cycle, whatever their zero bytes. When the memory offers the beats of one tile load back to back, at most the number of beats plus 16 cycles pass from its first to its last R beat, so the block holds ``m_axi_rready`` low for at most 16 cycles in that window.
-
 Weights and parameters
 ----------------------
 
