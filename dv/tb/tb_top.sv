@@ -897,7 +897,7 @@ module tb_top #(
   // INGEST RATE
   // A dense tile load spans its first to its last beat taken. Within it the block may hold RREADY low against an
   // offered dense beat for at most the limit. Cycles held before the first beat are reported apart.
-  task automatic ingest_bound(string label, int unsigned limit);
+  task automatic ingest_bound(string label, longint unsigned limit);
     longint unsigned beats;
     longint unsigned held;
     longint unsigned early;
@@ -1219,7 +1219,7 @@ module tb_top #(
 
         "ingest_bound": begin
           if ($sscanf(text, "%s %s %d", word, label, a) != 3) fail($sformatf("line %0d: %s", number, text));
-          ingest_bound(label, 32'(a));
+          ingest_bound(label, a);
         end
 
         "merge_rate": begin
