@@ -1355,10 +1355,18 @@ def case_desc_error_fc_pointers(case):
 
 
 def target_pw_layer(case, **overrides):
-    # Strips of 14 columns and tiles of 6 rows fill the accumulator with 84 positions, and the last tile of each
-    # strip has 2 rows. The layer then ends on a third of a work unit, which keeps its last fire and store short.
-    return case.pw(in_w=56, in_h=56, in_c=64, out_c=160, tile_w=14, tile_h=6, groups_e=3, groups_g=5,
-                   pe_filters=32, act=ACT_RELU, density=0.5, ibuf_banks_log2=2, **overrides)
+    # Two strips of 28 columns and tiles of 3 rows fill the accumulator with 84 positions in 38 work units, and
+    # the last tile of each strip has 2 rows, so the layer ends on a short work unit. Strips of 14 columns and
+    # tiles of 6 rows would end on a third of a unit but take 40 units and twice the storage tiles, which cost
+    # more than the shorter last fire saves.
+    layer = case.pw(in_w=56, in_h=56, in_c=64, out_c=160, tile_w=28, tile_h=3, groups_e=3, groups_g=5,
+                    pe_filters=32, act=ACT_RELU, density=0.5, ibuf_banks_log2=2, **overrides)
+    desc = layer.desc
+    last_rows = desc.out_h - (desc.tiles - 1) * desc.tile_h
+    last_cols = desc.out_w - (desc.strips - 1) * desc.tile_w
+    if last_rows * last_cols >= desc.tile_h * desc.tile_w:
+        raise ValueError(f"{case.name}: the last work unit is a full one")
+    return layer
 
 
 def case_target_pw_64x160(case):
