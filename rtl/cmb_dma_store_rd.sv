@@ -43,7 +43,9 @@ module cmb_dma_store_rd
     output logic quiet  // no ring read pending or in flight
 );
 
-  localparam int RET_DEPTH = 8;
+  // Seven words of two ring words each keep the return queue under the 4,096-bit limit of a
+  // flop array, and still cover the three cycles from request to return.
+  localparam int RET_DEPTH = 7;
   localparam int REC_DEPTH = 8;
   localparam int RET_COUNT_W = $clog2(RET_DEPTH + 1);
   localparam int REC_COUNT_W = $clog2(REC_DEPTH + 1);
