@@ -856,11 +856,14 @@ module tb_top #(
   task automatic finish_case();
     if (u_mem.u_check.violations != 0) fail($sformatf("%0d AXI protocol violations", u_mem.u_check.violations));
     if (u_apb.violations != 0) fail($sformatf("%0d APB protocol violations", u_apb.violations));
+    // Under Verilator the code after $finish still runs to the end of the time step, so the failure takes the
+    // else branch.
     if (errors == 0) begin
       $display("PASS %s", case_name);
       $finish;
+    end else begin
+      $fatal(1, "FAIL %s: %0d errors", case_name, errors);
     end
-    $fatal(1, "FAIL %s: %0d errors", case_name, errors);
   endtask
 
   task automatic run_script(string path);
