@@ -172,6 +172,10 @@ module tb_top #(
     .pslverr (pslverr)
   );
 
+`ifdef CMB_COVERAGE
+  cmb_cov u_cov (.*);
+`endif
+
   // RESULTS
   string       case_name;
   string       case_dir;

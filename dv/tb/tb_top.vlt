@@ -7,3 +7,5 @@ lint_off -file "*dv/tb/cmb_axi_checker.sv"
 lint_off -file "*dv/tb/cmb_apb_bfm.sv"
 // The bus monitor updates its scoreboard in place on the clock.
 lint_off -rule BLKSEQ -file "*dv/tb/tb_top.sv"
+// The coverage monitor keeps its bookkeeping the same way.
+lint_off -rule BLKSEQ -file "*dv/tb/cmb_cov.sv"
