@@ -14,6 +14,7 @@ TOP     := cmb_top
 include dv/unit/dma/dma.mk
 include dv/unit/merge/merge.mk
 include dv/tests/top.mk
+include dv/coverage/coverage.mk
 include dv/mutants/mutants.mk
 
 .PHONY: all lint lint-verilator lint-slang elab test unit model top clean
@@ -52,7 +53,7 @@ UNIT_TESTS := unit-bfm unit-spad unit-spad-pe2 unit-spad-random unit-store \
               unit-dispatch unit-dispatch-pe2 unit-dispatch-random unit-dispatch-dw unit-dispatch-dw-random \
               unit-merge unit-merge-random unit-ingest unit-ingest-random
 
-test: unit model top
+test: unit model top coverage
 
 unit: $(UNIT_TESTS)
 

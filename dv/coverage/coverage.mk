@@ -1,0 +1,142 @@
+# Line, branch and functional coverage from Verilator. Included by the Makefile after
+# dv/tests/top.mk, which defines TOP_CASES, TOP_DIR and TOP_TB_F.
+
+COV_DIR         = $(BUILD)/coverage
+COV_BIN         = $(COV_DIR)/bin
+COV_RUNS        = $(COV_DIR)/runs
+COV_SCRIPT      := dv/coverage/report.py
+COV_EXCLUDE     := dv/coverage/exclusions.txt
+COV_BUILD_JOBS  ?= 2
+COV_SEEDS       := 1 2
+
+# The runs are capped at 4 in parallel, because synthesis shares the build machine.
+COV_JOBS        ?= 4
+COV_JOBS_CAPPED = $(shell [ $(COV_JOBS) -gt 4 ] && echo 4 || echo $(COV_JOBS))
+
+# Lint is the job of make lint, so warnings do not stop a coverage build.
+COV_VERILATOR   := verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
+                   --x-initial unique --x-assign unique --coverage-line --coverage-user
+
+.PHONY: coverage coverage-build coverage-runs coverage-report
+
+# BUILDS
+# $(call cov_sources,FILELIST): the sources of a file list and of the lists it names
+cov_sources = $(foreach word,$(shell cat $(1)),$(if $(filter %.f,$(word)),$(word) $(call cov_sources,$(word)),\
+              $(filter %.sv %.v %.vlt,$(word))))
+
+# $(call cov_build,NAME,FILELIST,TOP,OPTIONS)
+define cov_build
+$(COV_BIN)/$(1): $(2) $$(call cov_sources,$(2))
+	@mkdir -p $(COV_DIR)/obj $(COV_BIN)
+	@echo "coverage build $(1)"
+	@$(COV_VERILATOR) -j $(COV_BUILD_JOBS) --top-module $(3) $(4) -Mdir $(COV_DIR)/obj/$(1) -o ../../bin/$(1) \
+		-f $(2) > $(COV_DIR)/obj/$(1).log 2>&1 || { tail -40 $(COV_DIR)/obj/$(1).log; echo "FAIL coverage build $(1)"; exit 1; }
+COV_BUILDS += $(COV_BIN)/$(1)
+endef
+
+$(eval $(call cov_build,top,$(TOP_TB_F),tb_top,rtl/lint.vlt dv/tb/tb_top.vlt +define+CMB_COVERAGE dv/tb/cmb_cov.sv))
+$(COV_BIN)/top: dv/tb/cmb_cov.sv
+$(eval $(call cov_build,spad,dv/unit/spad/spad.f,tb_spad,))
+$(eval $(call cov_build,spad_pe2,dv/unit/spad/spad.f,tb_spad,-GNUM_PE=2))
+$(eval $(call cov_build,cmdproc,dv/unit/cmdproc/cmdproc.f,tb_cmdproc,))
+$(eval $(call cov_build,acc,dv/unit/acc/acc.f,cmb_acc_tb,))
+$(eval $(call cov_build,acc_pe2,dv/unit/acc/acc.f,cmb_acc_tb,-GNUM_PE=2))
+$(eval $(call cov_build,acc_small,dv/unit/acc/acc.f,cmb_acc_tb,-GNUM_PE=2 -GACC_DEPTH=4))
+$(eval $(call cov_build,stream,dv/unit/acc/acc.f,cmb_stream_tb,))
+$(eval $(call cov_build,stream_pe2,dv/unit/acc/acc.f,cmb_stream_tb,-GNUM_PE=2))
+$(eval $(call cov_build,wstage,dv/unit/acc/acc.f,cmb_wstage_tb,))
+$(eval $(call cov_build,wstage_pe2,dv/unit/acc/acc.f,cmb_wstage_tb,-GNUM_PE=2))
+$(eval $(call cov_build,fire,dv/unit/fire/fire.f,tb_fire,))
+$(eval $(call cov_build,fire_pe2,dv/unit/fire/fire.f,tb_fire,-GNUM_PE=2))
+$(eval $(call cov_build,dispatch,dv/unit/dispatch/dispatch.f,cmb_dispatch_tb,))
+$(eval $(call cov_build,dispatch_pe2,dv/unit/dispatch/dispatch.f,cmb_dispatch_tb,-GNUM_PE=2))
+$(eval $(call cov_build,dispatch_dw,dv/unit/dispatch/dispatch_dw.f,cmb_dispatch_dw_tb,))
+$(eval $(call cov_build,ingest,dv/unit/ingest/ingest.f,tb_ingest,))
+$(eval $(call cov_build,merge,dv/unit/merge/merge.f,tb_merge,))
+$(eval $(call cov_build,dma,dv/unit/dma/dma.f,tb_dma,))
+$(eval $(call cov_build,dma_pe2,dv/unit/dma/dma.f,tb_dma_pe2,))
+$(eval $(call cov_build,store,dv/unit/store/store.f,tb_store,))
+
+coverage-build: $(COV_BUILDS)
+
+# CASES
+$(COV_DIR)/cases/.done: dv/unit/merge/gen.py dv/unit/dma/gen.py dv/unit/store/gen_store.py
+	@mkdir -p $(COV_DIR)/cases
+	@for seed in $(COV_SEEDS); do \
+		$(PYTHON) dv/unit/merge/gen.py --out $(COV_DIR)/cases/merge/$$seed --seed $$seed $(MERGE_TESTS) > /dev/null && \
+		$(PYTHON) dv/unit/dma/gen.py --out $(COV_DIR)/cases/dma/$$seed --seed $$seed $(DMA_TESTS) > /dev/null && \
+		$(PYTHON) dv/unit/dma/gen.py --out $(COV_DIR)/cases/dma_pe2/$$seed --seed $$seed --num-pe 2 \
+			$(DMA_PE2_TESTS) > /dev/null && \
+		$(PYTHON) dv/unit/store/gen_store.py --out $(COV_DIR)/cases/store/$$seed --seed $$seed > /dev/null \
+		|| { echo "FAIL coverage case generation"; exit 1; }; \
+	done
+	@touch $@
+
+# RUNS
+# $(call cov_run,RUN,BINARY,ARGUMENTS,PASS_PATTERN,PREREQUISITES): a run passes when the binary exits 0 and
+# its log has the pass line. Its coverage data counts either way, as long as the run wrote it.
+define cov_run
+$(COV_RUNS)/$(1).pass: $(COV_BIN)/$(2) $(5)
+	@mkdir -p $(COV_RUNS)
+	@rm -f $(COV_RUNS)/$(1).pass $(COV_RUNS)/$(1).dat
+	@$(COV_BIN)/$(2) $(3) +verilator+coverage+file+$(COV_RUNS)/$(1).dat > $(COV_RUNS)/$(1).log 2>&1 \
+		&& grep -q '$(4)' $(COV_RUNS)/$(1).log \
+		|| { echo "FAIL coverage run $(1), log in $(COV_RUNS)/$(1).log"; exit 1; }
+	@touch $$@
+COV_RUN_NAMES += $(1)
+endef
+
+# Seed 1 starts from zeros, as the unit targets do, and seed 2 from a random state.
+COV_RANDOM = +verilator+rand+reset+$(if $(filter 1,$(1)),0,2) +verilator+seed+$(1)
+
+$(foreach case,$(TOP_CASES),$(eval $(call cov_run,top-$(case),top,\
+	+CASE=$(TOP_DIR)/cases/$(case) +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+100,^PASS $(case)$$$$,\
+	$(TOP_DIR)/cases/$(case)/case.txt)))
+
+$(foreach seed,$(COV_SEEDS),$(eval $(call cov_run,spad-$(seed),spad,$(call COV_RANDOM,$(seed)),^PASS)))
+$(foreach seed,$(COV_SEEDS),$(eval $(call cov_run,spad_pe2-$(seed),spad_pe2,$(call COV_RANDOM,$(seed)),^PASS)))
+$(foreach seed,$(COV_SEEDS),$(eval $(call cov_run,cmdproc-$(seed),cmdproc,$(call COV_RANDOM,$(seed)),^PASS)))
+$(foreach build,acc acc_pe2 acc_small stream stream_pe2 wstage wstage_pe2 fire fire_pe2 dispatch dispatch_pe2 \
+	dispatch_dw ingest,$(foreach seed,$(COV_SEEDS),$(eval $(call cov_run,$(build)-$(seed),$(build),\
+	$(call COV_RANDOM,$(seed)),^PASS))))
+
+$(foreach seed,$(COV_SEEDS),$(foreach test,$(MERGE_TESTS),$(eval $(call cov_run,merge-$(test)-$(seed),merge,\
+	+DIR=$(COV_DIR)/cases/merge/$(seed)/$(test) $(call COV_RANDOM,$(seed)),^PASS,$(COV_DIR)/cases/.done))))
+$(foreach seed,$(COV_SEEDS),$(foreach test,$(DMA_TESTS),$(eval $(call cov_run,dma-$(test)-$(seed),dma,\
+	+DIR=$(COV_DIR)/cases/dma/$(seed)/$(test) $(call COV_RANDOM,$(seed)),script checks passed,$(COV_DIR)/cases/.done))))
+$(foreach seed,$(COV_SEEDS),$(foreach test,$(DMA_PE2_TESTS),$(eval $(call cov_run,dma_pe2-$(test)-$(seed),dma_pe2,\
+	+DIR=$(COV_DIR)/cases/dma_pe2/$(seed)/$(test) $(call COV_RANDOM,$(seed)),script checks passed,$(COV_DIR)/cases/.done))))
+
+# The store cases are listed by their generator, so one run per seed takes them all, each with its own data file.
+define cov_store_run
+$(COV_RUNS)/store-$(1).pass: $(COV_BIN)/store $(COV_DIR)/cases/.done
+	@mkdir -p $(COV_RUNS)
+	@rm -f $$@ $(COV_RUNS)/store-$(1)-*.dat
+	@failed=0; for dir in $(COV_DIR)/cases/store/$(1)/*/; do \
+		name=$$$$(basename $$$$dir); \
+		$(COV_BIN)/store +CASE=$$$${dir%/} $$$$(cat $$$$dir/plusargs) $(call COV_RANDOM,$(1)) \
+			+verilator+coverage+file+$(COV_RUNS)/store-$(1)-$$$$name.dat > $(COV_RUNS)/store-$(1)-$$$$name.log 2>&1 \
+			&& grep -q '^PASS' $(COV_RUNS)/store-$(1)-$$$$name.log \
+			|| { echo "FAIL coverage run store-$(1)-$$$$name"; failed=1; }; \
+	done; [ $$$$failed -eq 0 ]
+	@touch $$@
+COV_RUN_NAMES += store-$(1)
+endef
+
+$(foreach seed,$(COV_SEEDS),$(eval $(call cov_store_run,$(seed))))
+
+# REPORT
+# Every run is tried, then the report names the runs that failed and fails with them.
+coverage-runs: $(addprefix $(COV_RUNS)/,$(addsuffix .pass,$(COV_RUN_NAMES)))
+
+coverage: $(COV_DIR)/cases/.done $(foreach case,$(TOP_CASES),$(TOP_DIR)/cases/$(case)/case.txt)
+	@mkdir -p $(COV_RUNS)
+	@rm -f $(COV_RUNS)/*.pass $(COV_RUNS)/*.dat
+	@echo $(COV_RUN_NAMES) > $(COV_DIR)/runs.txt
+	-@$(MAKE) --no-print-directory -k -j $(COV_JOBS_CAPPED) coverage-runs
+	@$(PYTHON) $(COV_SCRIPT) --runs $(COV_DIR)/runs.txt --data $(COV_RUNS) --files $(RTL_F) \
+		--exclude $(COV_EXCLUDE) --out $(COV_DIR)
+
+coverage-report:
+	@$(PYTHON) $(COV_SCRIPT) --runs $(COV_DIR)/runs.txt --data $(COV_RUNS) --files $(RTL_F) \
+		--exclude $(COV_EXCLUDE) --out $(COV_DIR)

@@ -1,0 +1,270 @@
+#!/usr/bin/env python3
+"""Merges the coverage data of every run and checks line and branch coverage of the design."""
+
+import argparse
+import glob
+import os
+import re
+import subprocess
+import sys
+from collections import defaultdict
+
+LINE_TARGET = 95.0
+BRANCH_TARGET = 90.0
+UNIT_LINE_TARGET = 90.0
+
+# Files go to the first unit whose prefix they carry, and to shared otherwise.
+UNITS = [
+    ("cmdproc", "cmb_cmdproc"),
+    ("dma", "cmb_dma"),
+    ("dispatch", "cmb_dispatch"),
+    ("fire", "cmb_fire"),
+    ("merge", "cmb_merge"),
+    ("ingest", "cmb_ingest"),
+    ("spad", "cmb_spad"),
+    ("wstage", "cmb_wstage"),
+    ("pe", "cmb_pe"),
+    ("pe", "cmb_acc"),
+]
+
+# Arms of if, else and case statements are line points, ternaries and lone ifs branch points.
+ARMS = {"if", "else", "elsif", "case"}
+REASONS = ("unreachable", "parameter")
+
+
+def unit_of(path):
+    name = os.path.basename(path)
+    for unit, prefix in UNITS:
+        if name.startswith(prefix):
+            return unit
+    return "shared"
+
+
+def design_files(file_list):
+    files = []
+    with open(file_list, encoding="ascii") as handle:
+        for text in handle:
+            path = text.strip()
+            if re.fullmatch(r"rtl/[^/]+\.sv", path):
+                files.append(path)
+    return files
+
+
+def read_points(path):
+    """Yields the keys and count of every point of a coverage data file."""
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        for text in handle:
+            if not text.startswith("C '"):
+                continue
+            body, count = text.rstrip("\n").rsplit(" ", 1)
+            keys = {}
+            for field in body[3:-1].split("\x01"):
+                if "\x02" in field:
+                    key, value = field.split("\x02", 1)
+                    keys[key] = value
+            yield keys, int(count)
+
+
+def line_range(text):
+    lines = set()
+    for part in text.split(","):
+        if "-" in part:
+            low, high = part.split("-")
+            lines.update(range(int(low), int(high) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+
+def read_exclusions(path):
+    """Entries of the form 'file:line kind reason', kind being line, branch or branch:ARM."""
+    entries = []
+    errors = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 2)
+            match = re.fullmatch(r"(rtl/[^:]+):(\d+)", parts[0])
+            if len(parts) < 3 or not match or not re.fullmatch(r"line|branch(:\w+)?", parts[1]):
+                errors.append(f"{path}:{number}: not 'file:line kind reason': {text}")
+                continue
+            if not parts[2].startswith(REASONS):
+                errors.append(f"{path}:{number}: the reason must begin with {' or '.join(REASONS)}")
+                continue
+            entries.append({"file": match.group(1), "line": int(match.group(2)), "kind": parts[1],
+                            "reason": parts[2], "used": False, "where": f"{path}:{number}"})
+    return entries, errors
+
+
+def excluded(entries, path, line, arm=None):
+    for entry in entries:
+        if entry["file"] != path or entry["line"] != line:
+            continue
+        if arm is None and entry["kind"] == "line":
+            return entry
+        if arm is not None and entry["kind"] in ("branch", f"branch:{arm}"):
+            return entry
+    return None
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--runs", required=True, help="file with the names of every run")
+    parser.add_argument("--data", required=True, help="folder of the runs' data, pass markers and logs")
+    parser.add_argument("--files", required=True, help="file list of the design")
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    failures = []
+
+    # RUNS
+    with open(args.runs, encoding="ascii") as handle:
+        runs = handle.read().split()
+    failed = [run for run in runs if not os.path.exists(os.path.join(args.data, run + ".pass"))]
+    print(f"runs: {len(runs) - len(failed)} passed, {len(failed)} failed")
+    for run in failed:
+        print(f"  failed: {run}, log in {os.path.join(args.data, run + '.log')}")
+    if failed:
+        failures.append(f"{len(failed)} runs failed")
+
+    # MERGE
+    data = sorted(glob.glob(os.path.join(args.data, "*.dat")))
+    if not data:
+        print("FAIL coverage: no coverage data")
+        return 1
+    merged = os.path.join(args.out, "merged.dat")
+    result = subprocess.run(["verilator_coverage", "--write", merged] + data, capture_output=True, text=True,
+                            check=False)
+    if result.returncode != 0 or not os.path.exists(merged):
+        print(result.stdout + result.stderr)
+        print("FAIL coverage: verilator_coverage could not merge the data")
+        return 1
+
+    # POINTS
+    design = set(design_files(args.files))
+    lines = defaultdict(dict)
+    branches = defaultdict(dict)
+    bins = defaultdict(dict)
+    for keys, count in read_points(merged):
+        path = os.path.relpath(keys.get("f", ""))
+        kind = keys.get("t", "")
+        if kind == "covergroup":
+            group = keys.get("page", "").split("/", 1)[-1]
+            name = keys.get("h", "")
+            bins[group][name] = bins[group].get(name, 0) + count
+            continue
+        if path not in design:
+            continue
+        arm = keys.get("o", "")
+        if kind == "branch" or (kind == "line" and arm in ARMS):
+            key = (int(keys["l"]), int(keys.get("n", 0)), arm)
+            branches[path][key] = max(branches[path].get(key, 0), count)
+        if kind in ("line", "branch"):
+            for line in line_range(keys.get("S", "")):
+                lines[path][line] = max(lines[path].get(line, 0), count)
+    # A package of declarations has no points, and a module without points was never built.
+    for path in sorted(design - set(lines)):
+        with open(path, encoding="utf-8") as handle:
+            if re.search(r"^\s*module\b", handle.read(), re.MULTILINE):
+                failures.append(f"{path}: a module that no run built")
+            else:
+                print(f"no coverage points in {path}")
+
+    # EXCLUSIONS
+    entries, errors = read_exclusions(args.exclude)
+    failures.extend(errors)
+    totals = defaultdict(lambda: [0, 0, 0, 0])
+    missed = []
+    for path in sorted(design):
+        unit = unit_of(path)
+        for line, count in sorted(lines[path].items()):
+            entry = excluded(entries, path, line)
+            if entry:
+                entry["used"] = True
+                if count:
+                    failures.append(f"{entry['where']}: {path}:{line} is excluded but was reached")
+                continue
+            totals[unit][0] += count > 0
+            totals[unit][1] += 1
+            if not count:
+                missed.append(f"{path}:{line} line")
+        for (line, column, arm), count in sorted(branches[path].items()):
+            entry = excluded(entries, path, line, arm)
+            if entry:
+                entry["used"] = True
+                if count:
+                    failures.append(f"{entry['where']}: {path}:{line} {arm} is excluded but was reached")
+                continue
+            totals[unit][2] += count > 0
+            totals[unit][3] += 1
+            if not count:
+                missed.append(f"{path}:{line}:{column} branch {arm}")
+    for entry in entries:
+        if not entry["used"]:
+            failures.append(f"{entry['where']}: {entry['file']}:{entry['line']} {entry['kind']} matches no point")
+
+    # CODE COVERAGE
+    print()
+    print(f"{'unit':<10} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
+    whole = [0, 0, 0, 0]
+    for unit in sorted(totals):
+        figures = totals[unit]
+        whole = [a + b for a, b in zip(whole, figures)]
+        line_percent = percent(figures[0], figures[1])
+        print(f"{unit:<10} {figures[0]:>7}/{figures[1]:<7} {line_percent:>6.1f} {figures[2]:>7}/{figures[3]:<7} "
+              f"{percent(figures[2], figures[3]):>6.1f}")
+        if line_percent < UNIT_LINE_TARGET:
+            failures.append(f"unit {unit}: {line_percent:.1f} % of lines, below {UNIT_LINE_TARGET} %")
+    line_percent = percent(whole[0], whole[1])
+    branch_percent = percent(whole[2], whole[3])
+    print(f"{'design':<10} {whole[0]:>7}/{whole[1]:<7} {line_percent:>6.1f} {whole[2]:>7}/{whole[3]:<7} "
+          f"{branch_percent:>6.1f}")
+    print(f"excluded: {sum(entry['used'] for entry in entries)} entries of {args.exclude}")
+    if line_percent < LINE_TARGET:
+        failures.append(f"design: {line_percent:.1f} % of lines, below {LINE_TARGET} %")
+    if branch_percent < BRANCH_TARGET:
+        failures.append(f"design: {branch_percent:.1f} % of branches, below {BRANCH_TARGET} %")
+    missed_path = os.path.join(args.out, "missed.txt")
+    with open(missed_path, "w", encoding="ascii") as handle:
+        handle.write("\n".join(missed) + "\n")
+    print(f"lines and branches never reached: {missed_path}")
+
+    # FUNCTIONAL COVERAGE
+    if not bins:
+        failures.append("no covergroup data")
+    report = []
+    for group in sorted(bins):
+        by_point = defaultdict(dict)
+        for name, count in bins[group].items():
+            parts = name.split(".")
+            point = parts[1] if len(parts) > 2 else group
+            by_point[point][parts[-1]] = count
+        report.append(f"covergroup {group}")
+        for point in sorted(by_point):
+            values = by_point[point]
+            hit = sum(1 for count in values.values() if count)
+            report.append(f"  {point}: {hit} of {len(values)} bins hit")
+            unhit = sorted(name for name, count in values.items() if not count)
+            for name in unhit:
+                report.append(f"    missed {name}")
+    print()
+    print("\n".join(report))
+    with open(os.path.join(args.out, "functional.txt"), "w", encoding="ascii") as handle:
+        handle.write("\n".join(report) + "\n")
+
+    print()
+    for failure in failures:
+        print(f"FAIL coverage: {failure}")
+    if not failures:
+        print("PASS coverage")
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
