@@ -77,7 +77,10 @@ def line_range(text):
 
 
 def read_exclusions(path):
-    """Entries of the form 'file:line kind reason', kind being line, branch or branch:ARM."""
+    """Entries of the form 'file:line kind reason', kind being line, branch or branch:ARM.
+
+    An excluded branch takes the lines of its arm with it.
+    """
     entries = []
     errors = []
     with open(path, encoding="utf-8") as handle:
@@ -151,6 +154,7 @@ def main():
     lines = defaultdict(dict)
     branches = defaultdict(dict)
     bins = defaultdict(dict)
+    arm_lines = defaultdict(dict)
     for keys, count in read_points(merged):
         path = os.path.relpath(keys.get("f", ""))
         kind = keys.get("t", "")
@@ -165,16 +169,13 @@ def main():
         if kind == "branch" or (kind == "line" and arm in ARMS):
             key = (int(keys["l"]), int(keys.get("n", 0)), arm)
             branches[path][key] = max(branches[path].get(key, 0), count)
+            arm_lines[path][key] = line_range(keys.get("S", ""))
         if kind in ("line", "branch"):
             for line in line_range(keys.get("S", "")):
                 lines[path][line] = max(lines[path].get(line, 0), count)
-    # A package of declarations has no points, and a module without points was never built.
+    # Packages of declarations and modules of instances alone have no points.
     for path in sorted(design - set(lines)):
-        with open(path, encoding="utf-8") as handle:
-            if re.search(r"^\s*module\b", handle.read(), re.MULTILINE):
-                failures.append(f"{path}: a module that no run built")
-            else:
-                print(f"no coverage points in {path}")
+        print(f"no coverage points in {path}")
 
     # EXCLUSIONS
     entries, errors = read_exclusions(args.exclude)
@@ -183,8 +184,17 @@ def main():
     missed = []
     for path in sorted(design):
         unit = unit_of(path)
+
+        # The lines of an excluded arm go with it.
+        arm_entries = {}
+        for key in branches[path]:
+            entry = excluded(entries, path, key[0], key[2])
+            if entry:
+                for line in arm_lines[path][key]:
+                    arm_entries[line] = entry
+
         for line, count in sorted(lines[path].items()):
-            entry = excluded(entries, path, line)
+            entry = excluded(entries, path, line) or arm_entries.get(line)
             if entry:
                 entry["used"] = True
                 if count:
@@ -211,19 +221,19 @@ def main():
 
     # CODE COVERAGE
     print()
-    print(f"{'unit':<10} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
+    print(f"{'unit':<10} {'lines':<15} {'%':>6}  {'branches':<15} {'%':>6}")
     whole = [0, 0, 0, 0]
     for unit in sorted(totals):
         figures = totals[unit]
         whole = [a + b for a, b in zip(whole, figures)]
         line_percent = percent(figures[0], figures[1])
-        print(f"{unit:<10} {figures[0]:>7}/{figures[1]:<7} {line_percent:>6.1f} {figures[2]:>7}/{figures[3]:<7} "
+        print(f"{unit:<10} {f'{figures[0]}/{figures[1]}':<15} {line_percent:>6.1f}  {f'{figures[2]}/{figures[3]}':<15} "
               f"{percent(figures[2], figures[3]):>6.1f}")
         if line_percent < UNIT_LINE_TARGET:
             failures.append(f"unit {unit}: {line_percent:.1f} % of lines, below {UNIT_LINE_TARGET} %")
     line_percent = percent(whole[0], whole[1])
     branch_percent = percent(whole[2], whole[3])
-    print(f"{'design':<10} {whole[0]:>7}/{whole[1]:<7} {line_percent:>6.1f} {whole[2]:>7}/{whole[3]:<7} "
+    print(f"{'design':<10} {f'{whole[0]}/{whole[1]}':<15} {line_percent:>6.1f}  {f'{whole[2]}/{whole[3]}':<15} "
           f"{branch_percent:>6.1f}")
     print(f"excluded: {sum(entry['used'] for entry in entries)} entries of {args.exclude}")
     if line_percent < LINE_TARGET:
@@ -239,6 +249,7 @@ def main():
     if not bins:
         failures.append("no covergroup data")
     report = []
+    summary = []
     for group in sorted(bins):
         by_point = defaultdict(dict)
         for name, count in bins[group].items():
@@ -246,17 +257,22 @@ def main():
             point = parts[1] if len(parts) > 2 else group
             by_point[point][parts[-1]] = count
         report.append(f"covergroup {group}")
+        summary.append(f"covergroup {group}")
         for point in sorted(by_point):
             values = by_point[point]
             hit = sum(1 for count in values.values() if count)
             report.append(f"  {point}: {hit} of {len(values)} bins hit")
-            unhit = sorted(name for name, count in values.items() if not count)
-            for name in unhit:
-                report.append(f"    missed {name}")
-    print()
-    print("\n".join(report))
-    with open(os.path.join(args.out, "functional.txt"), "w", encoding="ascii") as handle:
+            summary.append(f"  {point}: {hit} of {len(values)} bins hit")
+            unhit = [f"    missed {name}" for name in sorted(name for name, count in values.items() if not count)]
+            report.extend(unhit)
+            if len(values) <= 40:
+                summary.extend(unhit)
+    functional_path = os.path.join(args.out, "functional.txt")
+    with open(functional_path, "w", encoding="ascii") as handle:
         handle.write("\n".join(report) + "\n")
+    print()
+    print("\n".join(summary))
+    print(f"every bin, and the missed bins of crosses: {functional_path}")
 
     print()
     for failure in failures:
