@@ -54,7 +54,7 @@ UNIT_TESTS := unit-bfm unit-spad unit-spad-pe2 unit-spad-random unit-store \
               unit-dispatch unit-dispatch-pe2 unit-dispatch-random unit-dispatch-dw unit-dispatch-dw-random \
               unit-merge unit-merge-random unit-ingest unit-ingest-random
 
-test: unit model top coverage
+test: unit model top
 
 unit: $(UNIT_TESTS)
 

@@ -9,3 +9,5 @@ lint_off -file "*dv/tb/cmb_apb_bfm.sv"
 lint_off -rule BLKSEQ -file "*dv/tb/tb_top.sv"
 // The coverage monitor keeps its bookkeeping the same way.
 lint_off -rule BLKSEQ -file "*dv/tb/cmb_cov.sv"
+// The checker reads only some fields of the dispatcher's job record.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/cmb_dispatch_chk.sv" -match "*job_info*"
