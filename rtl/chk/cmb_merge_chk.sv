@@ -13,6 +13,7 @@ module cmb_merge_chk
     input cmb_merge_job_t job,
     input logic           done_valid,
     input logic           busy,
+    input logic           sum_done,
     input logic [96:0]    params,  // command parameters read by the rescale and output stages
     input logic           start,
     input logic           chan_major,
@@ -73,6 +74,13 @@ module cmb_merge_chk
 
   a_done_busy :
   assert property (done_valid |-> busy);
+
+  // The pooling sums work only inside a job, so a reset or flush must leave them idle.
+  a_sum_done_busy :
+  assert property (sum_done |-> busy);
+
+  a_sum_ports_busy :
+  assert property ((sum_rd_valid || sum_wr_valid) |-> busy);
 
   // COMMAND PARAMETERS
   a_params_stable :
@@ -152,6 +160,7 @@ bind cmb_merge cmb_merge_chk u_cmb_merge_chk (
     .job          (ctl.job),
     .done_valid   (ctl.done_valid),
     .busy         (busy_q),
+    .sum_done     (sum_done),
     .params       ({ctl.act, ctl.relu6_code, ctl.chan_major, ctl.mult_a, ctl.mult_b, ctl.shift,
                     ctl.channels}),
     .start        (start),
