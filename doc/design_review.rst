@@ -17,11 +17,11 @@ First review
    * - Forwarding from later stages only. Updates of one sum at distance 2 with a bubble between them (depthwise channels of one PE, or a 3x3 row boundary) read the array in the cycle the first is written and lose it.
      - high
      - The add stage takes the newest value from every update in flight, the word written in the previous cycle included.
-     - ``unit-acc`` (distances 1 to 5, with and without bubbles, within and across halves) and the accumulator checker. ``top-forwarding_dense``.
+     - ``unit-acc`` (distances 1 to 5, with and without bubbles, within and across halves) and the accumulator checker. ``top-forwarding_dense``. ``formal-acc_slice`` and ``formal-acc_slice_full`` prove against a shadow copy of one word that no update is lost and that fire reads the last one.
    * - Four-byte events in DRAM. The 1x1 64-to-160 layer would write 320 bytes per position every 10.7 cycles on a 16-byte bus, capping utilization near 44 %, and depthwise would starve.
      - high
      - Event packets of a position and 32-channel block with a mask, about 1.5 bytes per event at half density. The loader expands them and the store packs them.
-     - ``unit-dma`` and ``unit-store`` at 0 %, 3 %, 50 % and 100 % density, ``unit-dma`` depthwise scatter rate. The utilization and cycle targets count the whole layer, DMA included: ``top-target_56x56`` (met), ``top-target_pw_64x160`` and ``top-target_dw`` (both missed, see the README's known issues).
+     - ``unit-dma`` and ``unit-store`` at 0 %, 3 %, 50 % and 100 % density, ``unit-dma`` depthwise scatter rate. The utilization and cycle targets count the whole layer, DMA included: ``top-target_56x56`` (met), ``top-target_pw_64x160`` (met) and ``top-target_dw`` (missed, see the README's known issues).
    * - A 112-wide layer in two strips. The consumer of strip 1 read its neighbours' bands but not its own, so its edge columns were never loaded.
      - high
      - A consumer loads its own storage tiles whole and the facing band of each neighbour.
@@ -29,7 +29,7 @@ First review
    * - A fully connected layer where one PE still holds queued events when the dispatcher has sent the last one. A count that starts at issue reads zero and fire starts early.
      - high
      - The per-half count starts when an event enters any queue, an end-of-tile token passes through every queue, and fire waits for every token and a zero count.
-     - ``unit-dispatch`` (retires delayed past later tokens, an FC PE that still holds 20 queued events when the token is sent, PW groups), ``unit-acc-stream`` (unequal FC entry lists), ``top-fc_unequal`` and the dispatcher checker.
+     - ``unit-dispatch`` (retires delayed past later tokens, an FC PE that still holds 20 queued events when the token is sent, PW groups), ``unit-acc-stream`` (unequal FC entry lists), ``top-fc_unequal``, the dispatcher and hazard checkers, and ``formal-hazard``, which proves that a half is fired only after every operation taken has retired and every token is back.
    * - A 3x3 layer followed by a 1x1 layer. The second layer's parameters and weights, loaded early, overwrite those the first layer's last tiles still use.
      - high
      - Two weight sub-banks per PE with their own ports, alternated per layer. Parameters live in the sub-bank and are copied into fire's parameter RAM at each fire start.
@@ -57,7 +57,7 @@ First review
    * - 1x1 start-up cost was not counted (weights written three times, no prefetch).
      - medium
      - Multicast weight writes, weight sub-bank prefetch, descriptor and first-tile prefetch.
-     - ``unit-dma`` (multicast). The first input tile loads beside the weights, and dispatch starts before the parameters are in. The next layer's slot, descriptor, weights and parameters are read ahead (``top-pf_chain_modes``, ``top-pf_target_56x56_chain``). A layer's first input tile is not read ahead across commands, because a layer's input may be the previous command's output. ``top-target_pw_64x160`` measures 74.5 % against 75 %, as a single layer.
+     - ``unit-dma`` (multicast). The first input tile loads beside the weights, and dispatch starts before the parameters are in. The next layer's slot, descriptor, weights and parameters are read ahead (``top-pf_chain_modes``, ``top-pf_target_56x56_chain``). A layer's first input tile is not read ahead across commands, because a layer's input may be the previous command's output. ``top-target_pw_64x160`` measures 75.2 % against 75 % as a single layer, and ``top-pf_target_pw_64x160_chain`` 75.9 % after another layer.
    * - On-chip SRAM came to 642 KiB with a separate pooling RAM.
      - low
      - Global pooling uses the event banks.
@@ -156,5 +156,17 @@ Found while building
      - ``unit-dispatch`` (``conv_blocks``, ``pw_blocks``), the dispatcher and block sequencing checkers, ``top-st_conv_256``.
    * - INT4 depthwise kernels of channels c and c + 1 share a word, but the two channels sit in different PEs.
      - medium
-     - INT4 applies to CONV and PW only, and the descriptor check refuses INT4 depthwise layers.
-     - ``top-dw_desc_error_int4``.
+     - An INT4 depthwise word pairs filter groups g and g + 1 of a slice, so both channels of a word (c and c + 64) sit in the same PE.
+     - ``unit-dispatch-dw`` (``int4_two_slices``), ``top-int4_dw_s1``, ``top-int4_dw_s2``, ``top-int4_dw_random_1`` to ``4``, ``top-lsb_int4_dw``.
+   * - A read-ahead descriptor replaces the running one two cycles after the previous layer completes. A unit that reads descriptor or geometry fields after its last done would work on the next layer's fields.
+     - high
+     - Every unit that reads them after its job starts either keeps its own copy or is done before the layer completes, and each unit's checker asserts that the fields it reads are stable while it is busy.
+     - ``top-ho_conv``, ``top-ho_pw``, ``top-ho_dw``, ``top-ho_fc``, ``top-ho_dw_int4``, ``top-ho_fc_int4`` (a layer of another mode, kernel, pooling and order read ahead in the other sub-bank) and the checkers in every unit test.
+   * - A dense store stopped by an abort or another engine's AXI error while its write address waits for AWREADY withdrew AWVALID, against the AXI rule.
+     - high
+     - An offered address stays until AWREADY, its W beats are still sent after a halt, and the engine is not idle while an address is offered.
+     - ``formal-dma_dense_wr_aw_held``, ``unit-dma`` (``dense_store_stop``) and the DMA checker.
+   * - A fault that changes one weight by one LSB went unseen, because the top cases scale requantization to each layer's spread.
+     - medium
+     - Cases of unit scale whose generator shows, with the model, that a one-LSB change of every weight changes an output.
+     - ``top-lsb_conv`` and the other ``lsb_`` cases in every mode, and the hand-chosen mutant m107, which flips the lowest bit of every weight word the stager reads.
