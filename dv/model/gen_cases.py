@@ -1174,13 +1174,15 @@ def case_fc_scales(case):
     single_layer(case, layer)
 
 
-def case_random_fc(case):
-    """A random legal FC layer: list strips, bands and slices, fc_inputs below or above the list size."""
-    rng = case.rng
+def random_fc_layer(rng, limits, draw_weights, int4=0):
+    """Draws a random legal FC layer: list strips, bands and slices, fc_inputs below or above the list size, and
+    parameters ahead of the pointer words or after the entries. limits bounds in_h, in_w, in_c and out_c from above,
+    and draw_weights returns None to draw the layer again."""
+    max_h, max_w, max_c, max_out = limits
     while True:
-        in_h = int(rng.integers(1, 7))
-        in_w = int(rng.integers(1, 25))
-        in_c = int(rng.integers(1, 13))
+        in_h = int(rng.integers(1, max_h))
+        in_w = int(rng.integers(1, max_w))
+        in_c = int(rng.integers(1, max_c))
         in_join = int(rng.integers(1, 4))
         in_strip_w = ceil_div(in_w, in_join)
         in_join = ceil_div(in_w, in_strip_w)
@@ -1188,14 +1190,17 @@ def case_random_fc(case):
         in_slices = 2 if in_c % 2 == 0 and rng.random() < 0.4 else 1
         size = in_w * in_h * in_c
         fc_inputs = int(rng.choice([size, size, max(1, size - int(rng.integers(1, 20))), size + 7]))
-        out_c = int(rng.integers(1, 700))
+        out_c = int(rng.integers(1, max_out))
         act = int(rng.integers(0, 3))
         relu6_code = int(rng.integers(1, 128)) if act == ACT_RELU6 else 0
         params_first = bool(rng.random() < 0.5)
-        weights = sparse_weights(rng, (out_c, fc_inputs), float(rng.uniform(0.02, 0.3)))
+        weights = draw_weights(rng, (out_c, fc_inputs))
+        if weights is None:
+            continue
         settings = dict(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, fc_inputs=fc_inputs, in_strip_w=in_strip_w,
                         in_join=in_join, in_band=in_band, in_slices=in_slices, act=act, relu6_code=relu6_code)
         desc = fc_desc(**settings)
+        desc.int4 = int4
         if params_first:
             desc.weight_base = desc.fc_ptr_base = param_words(desc)
             desc.fc_entry_base = desc.weight_base + ceil_div(fc_inputs, 8)
@@ -1207,11 +1212,19 @@ def case_random_fc(case):
         if not params_first:
             desc.param_base = desc.weight_words
         if desc.check() == ERR_NONE:
-            break
+            return settings, weights, params_first
+
+
+def case_random_fc(case):
+    """A random legal FC layer."""
+    rng = case.rng
+    settings, weights, params_first = random_fc_layer(
+        rng, (7, 25, 13, 700), lambda rng, shape: sparse_weights(rng, shape, float(rng.uniform(0.02, 0.3))))
     density = float(rng.uniform(0.05, 0.6))
-    case.script.append(f"note FC in {in_w}x{in_h}x{in_c} strips {in_join} of {in_strip_w} band {in_band} "
-                       f"slices {in_slices} fc_inputs {fc_inputs} out_c {out_c} act {act} "
-                       f"params_first {int(params_first)} density {density:.2f}")
+    case.script.append(f"note FC in {settings['in_w']}x{settings['in_h']}x{settings['in_c']} "
+                       f"strips {settings['in_join']} of {settings['in_strip_w']} band {settings['in_band']} "
+                       f"slices {settings['in_slices']} fc_inputs {settings['fc_inputs']} out_c {settings['out_c']} "
+                       f"act {settings['act']} params_first {int(params_first)} density {density:.2f}")
     layer = case.fc(weights=weights, params_first=params_first, density=density, **settings)
     single_layer(case, layer)
 

@@ -4,7 +4,7 @@ import gen_cases_dw as dw
 import gen_cases_more as more
 from cmb_model import (
     ACT_NONE, ACT_RELU, ACT_RELU6, ERR_NONE, FC_INT4_NEURONS, MODE_CONV, MODE_PW, NUM_PE, POOL_2X2,
-    POOL_3X3, POOL_NONE, ceil_div, depthwise_sums, dw_weight_words, fc_neuron_place, fc_weight_image,
+    POOL_3X3, POOL_NONE, ceil_div, depthwise_sums, dw_weight_words, fc_neuron_place,
     param_words,
 )
 
@@ -171,48 +171,20 @@ def case_int4_fc_desc_error_neurons(case):
     dw.run_refused(case, layer)
 
 
+def int4_fc_weights(rng, shape):
+    weights = int4_values(rng, shape, float(rng.uniform(0.02, 0.3)))
+    return weights if (weights == -8).any() and (weights == 7).any() else None
+
+
 def case_int4_fc_random(case):
-    """A random legal INT4 FC layer: list strips, bands and slices, fc_inputs below or above the list size, and
-    parameters ahead of the pointer words or after the entries."""
+    """A random legal INT4 FC layer, in which both ends of the weight range occur."""
     rng = case.rng
-    while True:
-        in_h = int(rng.integers(1, 6))
-        in_w = int(rng.integers(1, 20))
-        in_c = int(rng.integers(1, 11))
-        in_join = int(rng.integers(1, 4))
-        in_strip_w = ceil_div(in_w, in_join)
-        in_join = ceil_div(in_w, in_strip_w)
-        in_band = int(rng.integers(0, min(3, in_strip_w // 2) + 1)) if in_join > 1 else int(rng.integers(0, 2))
-        in_slices = 2 if in_c % 2 == 0 and rng.random() < 0.4 else 1
-        size = in_w * in_h * in_c
-        fc_inputs = int(rng.choice([size, size, max(1, size - int(rng.integers(1, 20))), size + 7]))
-        out_c = int(rng.integers(1, 2400))
-        act = int(rng.integers(0, 3))
-        relu6_code = int(rng.integers(1, 128)) if act == ACT_RELU6 else 0
-        params_first = bool(rng.random() < 0.5)
-        weights = int4_values(rng, (out_c, fc_inputs), float(rng.uniform(0.02, 0.3)))
-        if not ((weights == -8).any() and (weights == 7).any()):
-            continue
-        settings = dict(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, fc_inputs=fc_inputs, in_strip_w=in_strip_w,
-                        in_join=in_join, in_band=in_band, in_slices=in_slices, act=act, relu6_code=relu6_code)
-        desc = base.fc_desc(**settings)
-        desc.int4 = 1
-        if params_first:
-            desc.weight_base = desc.fc_ptr_base = param_words(desc)
-            desc.fc_entry_base = desc.weight_base + ceil_div(fc_inputs, 8)
-        try:
-            desc.weight_words = fc_weight_image(desc, weights)[1]
-        except ValueError:
-            continue
-        desc.param_words = param_words(desc)
-        if not params_first:
-            desc.param_base = desc.weight_words
-        if desc.check() == ERR_NONE:
-            break
+    settings, weights, params_first = base.random_fc_layer(rng, (6, 20, 11, 2400), int4_fc_weights, int4=1)
     density = float(rng.uniform(0.05, 0.6))
-    case.script.append(f"note INT4 FC in {in_w}x{in_h}x{in_c} strips {in_join} of {in_strip_w} band {in_band} "
-                       f"slices {in_slices} fc_inputs {fc_inputs} out_c {out_c} act {act} "
-                       f"params_first {int(params_first)} density {density:.2f}")
+    case.script.append(f"note INT4 FC in {settings['in_w']}x{settings['in_h']}x{settings['in_c']} "
+                       f"strips {settings['in_join']} of {settings['in_strip_w']} band {settings['in_band']} "
+                       f"slices {settings['in_slices']} fc_inputs {settings['fc_inputs']} out_c {settings['out_c']} "
+                       f"act {settings['act']} params_first {int(params_first)} density {density:.2f}")
     layer = case.fc(weights=weights, params_first=params_first, density=density, int4=1, **settings)
     more.single(case, layer)
 
