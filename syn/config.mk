@@ -14,4 +14,5 @@ MACRO_LIBS    = $(LIB_DIR)/fakeram7_256x256.lib \
 DONT_USE_CELLS = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 SDC_FILE      = syn/cmb_top.sdc
+PRELAYOUT_SDC = syn/cmb_top_prelayout.sdc
 SYNTH_UNITS   = syn/units.txt
