@@ -80,7 +80,10 @@ set threads [optional SYNTH_THREADS]
 if {$threads ne ""} {
   set_thread_count $threads
 }
-read_sdc [setting SYNTH_SDC]
+# The layout's constraints, then the ones that hold before placement only
+foreach sdc [setting SYNTH_SDC] {
+  read_sdc $sdc
+}
 
 synthesize
 

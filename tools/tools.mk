@@ -27,7 +27,7 @@ SYNTH_THREADS  ?= 2
 synth_run       = mkdir -p $(3) && \
                   SYNTH_TOP='$(2)' SYNTH_FILES="$$(cat $(1))" SYNTH_PARAMS='$(4)' \
                   SYNTH_LIBS='$(WC_LIB_FILES)' SYNTH_MACRO_LIBS='$(MACRO_LIBS)' \
-                  SYNTH_DONT_USE='$(DONT_USE_CELLS)' SYNTH_SDC='$(SDC_FILE)' \
+                  SYNTH_DONT_USE='$(DONT_USE_CELLS)' SYNTH_SDC='$(SDC_FILE) $(PRELAYOUT_SDC)' \
                   SYNTH_UNITS='$(SYNTH_UNITS)' SYNTH_OUT='$(3)' SYNTH_THREADS='$(SYNTH_THREADS)' \
                   TMPDIR=/tmp $(SYNTH) tools/synth.tcl > $(3)/synth.log 2>&1 \
                   || { tail -30 $(3)/synth.log; echo "FAIL synthesis, log in $(3)/synth.log"; exit 1; }
