@@ -265,6 +265,11 @@ The register file is 32 bits wide. Accesses complete with no wait state. ``pstrb
      - RO
      - 0
      - layers and merges completed since reset, wrapping
+   * - 0x064
+     - ``CNT_STALL_BLOCK``
+     - RO
+     - 0
+     - cycles the dispatcher of a streamed layer waited for a weight block to load
 
 ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero.
 
@@ -774,7 +779,7 @@ Streamed weights
 
 A layer whose weights do not fit in one sub-bank streams them. With ``blocks`` above zero, the weight image is ``blocks`` images one after another, block b holding the words of input channels ``b * block_channels`` to ``(b + 1) * block_channels - 1`` in the order of the table above, with ``weight_words`` words per image PE each. For every work unit the blocks are loaded in turn, alternating between the two sub-banks (block b into sub-bank ``weight_sub`` xor ``b mod 2``), and the tile's events are read once per block. Only the events whose channel lies in the resident block are issued. The accumulator half stays open until the last block has been issued, and the parameters stay in sub-bank ``weight_sub``. A layer with streamed weights uses both sub-banks, so it waits for the previous layer's last fire.
 
-Block b's image starts ``b * ceil(36 * weight_words * P / 16) * 16`` bytes after ``weight_addr``, where P is the number of image PEs, so every block starts 16-byte aligned. In a block the word index of the table above takes ``block_channels`` in place of ``in_c`` and ``c - b * block_channels`` in place of c (with INT4, half of each). The last block may hold fewer channels, and its missing words are never read. An event is issued once, in the block of its channel, so ``CNT_EVENTS`` and ``CNT_MACS`` are the same as with resident weights. With ``blocks`` of zero, ``block_channels`` is ignored. No stall counter counts the cycles in which a streamed layer waits for a block to load. Streamed weights apply to CONV and PW layers in halo tiling. The descriptor check refuses them in DW and FC mode (``ERR_DESC_MODE``), with carry tiling (``ERR_DESC_CARRY``), and with ``block_channels`` of zero, odd ``block_channels`` with INT4 weights, ``blocks * block_channels`` below ``in_c`` or ``(blocks - 1) * block_channels`` at or above ``in_c`` (``ERR_DESC_WEIGHTS``).
+Block b's image starts ``b * ceil(36 * weight_words * P / 16) * 16`` bytes after ``weight_addr``, where P is the number of image PEs, so every block starts 16-byte aligned. In a block the word index of the table above takes ``block_channels`` in place of ``in_c`` and ``c - b * block_channels`` in place of c (with INT4, half of each). The last block may hold fewer channels, and its missing words are never read. An event is issued once, in the block of its channel, so ``CNT_EVENTS`` and ``CNT_MACS`` are the same as with resident weights. With ``blocks`` of zero, ``block_channels`` is ignored. ``CNT_STALL_BLOCK`` counts the cycles in which the dispatcher of a streamed layer has finished every event of the resident block that it may issue and waits for the next block to finish loading. It stays zero in a layer with resident weights. Streamed weights apply to CONV and PW layers in halo tiling. The descriptor check refuses them in DW and FC mode (``ERR_DESC_MODE``), with carry tiling (``ERR_DESC_CARRY``), and with ``block_channels`` of zero, odd ``block_channels`` with INT4 weights, ``blocks * block_channels`` below ``in_c`` or ``(blocks - 1) * block_channels`` at or above ``in_c`` (``ERR_DESC_WEIGHTS``).
 
 Fully connected layers
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1028,4 +1033,4 @@ DRAM activation reads
 
 The activation reads of a layer are the bytes of its AXI read bursts with the IDs of input pointer entries (2) and input event packets (3), 16 bytes per beat. Its input event bytes plus halo are, for every input tile of the layer, the bytes of the storage segments that section Loading an input tile lists for the tile (4 bytes per word of the segment lengths in the pointer entries), summed over the tiles, so a segment that two tiles load counts twice. The activation read ratio is the first over the second. It is defined for layers that read an event list. The target is a ratio of at most 1.1, so that every nonzero activation is read once apart from the halo.
 
-A MERGE command is counted the same way from its fetch to its completion. ``CNT_EVENTS`` then counts the input events that the merge unit reads from both lists, and ``CNT_MACS`` its rescaling products, one per input event in a residual add and one per channel in global average pooling. ``CNT_STALL_INPUT`` counts the cycles in which the merge unit waited for an input load and ``CNT_STALL_OUTPUT`` those in which it waited for output ring space. ``CNT_STALL_HAZARD`` and ``CNT_STALL_WEIGHT`` stay zero.
+A MERGE command is counted the same way from its fetch to its completion. ``CNT_EVENTS`` then counts the input events that the merge unit reads from both lists, and ``CNT_MACS`` its rescaling products, one per input event in a residual add and one per channel in global average pooling. ``CNT_STALL_INPUT`` counts the cycles in which the merge unit waited for an input load and ``CNT_STALL_OUTPUT`` those in which it waited for output ring space. ``CNT_STALL_HAZARD``, ``CNT_STALL_WEIGHT`` and ``CNT_STALL_BLOCK`` stay zero.

@@ -25,6 +25,7 @@
 #define CMB_CNT_STALL_OUTPUT      0x058u
 #define CMB_CNT_STALL_WEIGHT      0x05Cu
 #define CMB_CNT_LAYERS            0x060u
+#define CMB_CNT_STALL_BLOCK       0x064u
 
 #define CMB_ID_VALUE              0x434D4201u
 
