@@ -38,7 +38,8 @@ module cmb_dispatch_dw_stream
   import cmb_pkg::*;
 
   localparam int SUB_W = NEAR_W + 2;
-  localparam int REL_W = EV_CHAN_W + 1;
+  localparam int CHAN_LSB = EV_ROW_W + EV_COL_W;  // field positions in cmb_event_t
+  localparam int VALUE_LSB = CHAN_LSB + EV_CHAN_W;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -67,7 +68,6 @@ module cmb_dispatch_dw_stream
 
   typedef struct packed {
     logic                   token;
-    logic                   live;
     logic signed [7:0]      value;
     logic [1:0]             lane;
     logic [3:0]             group;
@@ -97,8 +97,9 @@ module cmb_dispatch_dw_stream
   state_e                   state_q;
   dw_job_t                  job_q;
   logic    [   WORDS_W-1:0] words_q;
-  logic    [           2:0] last_slot_q;
-  logic    [           2:0] slot_q;
+  logic    [   EV_CHAN_W:0] chan_last_q;  // last channel of the job's slice
+  logic                     word_held_q;
+  logic                     ended_q;  // the last word has been popped
   logic                     s0_valid;
   logic                     s0_token;
   logic                     s1_ready;
@@ -107,7 +108,6 @@ module cmb_dispatch_dw_stream
   logic    [EVT_WORD_W-1:0] word_data;
   logic                     word_last;
   logic                     word_pop;
-  logic                     word_end;
   logic                     fetch_start;
   logic                     fetch_idle;
   logic                     pipe_empty;
@@ -126,7 +126,7 @@ module cmb_dispatch_dw_stream
       unique case (state_q)
         ST_IDLE:  if (job_present) state_q <= ST_START;
         ST_START: state_q <= (words_q == '0) ? ST_TOKEN : ST_RUN;
-        ST_RUN:   if (word_pop && word_last) state_q <= ST_TOKEN;
+        ST_RUN:   if (ended_q && !word_held_q) state_q <= ST_TOKEN;
         ST_TOKEN: if (take) state_q <= ST_IDLE;
         default:  state_q <= ST_IDLE;
       endcase
@@ -137,7 +137,7 @@ module cmb_dispatch_dw_stream
     if ((state_q == ST_IDLE) && job_present) begin
       job_q       <= job;
       words_q     <= WORDS_W'(({3'b000, job_events} + 14'd7) >> 3);
-      last_slot_q <= job_events[2:0] - 3'd1;
+      chan_last_q <= {1'b0, job.chan_first} + (EV_CHAN_W + 1)'(DW_SLICE_CH - 1);
     end
   end
 
@@ -145,9 +145,9 @@ module cmb_dispatch_dw_stream
   assign job_next    = (state_q == ST_TOKEN) && take;
 
   // BANK READS
-  // A word lasts up to eight events, so two words ahead cover the read latency.
+  // Words of other slices are dropped at one a cycle, so four words ahead keep up with them.
   cmb_dispatch_fetch #(
-    .DEPTH(2)
+    .DEPTH(FETCH_DEPTH)
   ) u_fetch (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -172,23 +172,69 @@ module cmb_dispatch_dw_stream
   );
 
   // Buffer B is the upper half of the bank, and a buffer never holds more than 128 words.
-  assign rd_addr    = {job_q.buffer_b, fetch_addr[EVT_AW-2:0]};
+  assign rd_addr = {job_q.buffer_b, fetch_addr[EVT_AW-2:0]};
 
-  // EVENTS OUT OF THE WORDS
-  assign s0_token   = (state_q == ST_TOKEN);
-  assign s0_valid   = ((state_q == ST_RUN) && word_valid) || s0_token;
-  assign take       = s0_valid && s1_ready;
-  assign word_end   = (slot_q == (word_last ? last_slot_q : 3'd7));
-  assign word_pop   = take && !s0_token && word_end;
-  assign input_wait = (state_q == ST_RUN) && !word_valid;
+  // EVENTS OF THE SLICE
+  // The bank holds the events of every slice of the tile. A word keeps the events of the job's
+  // slice only, and a word without any of them is dropped while the held word is still issuing.
+  logic [EVT_PER_WORD-1:0] word_keep;
+  logic [  EVT_WORD_W-1:0] held_data_q;
+  logic [EVT_PER_WORD-1:0] held_keep_q;
+  logic [EVT_PER_WORD-1:0] held_rest;  // without the slot taken now
+  logic [             2:0] held_slot;
+  logic                    held_free;
+  logic                    held_load;
+
+  for (genvar i = 0; i < EVT_PER_WORD; i++) begin : g_keep
+    logic [          7:0] word_value;
+    logic [EV_CHAN_W-1:0] word_chan;
+
+    assign word_value   = word_data[32*i+VALUE_LSB+:8];
+    assign word_chan    = word_data[32*i+CHAN_LSB+:EV_CHAN_W];
+    assign word_keep[i] = (word_value != '0) && (word_chan >= job_q.chan_first)
+        && ({1'b0, word_chan} <= chan_last_q);
+  end
+
+  always_comb begin
+    held_slot = '0;
+    for (int i = EVT_PER_WORD - 1; i >= 0; i--) begin
+      if (held_keep_q[i]) held_slot = 3'(i);
+    end
+  end
+
+  assign held_rest = held_keep_q & (held_keep_q - 1'b1);
+  assign held_free = !word_held_q || (take && !s0_token && (held_rest == '0));
+  assign word_pop  = (state_q == ST_RUN) && word_valid && ((word_keep == '0) || held_free);
+  assign held_load = word_pop && (word_keep != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || fetch_start) begin
-      slot_q <= '0;
-    end else if (take && !s0_token) begin
-      slot_q <= word_end ? 3'd0 : slot_q + 3'd1;
+      word_held_q <= 1'b0;
+      ended_q     <= 1'b0;
+    end else begin
+      if (held_load) begin
+        word_held_q <= 1'b1;
+      end else if (held_free) begin
+        word_held_q <= 1'b0;
+      end
+      if (word_pop && word_last) ended_q <= 1'b1;
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (held_load) begin
+      held_data_q <= word_data;
+      held_keep_q <= word_keep;
+    end else if (take && !s0_token) begin
+      held_keep_q <= held_rest;
+    end
+  end
+
+  // EVENTS OUT
+  assign s0_token   = (state_q == ST_TOKEN);
+  assign s0_valid   = ((state_q == ST_RUN) && word_held_q) || s0_token;
+  assign take       = s0_valid && s1_ready;
+  assign input_wait = (state_q == ST_RUN) && !ended_q && !word_held_q && !word_valid;
 
   // PIPELINE FLOW
   logic s1_valid_q;
@@ -228,7 +274,7 @@ module cmb_dispatch_dw_stream
   // STAGE 1: DISTANCE TO THE TILE ORIGIN
   cmb_event_t evt;
 
-  assign evt = cmb_event_t'(word_data[32*slot_q+:32]);
+  assign evt = cmb_event_t'(held_data_q[32*held_slot+:32]);
 
   always_ff @(posedge clk) begin
     if (take) begin
@@ -248,21 +294,18 @@ module cmb_dispatch_dw_stream
   // STAGE 2: CHANNEL IN THE SLICE
   // Channel c of slice s is 576 s + 64 g + 16 l + p, so its lane is bits 5:4 and its group the
   // bits from 6 up of the distance to the slice's first channel. INT4 words hold two groups.
-  logic signed [REL_W-1:0] chan_rel;
-  logic                    in_slice;
+  logic [3:0] chan_group;
 
-  assign chan_rel = $signed({1'b0, s1_q.evt.chan}) - $signed({1'b0, s1_q.chan_first});
-  assign in_slice = !chan_rel[REL_W-1] && (chan_rel < REL_W'(DW_SLICE_CH));
+  assign chan_group = 4'((s1_q.evt.chan - s1_q.chan_first) >> 6);
 
   always_ff @(posedge clk) begin
     if (s1_valid_q && s2_ready) begin
       s2_q.token      <= s1_q.token;
-      s2_q.live       <= !s1_q.token && (s1_q.evt.value != '0) && in_slice;
       s2_q.value      <= s1_q.evt.value;
       s2_q.lane       <= s1_q.evt.chan[5:4];
-      s2_q.group      <= chan_rel[9:6];
-      s2_q.word_index <= 7'(s1_q.slice_words) + (layer.int4 ? 7'(chan_rel[9:7]) : 7'(chan_rel[9:6]));
-      s2_q.nibble     <= layer.int4 && chan_rel[6];
+      s2_q.group      <= chan_group;
+      s2_q.word_index <= 7'(s1_q.slice_words) + (layer.int4 ? 7'(chan_group[3:1]) : 7'(chan_group));
+      s2_q.nibble     <= layer.int4 && chan_group[0];
       s2_q.row_dist   <= s1_q.row_dist;
       s2_q.col_dist   <= s1_q.col_dist;
       s2_q.info       <= s1_q.info;
@@ -288,9 +331,9 @@ module cmb_dispatch_dw_stream
     assign row_pos = layer.stride2 ? (row_diff >>> 1) : row_diff;
     assign col_pos = layer.stride2 ? (col_diff >>> 1) : col_diff;
 
-    assign row_ok[k] = s2_q.live && !(layer.stride2 && row_diff[0]) && !row_pos[SUB_W-1]
+    assign row_ok[k] = !s2_q.token && !(layer.stride2 && row_diff[0]) && !row_pos[SUB_W-1]
         && (row_pos[SUB_W-2:0] < (SUB_W - 1)'(s2_q.info.row_limit));
-    assign col_ok[k] = s2_q.live && !(layer.stride2 && col_diff[0]) && !col_pos[SUB_W-1]
+    assign col_ok[k] = !s2_q.token && !(layer.stride2 && col_diff[0]) && !col_pos[SUB_W-1]
         && (col_pos[SUB_W-2:0] < (SUB_W - 1)'(s2_q.info.col_limit));
 
     // Rows past the tile carry into the next tile, which starts tile_h rows further down.
