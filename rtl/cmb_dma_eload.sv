@@ -51,7 +51,9 @@ module cmb_dma_eload
     input  logic [PE_BANKS-1:0]                 pe_wr_ready,
     output logic [PE_BANKS-1:0][    EVT_AW-1:0] pe_wr_addr,
     output logic [PE_BANKS-1:0][EVT_WORD_W-1:0] pe_wr_data,
-    output logic [PE_BANKS-1:0][          10:0] pe_events
+    output logic [PE_BANKS-1:0][          10:0] pe_events,
+    output logic [         1:0][PE_BANKS-1:0][EVT_AW-1:0] pe_words,   // words written, per half
+    output logic [         1:0]                           pe_loaded   // the half holds its whole tile
 );
 
   localparam int UNPACK_LANES = 16;
@@ -436,5 +438,38 @@ module cmb_dma_eload
   assign done_valid = done_valid_q;
   assign done       = done_q;
   assign pe_events  = done_pe_events_q;
+
+  // LOAD PROGRESS
+  // The streams of a depthwise tile may start while it loads, and read only the words counted
+  // here. A half's counts restart when its next load is taken, which the command processor
+  // does only after every stream has left the half.
+  logic [1:0][PE_BANKS-1:0][EVT_AW-1:0] words_q;
+  logic [1:0]                           loaded_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      words_q  <= '0;
+      loaded_q <= '0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        if (start && depthwise && (job.buf_bank[0] == 1'(h))) begin
+          words_q[h]  <= '0;
+          loaded_q[h] <= 1'b0;
+        end else begin
+          for (int b = 0; b < PE_BANKS; b++) begin
+            if (pe_wr_valid[b] && pe_wr_ready[b] && (pe_wr_addr[b][EVT_AW-1] == 1'(h))) begin
+              words_q[h][b] <= words_q[h][b] + 1'b1;
+            end
+          end
+          if (finish && head_complete && head.dw && (head.buf_bank[0] == 1'(h))) begin
+            loaded_q[h] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  assign pe_words  = words_q;
+  assign pe_loaded = loaded_q;
 
 endmodule

@@ -20,6 +20,13 @@ module cmb_dma_eload_chk
     input cmb_dma_done_t                      done,
     input logic          [PE_BANKS-1:0][10:0] pe_events,
 
+    // PER-PE BANK WRITES AND LOAD PROGRESS
+    input logic [PE_BANKS-1:0]                                   pe_wr_valid,
+    input logic [PE_BANKS-1:0]                                   pe_wr_ready,
+    input logic [PE_BANKS-1:0][cmb_pkg::EVT_AW-1:0]              pe_wr_addr,
+    input logic [         1:0][      PE_BANKS-1:0][cmb_pkg::EVT_AW-1:0] pe_words,
+    input logic [         1:0]                                   pe_loaded,
+
     // POINTER READER
     input logic ptr_start,
     input logic ptr_busy,
@@ -107,6 +114,26 @@ module cmb_dma_eload_chk
   a_no_bank_events :
   assert property (done_valid && !dw_q[0] |-> (pe_events == '0));
 
+  // LOAD PROGRESS
+  // The streams read the words below a half's count while the half loads, so each bank's words
+  // are written in address order, exactly at the count, and never once the half is loaded.
+  for (genvar b = 0; b < PE_BANKS; b++) begin : g_progress
+    logic half;
+
+    assign half = pe_wr_addr[b][cmb_pkg::EVT_AW-1];
+
+    a_write_at_count :
+    assert property (pe_wr_valid[b] && pe_wr_ready[b]
+                     |-> (pe_wr_addr[b][cmb_pkg::EVT_AW-2:0] == pe_words[half][b][cmb_pkg::EVT_AW-2:0])
+                         && !pe_words[half][b][cmb_pkg::EVT_AW-1] && !pe_loaded[half]);
+  end
+
+  // A loaded half holds the counts of its completed load until its next load is taken.
+  for (genvar h = 0; h < 2; h++) begin : g_loaded
+    a_loaded_stable :
+    assert property (pe_loaded[h] && !clear && !(start && depthwise) |=> pe_loaded[h] && $stable(pe_words[h]));
+  end
+
   // ENTRIES READ AHEAD
   // A job served from the entries read ahead reads no entry, and with no job in flight nothing
   // is kept, because the next one may belong to a layer whose table has been rewritten.
@@ -149,6 +176,11 @@ bind cmb_dma_eload cmb_dma_eload_chk #(
     .done_ready  (done_ready),
     .done        (done),
     .pe_events   (pe_events),
+    .pe_wr_valid (pe_wr_valid),
+    .pe_wr_ready (pe_wr_ready),
+    .pe_wr_addr  (pe_wr_addr),
+    .pe_words    (pe_words),
+    .pe_loaded   (pe_loaded),
     .ptr_start   (ptr_start),
     .ptr_busy    (ptr_busy),
     .ptr_ar_valid(ptr_ar_valid),
