@@ -87,7 +87,7 @@ module cmb_dispatch
   // DEPTHWISE
   logic                                        mode_dw;
   // verilator lint_off UNUSEDSIGNAL
-  dw_counts_t                                  dw_pe_events;  // a reduced array reads its own PEs only
+  dw_counts_t                                  dw_pe_events;  // the streams follow the loader's counts instead
   // verilator lint_on UNUSEDSIGNAL
   logic                                        dw_buffer_b;
   logic        [           7:0]                dw_slice;
@@ -318,9 +318,10 @@ module cmb_dispatch
     .job_valid      (dw_run),
     .job_ready      (dw_job_ready),
     .job            (dw_job),
-    .job_events     (dw_pe_events[NUM_PE-1:0]),
     .layer          (dw_layer),
     .idle           (dw_idle),
+    .bank_words     (pe_rd.wr_words),
+    .bank_loaded    (pe_rd.wr_done),
     .rd_valid       (pe_rd.rd_valid),
     .rd_ready       (pe_rd.rd_ready),
     .rd_addr        (pe_rd.rd_addr),

@@ -309,7 +309,9 @@ module cmb_dma
       .pe_wr_ready   (pe_wr.wr_ready),
       .pe_wr_addr    (pe_wr.wr_addr),
       .pe_wr_data    (pe_wr.wr_data),
-      .pe_events     (eload_pe_events)
+      .pe_events     (eload_pe_events),
+      .pe_words      (pe_wr.wr_words),
+      .pe_loaded     (pe_wr.wr_done)
   );
 
   assign evt_wr.write = 1'b1;

@@ -321,8 +321,9 @@ module cmb_cmdproc_chk
   assert property (load_take |-> !buffer_busy_q[job_buffer]);
 
   // The job carries the event count of the load, so it is offered only after the load's done.
+  // A depthwise job follows the loader's counts instead and is offered once its load is taken.
   a_dispatch_loaded_buffer :
-  assert property (tile_valid |-> buffer_loaded_q[tile_buffer]);
+  assert property (tile_valid |-> (is_dw ? buffer_busy_q[tile_buffer] : buffer_loaded_q[tile_buffer]));
 
   logic [1:0] loaded_before_q;
 
@@ -332,7 +333,7 @@ module cmb_cmdproc_chk
   end
 
   a_offer_after_load_done :
-  assert property ($rose(tile_valid) |-> loaded_before_q[tile_buffer]);
+  assert property ($rose(tile_valid) && !is_dw |-> loaded_before_q[tile_buffer]);
 
   // ACCUMULATOR HALVES, FIRE AND STORE ORDER
   // A half is held from its unit's tile job to that unit's fire done. Units alternate halves

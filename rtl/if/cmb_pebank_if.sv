@@ -17,13 +17,18 @@ interface cmb_pebank_if #(
   logic [NUM_PE-1:0][    EVT_AW-1:0] wr_addr;
   logic [NUM_PE-1:0][EVT_WORD_W-1:0] wr_data;
 
+  // LOADER PROGRESS
+  // Words are written in address order, so the words below the count of a half are final.
+  logic [       1:0][NUM_PE-1:0][EVT_AW-1:0] wr_words;  // words written to half h of bank p
+  logic [       1:0]                          wr_done;   // half h holds its whole tile
+
   modport disp (
     output rd_valid, rd_addr,
-    input  rd_ready, rd_rvalid, rd_rdata
+    input  rd_ready, rd_rvalid, rd_rdata, wr_words, wr_done
   );
 
   modport load (
-    output wr_valid, wr_addr, wr_data,
+    output wr_valid, wr_addr, wr_data, wr_words, wr_done,
     input  wr_ready
   );
 

@@ -865,7 +865,6 @@ module tb_cmdproc;
     longint        load_cycle [$];
     longint        load_done  [$];
     logic   [15:0] load_events[$];
-    cmb_pe_counts_t load_pe_events[$];
     longint        store_cycle[$];
     longint        store_done [$];
     int            last_unit  [$];  // last work unit of each input tile
@@ -881,7 +880,6 @@ module tb_cmdproc;
             load_cycle.push_back(u_dma.log_q[i].cycle);
             load_done.push_back(u_dma.log_q[i].done_cycle);
             load_events.push_back(u_dma.log_q[i].events);
-            load_pe_events.push_back(u_dma.log_q[i].pe_events);
           end
           if (k == int'(JOB_ESTORE)) begin
             store_cycle.push_back(u_dma.log_q[i].cycle);
@@ -943,8 +941,9 @@ module tb_cmdproc;
       longint        given;
       t        = e.unit_tile[u];
       x        = e.tile_q[u];
-      x.events = load_events[t];
-      x.pe_events = e.dw ? load_pe_events[t] : '0;
+      // A DW job carries no counts, because its streams follow the loader's own.
+      x.events = e.dw ? '0 : load_events[t];
+      x.pe_events = '0;
       given    = u_disp.log_q[u].cycle;
       if (u_disp.log_q[u].job !== x) begin
         check(0, $sformatf("tile job %0d: got %p, expected %p", u, u_disp.log_q[u].job, x));
@@ -954,7 +953,9 @@ module tb_cmdproc;
               ));
       end
 
-      check(given > load_done[t], $sformatf("tile job %0d before its input load done", u));
+      // A DW job may run while its tile loads, once the load has been taken.
+      if (e.dw) check(given > load_cycle[t], $sformatf("tile job %0d before its input load was taken", u));
+      else check(given > load_done[t], $sformatf("tile job %0d before its input load done", u));
       // The DW dispatcher holds two open jobs, the others one.
       if (e.dw && u > 1) begin
         check(given > u_disp.log_q[u-2].done_cycle, $sformatf(
