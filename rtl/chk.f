@@ -20,3 +20,4 @@ rtl/chk/cmb_pe_chk.sv
 rtl/chk/cmb_rr_arb_chk.sv
 rtl/chk/cmb_spad_chk.sv
 rtl/chk/cmb_wstage_chk.sv
+rtl/chk/cmb_dispatch_dw_stream_chk.sv

@@ -29,8 +29,10 @@ module cmb_cmdproc_seq
     // Dones are matched by kind, so the tag is not read.
     // verilator lint_off UNUSEDSIGNAL
     input  cmb_dma_done_t           done,
+    // The depthwise streams follow the loader's live counts, so the per-bank counts of a load's
+    // done are not needed here.
+    input  cmb_pkg::cmb_pe_counts_t done_pe_events,
     // verilator lint_on UNUSEDSIGNAL
-    input  cmb_pkg::cmb_pe_counts_t done_pe_events, // per-bank counts of a DW load
 
     cmb_tile_if.seq tile,
     cmb_fire_if.seq fire
@@ -68,7 +70,6 @@ module cmb_cmdproc_seq
     logic                    spill;
     logic                    last;       // last input tile of the layer
     logic [15:0]             events;
-    cmb_pkg::cmb_pe_counts_t pe_events;
   } tile_info_t;
 
   // Work unit held in accumulator half 0 or 1
@@ -294,6 +295,7 @@ module cmb_cmdproc_seq
   logic       [1:0] wsub_busy_q;  // weight sub-banks in use by the running layer
   logic       [1:0] buffer_busy_q;
   logic       [1:0] buffer_loaded_q;  // event load done
+  logic       [1:0] buffer_taken_q;  // event load taken by the DMA
   logic       [1:0] half_busy_q;
   logic       [1:0] half_dispatched_q;  // dispatch done has pulsed
   logic       [1:0] half_firing_q;  // fire has taken the unit's job
@@ -405,8 +407,10 @@ module cmb_cmdproc_seq
   assign params_in = (state_q == SQ_RUN);
   logic unit_ready;
 
-  assign unit_ready = !units_given_q && buffer_loaded_q[dispatch_buffer_q]
-                      && !half_busy_q[dispatch_half_q];
+  // Depthwise streams follow the loader's word counts, so a depthwise tile is dispatched as soon
+  // as its load has been taken and has restarted the counts of its buffer.
+  assign unit_ready = !units_given_q && !half_busy_q[dispatch_half_q]
+                      && (is_dw ? buffer_taken_q[dispatch_buffer_q] : buffer_loaded_q[dispatch_buffer_q]);
 
   // A later block of a unit waits until the earlier one has drained, so that no half ever counts
   // operations of two blocks at once.
@@ -545,8 +549,8 @@ module cmb_cmdproc_seq
         tile_job_q.first_of_layer <= first_unit_q;
         tile_job_q.buf_bank       <= dispatch_bank;
         tile_job_q.buf_banks_log2 <= buf_banks_log2;
-        tile_job_q.events         <= dispatch_tile.events;
-        tile_job_q.pe_events      <= is_dw ? dispatch_tile.pe_events : '0;
+        tile_job_q.events         <= is_dw ? '0 : dispatch_tile.events;
+        tile_job_q.pe_events      <= '0;
         tile_job_q.frame_row      <= dispatch_tile.frame_row;
         tile_job_q.frame_col      <= dispatch_tile.frame_col;
         tile_job_q.out_row        <= dispatch_tile.out_row;
@@ -599,13 +603,11 @@ module cmb_cmdproc_seq
             records: records_q,
             spill: tile_spill,
             last: last_tile && last_strip,
-            events: '0,
-            pe_events: '0
+            events: '0
         };
       end
       if (eload_done) begin
-        tile_info_q[eload_buffer_q].events    <= done.events;
-        tile_info_q[eload_buffer_q].pe_events <= done_pe_events;
+        tile_info_q[eload_buffer_q].events <= done.events;
       end
 
       if (issue_tile && !unit_open) begin
@@ -634,6 +636,7 @@ module cmb_cmdproc_seq
       wsub_busy_q       <= '0;
       buffer_busy_q     <= '0;
       buffer_loaded_q   <= '0;
+      buffer_taken_q    <= '0;
       half_busy_q       <= '0;
       half_dispatched_q <= '0;
       half_firing_q     <= '0;
@@ -664,9 +667,11 @@ module cmb_cmdproc_seq
         buffer_busy_q[load_buffer_q] <= 1'b1;
         if ((eloads_q == '0) || ((eloads_q == 2'd1) && eload_done)) eload_buffer_q <= load_buffer_q;
       end
+      if (job_taken && is_dw && (job_q.kind == JOB_ELOAD)) buffer_taken_q[job_q.buf_bank[0]] <= 1'b1;
       if (unit_done && done_last_slice) begin
         buffer_busy_q[done_buffer_q]   <= 1'b0;
         buffer_loaded_q[done_buffer_q] <= 1'b0;
+        buffer_taken_q[done_buffer_q]  <= 1'b0;
       end
 
       // dispatcher

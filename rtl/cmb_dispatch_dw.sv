@@ -12,11 +12,12 @@ module cmb_dispatch_dw
   input  logic                                    job_valid,
   output logic                                    job_ready,
   input  dw_job_t                                 job,
-  input  logic      [NUM_PE-1:0][DW_EVENTS_W-1:0] job_events,
   input  dw_layer_t                               layer,
   output logic                                    idle,
 
   // PE BANKS
+  input  logic [1:0][NUM_PE-1:0][cmb_pkg::EVT_AW-1:0] bank_words,   // words loaded, per half
+  input  logic [1:0]                                  bank_loaded,  // the half's load is over
   output logic [NUM_PE-1:0]                          rd_valid,
   input  logic [NUM_PE-1:0]                          rd_ready,
   output logic [NUM_PE-1:0][    cmb_pkg::EVT_AW-1:0] rd_addr,
@@ -49,7 +50,6 @@ module cmb_dispatch_dw
   // Each stream walks the table at its own pace. A slot is freed when every PE has queued the
   // token of its job, which happens in job order.
   dw_job_t                                  slot_job_q                                           [DW_JOBS];
-  logic      [ NUM_PE-1:0][DW_EVENTS_W-1:0] slot_events_q                                        [DW_JOBS];
   logic      [ NUM_PE-1:0]                  slot_tokens_q                                        [DW_JOBS];
   logic      [COUNT_W-1:0]                  head_q;
   logic      [COUNT_W-1:0]                  tail_q;
@@ -91,8 +91,7 @@ module cmb_dispatch_dw
 
   always_ff @(posedge clk) begin
     if (job_take) begin
-      slot_job_q[tail_slot]    <= job;
-      slot_events_q[tail_slot] <= job_events;
+      slot_job_q[tail_slot] <= job;
     end
   end
 
@@ -174,9 +173,10 @@ module cmb_dispatch_dw
       .layer       (layer_q),
       .job_present (present),
       .job         (slot_job_q[slot]),
-      .job_events  (slot_events_q[slot][p]),
       .job_next    (job_next[p]),
       .idle        (stream_idle[p]),
+      .bank_words  ({bank_words[1][p], bank_words[0][p]}),
+      .bank_loaded (bank_loaded),
       .rd_valid    (rd_valid[p]),
       .rd_ready    (rd_ready[p]),
       .rd_addr     (rd_addr[p]),

@@ -8,13 +8,14 @@ module cmb_dispatch_dw_stream
   input dw_layer_t layer,
 
   // JOBS
-  input  logic                      job_present,  // a job at this stream's place in the table
-  input  dw_job_t                   job,
-  input  logic    [DW_EVENTS_W-1:0] job_events,
-  output logic                      job_next,     // the job's token has entered the pipeline
-  output logic                      idle,
+  input  logic    job_present,  // a job at this stream's place in the table
+  input  dw_job_t job,
+  output logic    job_next,     // the job's token has entered the pipeline
+  output logic    idle,
 
   // PE BANK
+  input  logic [1:0][cmb_pkg::EVT_AW-1:0] bank_words,   // words loaded, per half
+  input  logic [1:0]                      bank_loaded,  // the half's load is over
   output logic                           rd_valid,
   input  logic                           rd_ready,
   output logic [    cmb_pkg::EVT_AW-1:0] rd_addr,
@@ -96,28 +97,19 @@ module cmb_dispatch_dw_stream
   // JOB CONTROL
   state_e                   state_q;
   dw_job_t                  job_q;
-  logic    [   WORDS_W-1:0] words_q;
   logic    [   EV_CHAN_W:0] chan_last_q;  // last channel of the job's slice
   logic                     word_held_q;
-  logic                     ended_q;  // the last word has been popped
+  logic                     run_end;  // every word of the job's load has been popped
   logic                     s0_valid;
   logic                     s0_token;
   logic                     s1_ready;
   logic                     take;
   logic                     word_valid;
   logic    [EVT_WORD_W-1:0] word_data;
-  logic                     word_last;
   logic                     word_pop;
-  logic                     fetch_start;
-  logic                     fetch_idle;
+  logic                     job_start;
+  logic                     reads_idle;
   logic                     pipe_empty;
-
-  // The fetch's bank, overrun flag and top address bit are not used here.
-  // verilator lint_off UNUSEDSIGNAL
-  logic    [    EVT_AW-1:0] fetch_addr;
-  logic                     unused_overrun;
-  logic    [EVT_BANK_W-1:0] unused_bank;
-  // verilator lint_on UNUSEDSIGNAL
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -125,8 +117,8 @@ module cmb_dispatch_dw_stream
     end else begin
       unique case (state_q)
         ST_IDLE:  if (job_present) state_q <= ST_START;
-        ST_START: state_q <= (words_q == '0) ? ST_TOKEN : ST_RUN;
-        ST_RUN:   if (ended_q && !word_held_q) state_q <= ST_TOKEN;
+        ST_START: state_q <= ST_RUN;
+        ST_RUN:   if (run_end && !word_held_q) state_q <= ST_TOKEN;
         ST_TOKEN: if (take) state_q <= ST_IDLE;
         default:  state_q <= ST_IDLE;
       endcase
@@ -136,43 +128,106 @@ module cmb_dispatch_dw_stream
   always_ff @(posedge clk) begin
     if ((state_q == ST_IDLE) && job_present) begin
       job_q       <= job;
-      words_q     <= WORDS_W'(({3'b000, job_events} + 14'd7) >> 3);
       chan_last_q <= {1'b0, job.chan_first} + (EV_CHAN_W + 1)'(DW_SLICE_CH - 1);
     end
   end
 
-  assign fetch_start = (state_q == ST_START);
+  assign job_start   = (state_q == ST_START);
   assign job_next    = (state_q == ST_TOKEN) && take;
 
   // BANK READS
-  // Words of other slices are dropped at one a cycle, so four words ahead keep up with them.
-  cmb_dispatch_fetch #(
-    .DEPTH(FETCH_DEPTH)
-  ) u_fetch (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .flush     (flush),
-    .start     (fetch_start),
-    .words     (words_q),
-    .sweeps    (SWEEPS_W'(1)),
-    .first_bank('0),
-    .banks_log2(3'd0),
-    .idle      (fetch_idle),
-    .overrun   (unused_overrun),
-    .rd_valid  (rd_valid),
-    .rd_ready  (rd_ready),
-    .rd_bank   (unused_bank),
-    .rd_addr   (fetch_addr),
-    .rd_rvalid (rd_rvalid),
-    .rd_rdata  (rd_rdata),
-    .word_valid(word_valid),
-    .word_data (word_data),
-    .word_last (word_last),
-    .word_pop  (word_pop)
-  );
+  // A stream may start while its tile is still loading. It requests only the words below the
+  // loader's count for its half, so that no word is read before it is written. The counts come
+  // from the DMA and are registered here first, which only delays a read by a cycle because
+  // they never fall while a job runs. Four words ahead keep up with words dropped at one a cycle.
+  localparam int AHEAD = 4;
+  localparam int OWED_W = $clog2(AHEAD + 1);
+  localparam int HALF_AW = EVT_AW - 1;
 
-  // Buffer B is the upper half of the bank, and a buffer never holds more than 128 words.
-  assign rd_addr = {job_q.buffer_b, fetch_addr[EVT_AW-2:0]};
+  logic [         EVT_AW-1:0] loaded_words_q;
+  logic                       loaded_q;
+  logic [         EVT_AW-1:0] next_word_q;  // next word to request
+  logic [         EVT_AW-1:0] popped_q;
+  logic                       req_valid_q;
+  logic [        HALF_AW-1:0] req_word_q;
+  logic [         OWED_W-1:0] owed_q;  // requested and not yet popped
+  logic                       grant;
+  logic                       room;
+  logic                       load;
+  logic [SPAD_RD_LATENCY-1:0] want_q;
+  logic                       push;
+
+  always_ff @(posedge clk) begin
+    loaded_words_q <= bank_words[job_q.buffer_b];
+    loaded_q       <= bank_loaded[job_q.buffer_b];
+  end
+
+  assign grant        = req_valid_q && rd_ready;
+  assign room         = (owed_q != OWED_W'(AHEAD)) || word_pop;
+  assign load         = (state_q == ST_RUN) && (next_word_q < loaded_words_q) && room
+      && (!req_valid_q || grant);
+  assign run_end      = loaded_q && (popped_q == loaded_words_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || job_start) begin
+      next_word_q <= '0;
+      popped_q    <= '0;
+      req_valid_q <= 1'b0;
+    end else begin
+      if (load) begin
+        req_valid_q <= 1'b1;
+        next_word_q <= next_word_q + 1'b1;
+      end else if (grant) begin
+        req_valid_q <= 1'b0;
+      end
+      if (word_pop) popped_q <= popped_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) req_word_q <= next_word_q[HALF_AW-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      owed_q <= '0;
+    end else begin
+      owed_q <= owed_q + OWED_W'(load) - OWED_W'(word_pop);
+    end
+  end
+
+  // Buffer B is the upper half of the bank.
+  assign rd_valid   = req_valid_q;
+  assign rd_addr    = {job_q.buffer_b, req_word_q};
+  assign reads_idle = !req_valid_q && (owed_q == '0);
+
+  // Reads granted before a flush still return, so a return is taken only with its slot set.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      want_q <= '0;
+    end else begin
+      want_q <= {want_q[SPAD_RD_LATENCY-2:0], grant};
+    end
+  end
+
+  assign push = want_q[SPAD_RD_LATENCY-1] && rd_rvalid;
+
+  // verilator lint_off PINCONNECTEMPTY
+  cmb_fifo #(
+    .WIDTH(EVT_WORD_W),
+    .DEPTH(AHEAD)
+  ) u_words (
+    .clk      (clk),
+    .rst_n    (rst_n && !flush),
+    .in_valid (push),
+    .in_ready (),                  // the credit count keeps room for every return
+    .in_data  (rd_rdata),
+    .out_valid(word_valid),
+    .out_ready(word_pop),
+    .out_data (word_data),
+    .count    ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // EVENTS OF THE SLICE
   // The bank holds the events of every slice of the tile. A word keeps the events of the job's
@@ -204,20 +259,16 @@ module cmb_dispatch_dw_stream
 
   assign held_rest = held_keep_q & (held_keep_q - 1'b1);
   assign held_free = !word_held_q || (take && !s0_token && (held_rest == '0));
-  assign word_pop  = (state_q == ST_RUN) && word_valid && ((word_keep == '0) || held_free);
+  assign word_pop  = word_valid && ((word_keep == '0) || held_free);
   assign held_load = word_pop && (word_keep != '0);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || fetch_start) begin
+    if (!rst_n || flush) begin
       word_held_q <= 1'b0;
-      ended_q     <= 1'b0;
-    end else begin
-      if (held_load) begin
-        word_held_q <= 1'b1;
-      end else if (held_free) begin
-        word_held_q <= 1'b0;
-      end
-      if (word_pop && word_last) ended_q <= 1'b1;
+    end else if (held_load) begin
+      word_held_q <= 1'b1;
+    end else if (held_free) begin
+      word_held_q <= 1'b0;
     end
   end
 
@@ -234,7 +285,7 @@ module cmb_dispatch_dw_stream
   assign s0_token   = (state_q == ST_TOKEN);
   assign s0_valid   = ((state_q == ST_RUN) && word_held_q) || s0_token;
   assign take       = s0_valid && s1_ready;
-  assign input_wait = (state_q == ST_RUN) && !ended_q && !word_held_q && !word_valid;
+  assign input_wait = (state_q == ST_RUN) && !run_end && !word_held_q && !word_valid;
 
   // PIPELINE FLOW
   logic s1_valid_q;
@@ -255,7 +306,7 @@ module cmb_dispatch_dw_stream
   assign s2_ready   = !s2_valid_q || s3_ready;
   assign s1_ready   = !s1_valid_q || s2_ready;
   assign pipe_empty = !s1_valid_q && !s2_valid_q && !s3_valid_q && !s4_valid_q;
-  assign idle       = (state_q == ST_IDLE) && fetch_idle && pipe_empty;
+  assign idle       = (state_q == ST_IDLE) && reads_idle && pipe_empty;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

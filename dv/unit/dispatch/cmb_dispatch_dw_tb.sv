@@ -19,6 +19,7 @@ module cmb_dispatch_dw_tb;
     int    sparse_pe;    // PE whose channels are empty in the first two tiles, or -1
     int    ready_pct;    // stager queue ready per cycle
     int    grant_pct;    // bank read grants per cycle
+    int    write_pct;    // loader word writes per cycle and bank
     int    fire_min;
     int    fire_max;
     int    queue_depth;
@@ -230,12 +231,28 @@ module cmb_dispatch_dw_tb;
   endtask
 
   // LOADER
-  // Writes a job's events into its buffer of every PE bank: rows ascending, then columns, then
-  // channels, events of channel c into bank c mod 16, the last word filled with nulls.
-  task automatic load_job(int j, output logic [NUM_PE-1:0][10:0] counts);
+  // Queues a job's events for its buffer of every PE bank: rows ascending, then columns, then
+  // channels, events of channel c into bank c mod 16, the last word filled with nulls. The
+  // words are written later, at a random rate, while the job may already run. The job's half
+  // starts over with no word written, as when its load is taken.
+  typedef struct {
+    int                    half;
+    int                    word;
+    logic [EVT_WORD_W-1:0] data;
+  } pending_t;
+
+  pending_t              pending_writes[NUM_PE][$];
+  int                    writes_left   [2];
+  logic [1:0][NUM_PE-1:0][EVT_AW-1:0] words_written;
+  logic [1:0]                         half_loaded;
+  bit                    written       [NUM_PE][EVT_DEPTH];
+
+  task automatic load_job(int j);
     job_t        jb;
     logic [31:0] list[NUM_PE][$];
+    int          h;
     jb = jobs[j];
+    h  = j % 2;
     for (int y = jb.row_first; y <= jb.row_last; y++) begin
       for (int x = jb.col_first; x <= jb.col_last; x++) begin
         for (int c = 0; c < ly.channels; c++) begin
@@ -246,19 +263,53 @@ module cmb_dispatch_dw_tb;
         end
       end
     end
+    writes_left[h]   = 0;
+    words_written[h] = '0;
+    half_loaded[h]   = 1'b0;
     for (int p = 0; p < NUM_PE; p++) begin
       if (list[p].size() > 1024) fail($sformatf("PE %0d: %0d events over the buffer", p, list[p].size()));
-      counts[p] = 11'(list[p].size());
+      for (int w = 0; w < 128; w++) written[p][h*128+w] = 1'b0;
       for (int w = 0; w < ceil_div(list[p].size(), 8); w++) begin
         logic [EVT_WORD_W-1:0] word;
         word = '0;
         for (int k = 0; k < 8; k++) begin
           if (8 * w + k < list[p].size()) word[32*k+:32] = list[p][8*w+k];
         end
-        bank_mem[p][(j%2)*128+w] = word;
+        pending_writes[p].push_back('{half: h, word: w, data: word});
+        writes_left[h]++;
       end
     end
+    if (writes_left[h] == 0) half_loaded[h] = 1'b1;
   endtask
+
+  task automatic clear_loader();
+    for (int p = 0; p < NUM_PE; p++) pending_writes[p].delete();
+    writes_left   = '{0, 0};
+    words_written = '0;
+    half_loaded   = '0;
+  endtask
+
+  // Words of a bank are written in order, one a cycle at most, and a half is loaded once every
+  // bank has its words. Writes happen on the falling edge, so the counts are stable at the
+  // rising edge where the dispatcher samples them.
+  always @(negedge clk) begin
+    if (rst_n && !flush) begin
+      for (int p = 0; p < NUM_PE; p++) begin
+        if (pending_writes[p].size() != 0 && $urandom_range(99) < ly.write_pct) begin
+          pending_t wr;
+          wr = pending_writes[p].pop_front();
+          bank_mem[p][wr.half*128+wr.word] = wr.data;
+          written[p][wr.half*128+wr.word]  = 1'b1;
+          words_written[wr.half][p]        = words_written[wr.half][p] + 1'b1;
+          writes_left[wr.half]--;
+          if (writes_left[wr.half] == 0) half_loaded[wr.half] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign pe_rd.wr_words = words_written;
+  assign pe_rd.wr_done  = half_loaded;
 
   // PE BANK MODEL
   logic [NUM_PE-1:0]                 grant_q;
@@ -275,6 +326,9 @@ module cmb_dispatch_dw_tb;
   always_ff @(posedge clk) begin
     for (int p = 0; p < NUM_PE; p++) begin
       grant_q[p] <= ($urandom_range(99) < ly.grant_pct);
+      if (pe_rd.rd_ready[p] && !written[p][pe_rd.rd_addr[p]]) begin
+        fail($sformatf("PE %0d: word %0d read before it is written", p, pe_rd.rd_addr[p]));
+      end
       if (pe_rd.rd_ready[p]) addr_q[p] <= pe_rd.rd_addr[p];
       if (pending_q[0][p]) rdata_q[p] <= bank_mem[p][addr_q[p]];
     end
@@ -578,6 +632,7 @@ module cmb_dispatch_dw_tb;
     half_job[1].delete();
     if (reset_first) rst_n = 1'b0;
     flush = 1'b0;
+    clear_loader();
     tile.job_valid = 1'b0;
     tile.job = '0;
     plan_layer();
@@ -600,8 +655,7 @@ module cmb_dispatch_dw_tb;
     while ((releases < jobs.size()) && (cycle - start_cycle < CYCLE_LIMIT)) begin
       if (!tile.job_valid && next_job < jobs.size() && jobs_done >= next_job - 1) begin
         cmb_tile_job_t tj;
-        logic [NUM_PE-1:0][10:0] counts;
-        load_job(next_job, counts);
+        load_job(next_job);
         tj = '0;
         tj.half = jobs[next_job].half[0];
         tj.first_of_layer = (next_job == 0);
@@ -616,7 +670,6 @@ module cmb_dispatch_dw_tb;
         tj.groups = 4'(ceil_div(((ly.channels - 576 * jobs[next_job].slice) < 576) ?
                                 ly.channels - 576 * jobs[next_job].slice : 576, 64));
         tj.spill = jobs[next_job].spill;
-        tj.pe_events = counts;
         tj.wsub = desc.weight_sub;
         tile.job = tj;
         tile.job_valid = 1'b1;
@@ -635,6 +688,7 @@ module cmb_dispatch_dw_tb;
           tile.job_valid = 1'b0;
           @(negedge clk);
           flush = 1'b0;
+          clear_loader();
         end else begin
           rst_n = 1'b0;
           tile.job_valid = 1'b0;
@@ -681,6 +735,7 @@ module cmb_dispatch_dw_tb;
     l.sparse_pe   = -1;
     l.ready_pct   = 80;
     l.grant_pct   = 80;
+    l.write_pct   = 50;
     l.fire_min    = 1;
     l.fire_max    = 12;
     l.queue_depth = 8;
@@ -787,6 +842,7 @@ module cmb_dispatch_dw_tb;
     l = base("full_rate");
     l.ready_pct = 100;
     l.grant_pct = 100;
+    l.write_pct = 100;
     l.density = 60;
     l.in_h = 8;
     l.in_w = 16;
@@ -805,6 +861,7 @@ module cmb_dispatch_dw_tb;
     l.sparse_pe = 0;
     l.ready_pct = 100;
     l.grant_pct = 100;
+    l.write_pct = 100;
     l.fire_min = 80;
     l.fire_max = 120;
     l.need_ahead = 1;

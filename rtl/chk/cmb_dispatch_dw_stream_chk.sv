@@ -1,0 +1,58 @@
+// Assertions of a depthwise event stream: reads within the loaded words, credits and job order.
+module cmb_dispatch_dw_stream_chk (
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic                       flush,
+  input logic                       running,  // between the job's start and its token
+  input logic                       rd_valid,
+  input logic                       rd_ready,
+  input logic [cmb_pkg::EVT_AW-1:0] rd_addr,
+  input logic                       buffer_b,
+  input logic [cmb_pkg::EVT_AW-1:0] loaded_words,
+  input logic                       loaded,
+  input logic                       push,
+  input logic                       push_ready
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || flush);
+
+  // BANK READS
+  // A request names a word of the job's half that the loader has already written. The half's
+  // count only grows while a job reads it, and stops once the half is loaded, so the next load
+  // of the half never starts under a running stream.
+  a_read_written :
+  assert property (rd_valid |-> (rd_addr[cmb_pkg::EVT_AW-1] == buffer_b)
+                                && ({1'b0, rd_addr[cmb_pkg::EVT_AW-2:0]} < loaded_words));
+
+  a_read_held :
+  assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_addr));
+
+  a_count_grows :
+  assert property (running && $past(running) |-> loaded_words >= $past(loaded_words));
+
+  a_loaded_stable :
+  assert property (running && $past(running && loaded) |-> loaded && $stable(loaded_words));
+
+  // The credit count leaves room in the word buffer for every return.
+  a_return_room :
+  assert property (push |-> push_ready);
+
+endmodule
+
+bind cmb_dispatch_dw_stream cmb_dispatch_dw_stream_chk u_cmb_dispatch_dw_stream_chk (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .flush       (flush),
+  .running     (state_q == ST_RUN),
+  .rd_valid    (rd_valid),
+  .rd_ready    (rd_ready),
+  .rd_addr     (rd_addr),
+  .buffer_b    (job_q.buffer_b),
+  .loaded_words(loaded_words_q),
+  .loaded      (loaded_q),
+  .push        (push),
+  .push_ready  (u_words.in_ready)
+);
