@@ -366,7 +366,10 @@ class Case:
             table = (desc.out_ptab, desc.out_ptab + 16 * ceil_div(desc.channels, 16))
         region = (desc.out_region, desc.out_region + desc.out_region_bytes)
         windows = " ".join(f"{low:x} {high:x}" for low, high in (region, table))
-        self.script.append(f"counters {label} {outcome.macs} {outcome.events} {outcome.layers} {slot:x} {windows}")
+        # CNT_STALL_BLOCK stays zero unless the layer streams its weights.
+        streamed = int(bool(getattr(desc, "blocks", 0)))
+        self.script.append(f"counters {label} {outcome.macs} {outcome.events} {outcome.layers} {slot:x} {windows} "
+                           f"{streamed}")
 
     def utilization(self, label, outcome, target):
         self.script.append(f"utilization {label} {outcome.macs} {target}")

@@ -17,6 +17,7 @@ module tb_top #(
   localparam logic [11:0] REG_CNT_STALL_OUTPUT = 12'h058;
   localparam logic [11:0] REG_CNT_STALL_WEIGHT = 12'h05c;
   localparam logic [11:0] REG_CNT_LAYERS = 12'h060;
+  localparam logic [11:0] REG_CNT_STALL_BLOCK = 12'h064;
 
   // CLOCK AND RESET
   logic clk;
@@ -546,12 +547,12 @@ module tb_top #(
   endtask
 
   // COUNTERS
-  task automatic read_counters(output longint unsigned values[9]);
+  task automatic read_counters(output longint unsigned values[10]);
     logic [31:0] data;
-    logic [11:0] offsets[9] = '{REG_CNT_CYCLES, REG_CNT_EVENTS, REG_CNT_MACS_LO, REG_CNT_MACS_HI,
-                                REG_CNT_STALL_HAZARD, REG_CNT_STALL_INPUT, REG_CNT_STALL_OUTPUT,
-                                REG_CNT_STALL_WEIGHT, REG_CNT_LAYERS};
-    for (int i = 0; i < 9; i++) begin
+    logic [11:0] offsets[10] = '{REG_CNT_CYCLES, REG_CNT_EVENTS, REG_CNT_MACS_LO, REG_CNT_MACS_HI,
+                                 REG_CNT_STALL_HAZARD, REG_CNT_STALL_INPUT, REG_CNT_STALL_OUTPUT,
+                                 REG_CNT_STALL_WEIGHT, REG_CNT_LAYERS, REG_CNT_STALL_BLOCK};
+    for (int i = 0; i < 10; i++) begin
       reg_read(offsets[i], data);
       values[i] = 64'(data);
     end
@@ -562,9 +563,9 @@ module tb_top #(
   // Completion follows the layer's last B response and comes before the irq
   // of the INTERRUPT behind it, because commands complete in ring order. A
   // layer whose last work unit writes nothing completes well after its last B.
-  task automatic check_counters(string label, longint unsigned model_macs, longint unsigned model_events,
-                                longint unsigned model_layers, longint unsigned slot, window_t outputs[2]);
-    longint unsigned values[9];
+  task automatic check_counters(string label, longint unsigned values[10], longint unsigned model_macs,
+                                longint unsigned model_events, longint unsigned model_layers, longint unsigned slot,
+                                window_t outputs[2], bit streamed);
     longint unsigned macs;
     longint unsigned last_write = 0;
     longint unsigned earliest = 0;
@@ -579,12 +580,13 @@ module tb_top #(
     bit              fetched = 1'b0;
     bit              own;
     bit              earlier = 1'b0;
-    string           stall_names[4] = '{"CNT_STALL_HAZARD", "CNT_STALL_INPUT", "CNT_STALL_OUTPUT", "CNT_STALL_WEIGHT"};
+    string           stall_names[5] = '{"CNT_STALL_HAZARD", "CNT_STALL_INPUT", "CNT_STALL_OUTPUT", "CNT_STALL_WEIGHT",
+                                        "CNT_STALL_BLOCK"};
+    int unsigned     stall_index[5] = '{4, 5, 6, 7, 9};
 
-    read_counters(values);
     macs = values[3] << 32 | values[2];
-    $display("COUNTERS %s: CNT_CYCLES %0d CNT_EVENTS %0d CNT_MACS %0d stalls hazard %0d input %0d output %0d weight %0d CNT_LAYERS %0d",
-             label, values[0], values[1], macs, values[4], values[5], values[6], values[7], values[8]);
+    $display("COUNTERS %s: CNT_CYCLES %0d CNT_EVENTS %0d CNT_MACS %0d stalls hazard %0d input %0d output %0d weight %0d block %0d CNT_LAYERS %0d",
+             label, values[0], values[1], macs, values[4], values[5], values[6], values[7], values[9], values[8]);
     $display("COUNTERS %s: model issues %0d, effectual MACs %0d, layers %0d", label, model_events, model_macs,
              model_layers);
 
@@ -593,9 +595,12 @@ module tb_top #(
     if (macs != model_macs) fail($sformatf("%s: CNT_MACS %0d, the model counts %0d", label, macs, model_macs));
     if (values[8] != model_layers)
       fail($sformatf("%s: CNT_LAYERS %0d, the model completed %0d", label, values[8], model_layers));
-    for (int i = 0; i < 4; i++)
-      if (values[4+i] > values[0])
-        fail($sformatf("%s: %s %0d exceeds CNT_CYCLES %0d", label, stall_names[i], values[4+i], values[0]));
+    foreach (stall_index[i])
+      if (values[stall_index[i]] > values[0])
+        fail($sformatf("%s: %s %0d exceeds CNT_CYCLES %0d", label, stall_names[i], values[stall_index[i]], values[0]));
+    // Only a layer that streams its weights waits for a weight block.
+    if (!streamed && values[9] != 0)
+      fail($sformatf("%s: CNT_STALL_BLOCK %0d in a command without streamed weights", label, values[9]));
 
     foreach (responses[i]) begin
       foreach (outputs[j]) begin
@@ -667,13 +672,13 @@ module tb_top #(
       $display("COUNTERS %s: CNT_CYCLES within %0d to %0d", label, lower, upper);
   endtask
 
-  function automatic void stall_line(string label, longint unsigned values[9]);
-    $display("UTILIZATION %s stalls of CNT_CYCLES %0d: hazard %0d input %0d output %0d weight %0d", label, values[0],
-             values[4], values[5], values[6], values[7]);
+  function automatic void stall_line(string label, longint unsigned values[10]);
+    $display("UTILIZATION %s stalls of CNT_CYCLES %0d: hazard %0d input %0d output %0d weight %0d block %0d", label,
+             values[0], values[4], values[5], values[6], values[7], values[9]);
   endfunction
 
   task automatic utilization(string label, longint unsigned model_macs, int unsigned target);
-    longint unsigned values[9];
+    longint unsigned values[10];
     longint unsigned busy;
     real             measured;
     real             modelled;
@@ -711,7 +716,7 @@ module tb_top #(
   // storage tiles to its own. The first tile also carries the start-up, so it
   // is reported apart from the worst tile.
   task automatic cycle_bound(string label, longint unsigned bound, longint unsigned events, bit judged);
-    longint unsigned values[9];
+    longint unsigned values[10];
     longint unsigned previous;
     longint unsigned done;
     longint unsigned spent;
@@ -903,7 +908,7 @@ module tb_top #(
   endtask
 
   task automatic counted_utilization(string label, longint unsigned model_macs, int unsigned target);
-    longint unsigned values[9];
+    longint unsigned values[10];
     longint unsigned macs;
     real             measured;
 
@@ -979,7 +984,7 @@ module tb_top #(
   // MERGE RATE
   // Each stream's input events over the merge command's CNT_CYCLES.
   task automatic merge_rate(string label, longint unsigned events_a, longint unsigned events_b, real target);
-    longint unsigned values[9];
+    longint unsigned values[10];
     real             rate_a;
     real             rate_b;
 
@@ -1025,6 +1030,8 @@ module tb_top #(
     int unsigned     axi[9];
     window_t         outputs[2];
     window_t         span;
+    longint unsigned values[10];
+    int unsigned     streamed;
     string           mode;
     real             ratio;
     logic [31:0]     data;
@@ -1187,10 +1194,11 @@ module tb_top #(
         end
 
         "counters": begin
-          if ($sscanf(text, "%s %s %d %d %d %h %h %h %h %h", word, label, a, b, c, d, outputs[0].low,
-                      outputs[0].high, outputs[1].low, outputs[1].high) != 10)
+          if ($sscanf(text, "%s %s %d %d %d %h %h %h %h %h %d", word, label, a, b, c, d, outputs[0].low,
+                      outputs[0].high, outputs[1].low, outputs[1].high, streamed) != 11)
             fail($sformatf("line %0d: %s", number, text));
-          check_counters(label, a, b, c, d, outputs);
+          read_counters(values);
+          check_counters(label, values, a, b, c, d, outputs, streamed != 0);
         end
 
         "utilization": begin
