@@ -356,8 +356,9 @@ class Case:
         self.script.append(f"inject {low:x} {high:x} {int(is_write)} {resp}")
         self.block.injections.append(Injection(low, high, is_write, resp, channel))
 
-    def counters(self, label, outcome):
-        """Counter checks of the last completed layer or merge, with the windows its writes land in."""
+    def counters(self, label, outcome, index=None, peak=None, layer=True):
+        """Counter checks of the last completed layer or merge, with the windows its writes land in. With an
+        index, the counters are those the testbench read back when that command of the ring completed."""
         desc = outcome.layer.desc
         slot = self.ring_base + 16 * outcome.slot
         if outcome.stored is not None:
@@ -368,8 +369,12 @@ class Case:
         windows = " ".join(f"{low:x} {high:x}" for low, high in (region, table))
         # CNT_STALL_BLOCK stays zero unless the layer streams its weights.
         streamed = int(bool(getattr(desc, "blocks", 0)))
-        self.script.append(f"counters {label} {outcome.macs} {outcome.events} {outcome.layers} {slot:x} {windows} "
-                           f"{streamed}")
+        fields = f"{outcome.macs} {outcome.events} {outcome.layers} {slot:x} {windows} {streamed}"
+        if index is None:
+            self.script.append(f"counters {label} {fields}")
+        else:
+            tenths = -1 if peak is None else round(10 * peak)
+            self.script.append(f"counters_at {label} {index} {fields} {tenths} {int(layer)}")
 
     def utilization(self, label, outcome, target):
         self.script.append(f"utilization {label} {outcome.macs} {target}")
@@ -1486,6 +1491,8 @@ import gen_cases_lsb  # noqa: E402
 CASES.update(gen_cases_lsb.cases(sys.modules[__name__]))
 import gen_cases_ho  # noqa: E402
 CASES.update(gen_cases_ho.cases(sys.modules[__name__]))
+import gen_cases_net  # noqa: E402
+CASES.update(gen_cases_net.cases(sys.modules[__name__]))
 
 
 def build(name):

@@ -18,6 +18,8 @@ module tb_top #(
   localparam logic [11:0] REG_CNT_STALL_WEIGHT = 12'h05c;
   localparam logic [11:0] REG_CNT_LAYERS = 12'h060;
   localparam logic [11:0] REG_CNT_STALL_BLOCK = 12'h064;
+  localparam logic [11:0] REG_RING_TAIL = 12'h020;
+  localparam logic [11:0] REG_ERR_CAUSE = 12'h02c;
 
   // CLOCK AND RESET
   logic clk;
@@ -677,6 +679,97 @@ module tb_top #(
              values[0], values[4], values[5], values[6], values[7], values[9]);
   endfunction
 
+  // RING COUNTERS
+  // The counters hold only the last command's values, so while a ring of count LAYER and MERGE commands runs
+  // (slots 0 to count - 1, one INTERRUPT behind them) the tail is polled and the counters are read as soon as it
+  // moves. A tail that moves again while they are read, or past two counted commands at once, fails the case.
+  longint unsigned snapshots[$];
+  int unsigned     snapshot_count;
+  longint unsigned network_macs;
+  longint unsigned network_layer_cycles;
+
+  task automatic collect_counters(int unsigned count);
+    logic [31:0]     tail;
+    logic [31:0]     again;
+    longint unsigned values[10];
+    int unsigned     done;
+
+    snapshots.delete();
+    snapshot_count = 0;
+    while (snapshot_count < count) begin
+      reg_read(REG_RING_TAIL, tail);
+      done = (32'(tail[15:0]) < count) ? 32'(tail[15:0]) : count;
+      if (done == snapshot_count) begin
+        reg_read(REG_STATUS, again);
+        if (again[1]) begin
+          reg_read(REG_ERR_CAUSE, again);
+          fail($sformatf("the ring halted at command %0d with ERR_CAUSE %h", snapshot_count, again));
+          return;
+        end
+        continue;
+      end
+      if (done > snapshot_count + 1) begin
+        fail($sformatf("commands %0d to %0d completed between two reads of RING_TAIL", snapshot_count, done - 1));
+        return;
+      end
+      read_counters(values);
+      reg_read(REG_RING_TAIL, again);
+      if (again[15:0] != tail[15:0] && (32'(again[15:0]) < count || 32'(tail[15:0]) < count)) begin
+        fail($sformatf("command %0d completed while the counters of command %0d were read", tail, done - 1));
+        return;
+      end
+      foreach (values[i]) snapshots.push_back(values[i]);
+      snapshot_count++;
+      $display("%t counters of command %0d read back after cycle %0d", $time, done - 1, cycle);
+    end
+    network_macs = 0;
+    network_layer_cycles = 0;
+  endtask
+
+  // One command of the ring: its cycles, utilization against the peak of its mode and its stalls by cause.
+  function automatic void network_line(string label, longint unsigned values[10], longint signed peak, bit is_layer);
+    longint unsigned macs = values[3] << 32 | values[2];
+    real             used;
+    string           peak_text;
+
+    used = (values[0] == 0) ? 0.0 : 100.0 * real'(macs) / (real'(MULTIPLIERS) * real'(values[0]));
+    peak_text = (peak < 0) ? "none given" : $sformatf("%.1f%%", real'(peak) / 10.0);
+    if (is_layer) begin
+      network_macs += macs;
+      network_layer_cycles += values[0];
+      $display("UTILIZATION network %s: CNT_CYCLES %0d, %.1f%% of 576 multipliers, peak %s, stalls hazard %0d input %0d output %0d weight %0d block %0d",
+               label, values[0], used, peak_text, values[4], values[5], values[6], values[7], values[9]);
+    end else begin
+      $display("UTILIZATION network %s: CNT_CYCLES %0d, merge of %0d input events, stalls input %0d output %0d",
+               label, values[0], values[1], values[5], values[6]);
+    end
+  endfunction
+
+  // Sustained utilization: the layers' effectual MACs over 576 times the cycles from the first command fetch to
+  // the last write response, and the frame time over the same span.
+  task automatic network_figures(string label, longint unsigned model_macs, int unsigned target,
+                                 longint unsigned frame_limit);
+    longint unsigned busy;
+    real             measured;
+
+    if (first_fetch < 0 || last_response < longint'(first_fetch) || snapshot_count == 0) begin
+      fail($sformatf("%s: no command fetch, write response or counters to measure from", label));
+      return;
+    end
+    if (network_macs != model_macs)
+      fail($sformatf("%s: the layers' CNT_MACS add up to %0d, the model's to %0d", label, network_macs, model_macs));
+    busy = last_response - longint'(first_fetch) + 1;
+    measured = 100.0 * real'(network_macs) / (real'(MULTIPLIERS) * real'(busy));
+    $display("UTILIZATION %s sustained %.1f%% target %0d%% (%0d effectual MACs of the layers over 576 x %0d cycles from the first command fetch to the last write response)",
+             label, measured, target, network_macs, busy);
+    $display("UTILIZATION %s frame %0d cycles limit %0d, of which %0d in the layers' CNT_CYCLES", label, busy,
+             frame_limit, network_layer_cycles);
+    if (target == 0) $display("UTILIZATION %s timing only, no target at this frame size", label);
+    else if (measured < real'(target)) $display("UTILIZATION %s misses the %0d%% target", label, target);
+    if (frame_limit != 0 && busy > frame_limit)
+      $display("UTILIZATION %s frame time misses the %0d-cycle limit", label, frame_limit);
+  endtask
+
   task automatic utilization(string label, longint unsigned model_macs, int unsigned target);
     longint unsigned values[10];
     longint unsigned busy;
@@ -1031,7 +1124,10 @@ module tb_top #(
     window_t         outputs[2];
     window_t         span;
     longint unsigned values[10];
+    longint unsigned index;
+    longint signed   peak;
     int unsigned     streamed;
+    int unsigned     is_layer;
     string           mode;
     real             ratio;
     logic [31:0]     data;
@@ -1199,6 +1295,28 @@ module tb_top #(
             fail($sformatf("line %0d: %s", number, text));
           read_counters(values);
           check_counters(label, values, a, b, c, d, outputs, streamed != 0);
+        end
+
+        "collect_counters": begin
+          if ($sscanf(text, "%s %d", word, a) != 2) fail($sformatf("line %0d: %s", number, text));
+          collect_counters(32'(a));
+        end
+
+        "counters_at": begin
+          if ($sscanf(text, "%s %s %d %d %d %d %h %h %h %h %h %d %d %d", word, label, index, a, b, c, d,
+                      outputs[0].low, outputs[0].high, outputs[1].low, outputs[1].high, streamed, peak, is_layer) != 14)
+            fail($sformatf("line %0d: %s", number, text));
+          else if (index >= snapshot_count) fail($sformatf("%s: no counters were read back for command %0d", label, index));
+          else begin
+            for (int i = 0; i < 10; i++) values[i] = snapshots[10*index+i];
+            check_counters(label, values, a, b, c, d, outputs, streamed != 0);
+            network_line(label, values, peak, is_layer != 0);
+          end
+        end
+
+        "network": begin
+          if ($sscanf(text, "%s %s %d %d %d", word, label, a, b, c) != 5) fail($sformatf("line %0d: %s", number, text));
+          network_figures(label, a, 32'(b), c);
         end
 
         "utilization": begin

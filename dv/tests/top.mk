@@ -5,14 +5,19 @@ TOP_DIR      := $(BUILD)/top
 TOP_TB_F     := dv/tb/top_tb.f
 TOP_MODEL    := dv/model/cmb_model.py dv/model/gen_cases.py dv/model/gen_cases_more.py dv/model/gen_cases_dw.py \
 		dv/model/gen_cases_st.py dv/model/gen_cases_pf.py dv/model/gen_cases_int4.py dv/model/gen_cases_ho.py \
-		dv/model/gen_cases_lsb.py dv/model/cmb_reads.py
+		dv/model/gen_cases_lsb.py dv/model/gen_cases_net.py dv/model/cmb_reads.py
 TOP_MEASURED := target_56x56 target_pw_64x160 target_dw target_dw_s2 target_dw_c16 target_reads_strips \
-		pf_target_56x56_chain pf_target_pw_64x160_chain target_dw_c256 time_dw_c960 target_ingest target_merge
+		pf_target_56x56_chain pf_target_pw_64x160_chain target_dw_c256 time_dw_c960 target_ingest target_merge \
+		target_network target_network_full
 TOP_JOBS     ?= $(shell nproc)
 
 # Cases that fail against the model or miss their target, each listed in the README under Known
 # issues.
 TOP_KNOWN    := target_dw target_dw_s2 target_dw_c256
+
+# Cases the regression leaves out for their run time: the full-frame network takes about 20 minutes in the
+# simulator, and target_network runs the same layer table on a quarter of the frame.
+TOP_LONG     := target_network_full
 
 TOP_CASES := \
 	conv3x3_s1_p1_relu \
@@ -224,7 +229,10 @@ TOP_CASES := \
 	lsb_int4_pw \
 	lsb_st_conv \
 	lsb_pool_max3x3_dw \
-	pf_target_pw_64x160_chain
+	pf_target_pw_64x160_chain \
+	network_smoke \
+	target_network \
+	target_network_full
 
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
@@ -264,7 +272,7 @@ endef
 $(foreach case,$(TOP_CASES),$(eval $(call top_case_rule,$(case))))
 
 # Every case, in parallel, then one summary line. top-regress leaves out the
-# known failures.
+# known failures and the long cases.
 define top_summary
 	@mkdir -p $(TOP_DIR)
 	@rm -f $(foreach case,$(1),$(TOP_DIR)/$(case).pass)
@@ -283,7 +291,7 @@ top-all:
 	$(call top_summary,$(TOP_CASES))
 
 top-regress:
-	$(call top_summary,$(filter-out $(TOP_KNOWN),$(TOP_CASES)))
+	$(call top_summary,$(filter-out $(TOP_KNOWN) $(TOP_LONG),$(TOP_CASES)))
 
 # VERILATOR
 # The same testbench built by Verilator, which later measures coverage.
