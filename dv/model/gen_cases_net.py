@@ -13,8 +13,7 @@ from cmb_model import (
 base = None
 
 UTILIZATION_TARGET = 65          # percent, sustained over the frame
-FRAME_CYCLES = 1_600_000         # per 640x480 frame, scaled by the pixel count for smaller frames
-FULL_FRAME = 640 * 480
+FRAME_CYCLES = 1_600_000         # per 640x480 frame
 FRAME_DENSITY = 0.4              # pixels of the tracking camera above black level
 PRUNED = 1.25                    # channels before structured pruning, per channel after it
 BANK_EVENTS = 2048               # events of one input buffer bank
@@ -353,16 +352,15 @@ def network_case(width, height, judged=True):
                 total += outcome.macs
             case.counters(name, outcome, index=index, peak=row.get("peak"), layer=is_layer)
         # A small frame is run for its checks, and its figures are printed without a target.
-        limit = FRAME_CYCLES * width * height // FULL_FRAME if judged else 0
-        case.script.append(f"network {case.name} {total} {UTILIZATION_TARGET if judged else 0} {limit}")
+        targets = f"{UTILIZATION_TARGET} {FRAME_CYCLES}" if judged else "0 0"
+        case.script.append(f"network {case.name} {total} {targets}")
         case.table = [(describe(name, item), base.outcome_of(case, item)) for name, item in items]
     return build
 
 
 CASES = {
     "network_smoke": (901, network_case(128, 96, judged=False)),
-    "target_network": (902, network_case(320, 240)),
-    "target_network_full": (903, network_case(640, 480)),
+    "target_network": (903, network_case(640, 480)),
 }
 
 
@@ -393,4 +391,4 @@ def print_table(name):
 
 if __name__ == "__main__":
     import sys
-    print_table(sys.argv[1] if len(sys.argv) > 1 else "target_network_full")
+    print_table(sys.argv[1] if len(sys.argv) > 1 else "target_network")

@@ -1306,7 +1306,7 @@ module tb_top #(
           if ($sscanf(text, "%s %s %d %d %d %d %h %h %h %h %h %d %d %d", word, label, index, a, b, c, d,
                       outputs[0].low, outputs[0].high, outputs[1].low, outputs[1].high, streamed, peak, is_layer) != 14)
             fail($sformatf("line %0d: %s", number, text));
-          else if (index >= snapshot_count) fail($sformatf("%s: no counters were read back for command %0d", label, index));
+          else if (index >= 64'(snapshot_count)) fail($sformatf("%s: no counters were read back for command %0d", label, index));
           else begin
             for (int i = 0; i < 10; i++) values[i] = snapshots[10*index+i];
             check_counters(label, values, a, b, c, d, outputs, streamed != 0);

@@ -8,16 +8,12 @@ TOP_MODEL    := dv/model/cmb_model.py dv/model/gen_cases.py dv/model/gen_cases_m
 		dv/model/gen_cases_lsb.py dv/model/gen_cases_net.py dv/model/cmb_reads.py
 TOP_MEASURED := target_56x56 target_pw_64x160 target_dw target_dw_s2 target_dw_c16 target_reads_strips \
 		pf_target_56x56_chain pf_target_pw_64x160_chain target_dw_c256 time_dw_c960 target_ingest target_merge \
-		target_network target_network_full
+		target_network
 TOP_JOBS     ?= $(shell nproc)
 
 # Cases that fail against the model or miss their target, each listed in the README under Known
 # issues.
 TOP_KNOWN    := target_dw target_dw_s2 target_dw_c256
-
-# Cases the regression leaves out for their run time: the full-frame network takes about 20 minutes in the
-# simulator, and target_network runs the same layer table on a quarter of the frame.
-TOP_LONG     := target_network_full
 
 TOP_CASES := \
 	conv3x3_s1_p1_relu \
@@ -231,8 +227,7 @@ TOP_CASES := \
 	lsb_pool_max3x3_dw \
 	pf_target_pw_64x160_chain \
 	network_smoke \
-	target_network \
-	target_network_full
+	target_network
 
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
@@ -272,7 +267,7 @@ endef
 $(foreach case,$(TOP_CASES),$(eval $(call top_case_rule,$(case))))
 
 # Every case, in parallel, then one summary line. top-regress leaves out the
-# known failures and the long cases.
+# known failures.
 define top_summary
 	@mkdir -p $(TOP_DIR)
 	@rm -f $(foreach case,$(1),$(TOP_DIR)/$(case).pass)
@@ -291,7 +286,7 @@ top-all:
 	$(call top_summary,$(TOP_CASES))
 
 top-regress:
-	$(call top_summary,$(filter-out $(TOP_KNOWN) $(TOP_LONG),$(TOP_CASES)))
+	$(call top_summary,$(filter-out $(TOP_KNOWN),$(TOP_CASES)))
 
 # VERILATOR
 # The same testbench built by Verilator, which later measures coverage.
