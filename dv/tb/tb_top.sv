@@ -760,10 +760,10 @@ module tb_top #(
       fail($sformatf("%s: the layers' CNT_MACS add up to %0d, the model's to %0d", label, network_macs, model_macs));
     busy = last_response - longint'(first_fetch) + 1;
     measured = 100.0 * real'(network_macs) / (real'(MULTIPLIERS) * real'(busy));
-    $display("UTILIZATION %s sustained %.1f%% target %0d%% (%0d effectual MACs of the layers over 576 x %0d cycles from the first command fetch to the last write response)",
-             label, measured, target, network_macs, busy);
-    $display("UTILIZATION %s frame %0d cycles limit %0d, of which %0d in the layers' CNT_CYCLES", label, busy,
-             frame_limit, network_layer_cycles);
+    $display("UTILIZATION %s sustained %.1f%% %s (%0d effectual MACs of the layers over 576 x %0d cycles from the first command fetch to the last write response)",
+             label, measured, (target == 0) ? "with no target" : $sformatf("target %0d%%", target), network_macs, busy);
+    $display("UTILIZATION %s frame %0d cycles %s, of which %0d in the layers' CNT_CYCLES", label, busy,
+             (frame_limit == 0) ? "with no limit" : $sformatf("limit %0d", frame_limit), network_layer_cycles);
     if (target == 0) $display("UTILIZATION %s timing only, no target at this frame size", label);
     else if (measured < real'(target)) $display("UTILIZATION %s misses the %0d%% target", label, target);
     if (frame_limit != 0 && busy > frame_limit)
