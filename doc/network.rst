@@ -27,7 +27,7 @@ It holds every layer kind of the specification:
 - a 3x3 layer with fused 2x2 average pooling (``conv5``),
 - global average pooling to events and an FC head with index-tagged weights, a quarter of which are kept.
 
-Channel counts are those after structured pruning, which kept four of every five channels of each hidden tensor, so the network had 1.56 times the dense work of a pruned 3x3 or 1x1 layer before it (1.25 times for depthwise layers, the stem and the head, whose channels are pruned on one side only). The generator draws weights uniformly over the INT8 or INT4 range, and sets each channel's bias so that about half of the channel's outputs are nonzero after activation and pooling. A residual add of two such lists is denser, about 75 %.
+Channel counts are those after structured pruning, which kept four of every five channels of each hidden tensor. A 3x3 or 1x1 layer therefore had 1.56 times its dense work before pruning, and a depthwise layer, the stem and the head 1.25 times, because their channels are pruned on one side only. The generator draws weights uniformly over the INT8 or INT4 range, and sets each channel's bias so that about half of the channel's outputs are nonzero after activation and pooling. The sum of a residual add is denser: 66 % of the outputs of ``add1`` and 86 % of those of ``add2`` are nonzero.
 
 Layer table
 -----------
@@ -233,7 +233,7 @@ The pruned network has 901.4 M dense MACs, and 1,404 M before pruning. The layer
 Lists and tiling
 ~~~~~~~~~~~~~~~~
 
-The tiles follow from the descriptor rules. The depthwise layers take the tiles of the specification's depthwise tiling rule, and every other layer's strip is chosen so that its list is read in whole storage strips. At 40x30 every list has strips of 20 columns, which ``dw9`` takes as its tile width and ``dw12`` reads at stride 2 as two strips of 10 outputs. The stem's pooled strips of 20 columns are joined four at a time by ``dw1``. A list has a band of one column where a 3x3 or depthwise layer reads it, and the lists of a residual add share that band. An input buffer holds the fullest input tile of the layer, with 2, 4 or 8 banks each for A and B, because tiles of a lit region of the frame hold far more events than the average. Consecutive layers alternate between the two weight sub-banks, so each layer's weights are read ahead while the layer before it runs.
+The tiles follow from the descriptor rules. The depthwise layers take the tiles of the specification's depthwise tiling rule, and every other layer's strip is chosen so that its list is read in whole storage strips. At 40x30 every list has strips of 20 columns, which ``dw9`` takes as its tile width and ``dw12`` reads at stride 2 as two strips of 10 outputs. The stem's pooled strips of 20 columns are joined four at a time by ``dw1``. A list has a band of one column where a 3x3 or depthwise layer reads it, and the lists of a residual add share that band. An input buffer holds the fullest input tile of the layer, with 2, 4 or 8 banks each for A and B, because tiles of a lit region of the frame hold far more events than the average. Consecutive layers alternate between the two weight sub-banks, so that a layer's weights can be read ahead while the layer before it runs.
 
 Figures
 -------
