@@ -10,11 +10,11 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from cmb_model import (  # noqa: E402
     ACT_NONE, ACT_RELU, ACT_RELU6, CHAN_EVT_RD, CHAN_EVT_WR, CTRL_ABORT, CTRL_CLEAR, CTRL_ENABLE, ERR_NONE,
     ID_VALUE, IRQ_ABORTED, IRQ_CMD, IRQ_ERROR, MAX_TILE_ROWS, MODE_CONV, MODE_FC, MODE_PW, MULTIPLIERS, NUM_PE,
-    OP_BARRIER, OP_INTERRUPT, OP_LAYER, POOL_NONE, REG_CNT_LAYERS, REG_CTRL, REG_ERR_ADDR_HI, REG_ERR_ADDR_LO,
-    REG_ERR_CAUSE, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_LAST_TAG, REG_RING_BASE_HI, REG_RING_BASE_LO,
-    REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL, REG_STATUS, RESP_DECERR, RESP_SLVERR, STATUS_BUSY, STATUS_HALTED,
-    Allocator, Block, Injection, Layer, LayerDesc, Memory, align16, ceil_div, command, conv_sums, fc_neuron_place,
-    fc_weight_image, hex_lines, param_words, store_list,
+    OP_BARRIER, OP_INTERRUPT, OP_LAYER, POOL_NONE, REG_CNT_LAYERS, REG_CNT_STALL_BLOCK, REG_CTRL, REG_ERR_ADDR_HI,
+    REG_ERR_ADDR_LO, REG_ERR_CAUSE, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_LAST_TAG, REG_RING_BASE_HI,
+    REG_RING_BASE_LO, REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL, REG_STATUS, RESP_DECERR, RESP_SLVERR, STATUS_BUSY,
+    STATUS_HALTED, Allocator, Block, Injection, Layer, LayerDesc, Memory, align16, ceil_div, command, conv_sums,
+    fc_neuron_place, fc_weight_image, hex_lines, param_words, store_list,
 )
 
 BASE = 0x12_3400_0000
@@ -927,13 +927,16 @@ def case_registers(case):
     """Register access rules of the interface specification."""
     s = case.script
     case.expect(REG_ID, ID_VALUE, label="ID")
-    for offset in (0x03C, 0x064, 0x100, 0xFFC):
+    for offset in (0x03C, 0x068, 0x100, 0xFFC):
         s.append(f"expect_slverr {offset:03x} 0")
         s.append(f"expect_slverr {offset:03x} 1")
     case.write(REG_ID, 0x12345678, applies=False)
     case.expect(REG_ID, ID_VALUE, label="ID.after_write")
     case.write(REG_RING_TAIL, 5, applies=False)
     case.expect(REG_RING_TAIL, 0, label="RING_TAIL.after_write")
+    case.expect(REG_CNT_STALL_BLOCK, 0, label="CNT_STALL_BLOCK")
+    case.write(REG_CNT_STALL_BLOCK, 0xFFFFFFFF, applies=False)
+    case.expect(REG_CNT_STALL_BLOCK, 0, label="CNT_STALL_BLOCK.after_write")
     s.append(f"write_strb {REG_RING_SIZE:03x} 1234 1")
     case.expect(REG_RING_SIZE, 0x34, 0xFFFF, "RING_SIZE.byte0")
     s.append(f"write_strb {REG_RING_SIZE:03x} ab00 2")
