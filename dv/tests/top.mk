@@ -5,9 +5,10 @@ TOP_DIR      := $(BUILD)/top
 TOP_TB_F     := dv/tb/top_tb.f
 TOP_MODEL    := dv/model/cmb_model.py dv/model/gen_cases.py dv/model/gen_cases_more.py dv/model/gen_cases_dw.py \
 		dv/model/gen_cases_st.py dv/model/gen_cases_pf.py dv/model/gen_cases_int4.py dv/model/gen_cases_ho.py \
-		dv/model/gen_cases_lsb.py dv/model/cmb_reads.py
+		dv/model/gen_cases_lsb.py dv/model/gen_cases_net.py dv/model/cmb_reads.py
 TOP_MEASURED := target_56x56 target_pw_64x160 target_dw target_dw_s2 target_dw_c16 target_reads_strips \
-		pf_target_56x56_chain pf_target_pw_64x160_chain target_dw_c256 time_dw_c960 target_ingest target_merge
+		pf_target_56x56_chain pf_target_pw_64x160_chain target_dw_c256 time_dw_c960 target_ingest target_merge \
+		target_network
 TOP_JOBS     ?= $(shell nproc)
 
 # Cases that fail against the model or miss their target, each listed in the README under Known
@@ -224,7 +225,9 @@ TOP_CASES := \
 	lsb_int4_pw \
 	lsb_st_conv \
 	lsb_pool_max3x3_dw \
-	pf_target_pw_64x160_chain
+	pf_target_pw_64x160_chain \
+	network_smoke \
+	target_network
 
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
