@@ -77,19 +77,26 @@ module cmb_cmdproc_blocks
   logic [21:0] image_words36_q;  // bytes of one image PE
   logic [26:0] image_bytes_q;
   logic [AXI_AW-1:0] block_bytes_q;  // rounded up to 16 bytes
-  logic [4:0] image_pe_count;
+  logic [4:0] image_pe_count_q;
 
-  assign image_pe_count = (image_pes == '0) ? 5'd16 : image_pes;
+  logic [1:0] size_wait_q;  // cycles until the block size follows the descriptor
 
+  // The size takes three stages from the descriptor, which may arrive with the layer start, and
+  // the first block load waits for them.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      image_words36_q <= '0;
-      image_bytes_q   <= '0;
-      block_bytes_q   <= '0;
+      size_wait_q      <= '0;
+      image_pe_count_q <= '0;
+      image_words36_q  <= '0;
+      image_bytes_q    <= '0;
+      block_bytes_q    <= '0;
     end else begin
-      image_words36_q <= 22'({weight_words, 5'd0}) + 22'({weight_words, 2'd0});
-      image_bytes_q   <= 27'(image_words36_q * image_pe_count);
-      block_bytes_q   <= AXI_AW'({(image_bytes_q + 27'd15) >> 4, 4'd0});
+      if (layer_start) size_wait_q <= 2'd2;
+      else if (size_wait_q != '0) size_wait_q <= size_wait_q - 2'd1;
+      image_pe_count_q <= (image_pes == '0) ? 5'd16 : image_pes;
+      image_words36_q  <= 22'({weight_words, 5'd0}) + 22'({weight_words, 2'd0});
+      image_bytes_q    <= 27'(image_words36_q * image_pe_count_q);
+      block_bytes_q    <= AXI_AW'({(image_bytes_q + 27'd15) >> 4, 4'd0});
     end
   end
 
@@ -112,7 +119,7 @@ module cmb_cmdproc_blocks
     else unit_exists = !last_unit;
   end
 
-  assign want_load = streamed && run && unit_exists && !loading
+  assign want_load = streamed && run && (size_wait_q == '0) && unit_exists && !loading
                      && (wsub_state_q[load_sub] == WS_FREE);
 
   // DISPATCH POSITION
