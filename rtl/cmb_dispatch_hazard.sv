@@ -41,6 +41,7 @@ module cmb_dispatch_hazard
   logic [1:0][   NUM_PE-1:0] expected_q;
   logic [1:0][   NUM_PE-1:0] arrived_q;
   logic [1:0][PENDING_W-1:0] pending_q;
+  logic [1:0][PE_COUNT_W-1:0] retired_q;
 
   for (genvar h = 0; h < 2; h++) begin : g_half
 
@@ -73,11 +74,16 @@ module cmb_dispatch_hazard
     end
 
     // OPERATIONS IN FLIGHT
+    // Retires are counted one cycle before they leave the count, to keep the count of the late
+    // retire strobes and the add apart. The count then holds them a cycle longer, so a half can
+    // read as ready one cycle later, never earlier.
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
+        retired_q[h] <= '0;
         pending_q[h] <= '0;
       end else begin
-        pending_q[h] <= pending_q[h] + PENDING_W'(take[h]) - PENDING_W'(count_pes(retire[h]));
+        retired_q[h] <= count_pes(retire[h]);
+        pending_q[h] <= pending_q[h] + PENDING_W'(take[h]) - PENDING_W'(retired_q[h]);
       end
     end
 

@@ -73,6 +73,7 @@ module cmb_dispatch_hazard_fml
   // own and the half takes the token once all have, so a token can come back before the half
   // holds it. Streamed weight blocks do not run in that mode.
   logic [1:0][COUNT_W-1:0] in_flight_q;
+  logic [1:0][COUNT_W-1:0] retired_q;  // retires of the last cycle, which the count still holds
   logic [1:0][ NUM_PE-1:0] owed_q;
   logic [1:0][ NUM_PE-1:0] early_q;
   logic [1:0]              issued_q;
@@ -92,6 +93,7 @@ module cmb_dispatch_hazard_fml
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       in_flight_q <= '0;
+      retired_q   <= '0;
       owed_q      <= '0;
       early_q     <= '0;
       issued_q    <= '0;
@@ -99,6 +101,7 @@ module cmb_dispatch_hazard_fml
     end else begin
       for (int h = 0; h < 2; h++) begin
         in_flight_q[h] <= in_flight_q[h] + COUNT_W'(take[h]) - count_pes(retire[h]);
+        retired_q[h]   <= count_pes(retire[h]);
         owed_q[h] <= issue[h] ? (token_pes & ~(early_q[h] | arrive[h])) : (owed_q[h] & ~arrive[h]);
         early_q[h]     <= (issue[h] || reopen_of[h]) ? '0
                           : (early_q[h] | (!issued_q[h] ? arrive[h] : '0));
@@ -134,7 +137,7 @@ module cmb_dispatch_hazard_fml
     if (rst_n && !flush && started_q) begin
       for (int h = 0; h < 2; h++) begin
         assert (busy[h] == issued_q[h]);
-        assert (COUNT_W'(pending[h]) == in_flight_q[h]);
+        assert (COUNT_W'(pending[h]) == in_flight_q[h] + retired_q[h]);
         if (fire_ready[h]) begin
           assert (issued_q[h]);
           assert (in_flight_q[h] == '0);

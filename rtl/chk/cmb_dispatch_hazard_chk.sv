@@ -39,6 +39,7 @@ module cmb_dispatch_hazard_chk
   // own and the half takes the token once all have, so a token can come back before the half
   // holds it. Streamed weight blocks do not run in that mode.
   logic [1:0][COUNT_W-1:0] in_flight_q;
+  logic [1:0][COUNT_W-1:0] retired_q;  // retires of the last cycle, which the count still holds
   logic [1:0][ NUM_PE-1:0] owed_q;
   logic [1:0][ NUM_PE-1:0] early_q;
   logic [1:0]              issued_q;
@@ -58,6 +59,7 @@ module cmb_dispatch_hazard_chk
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       in_flight_q <= '0;
+      retired_q   <= '0;
       owed_q      <= '0;
       early_q     <= '0;
       issued_q    <= '0;
@@ -65,6 +67,7 @@ module cmb_dispatch_hazard_chk
     end else begin
       for (int h = 0; h < 2; h++) begin
         in_flight_q[h] <= in_flight_q[h] + COUNT_W'(take[h]) - count_pes(retire[h]);
+        retired_q[h]   <= count_pes(retire[h]);
         owed_q[h] <= issue[h] ? (token_pes & ~(early_q[h] | arrive[h])) : (owed_q[h] & ~arrive[h]);
         early_q[h]     <= (issue[h] || reopen_of[h]) ? '0
                           : (early_q[h] | (!issued_q[h] ? arrive[h] : '0));
@@ -102,7 +105,7 @@ module cmb_dispatch_hazard_chk
     assert property (@(posedge clk) (rst_n && !flush) |-> busy[h] == issued_q[h]);
 
     a_pending_counts :
-    assert property (@(posedge clk) (rst_n && !flush) |-> COUNT_W'(pending[h]) == in_flight_q[h]);
+    assert property (@(posedge clk) (rst_n && !flush) |-> COUNT_W'(pending[h]) == in_flight_q[h] + retired_q[h]);
 
     a_fire_after_all :
     assert property (@(posedge clk) (rst_n && !flush && fire_ready[h])
