@@ -68,6 +68,8 @@ module cmb_dispatch_fc
   logic                        fire;
 
   // FLOW
+  // Only the valid bits are reset. A stage reads the data of the stage before only while that
+  // one is valid, and the issue port is read only while it is valid.
   assign s5_ready = !s5_valid_q || fire;
   assign s4_ready = !s4_valid_q || s5_ready;
   assign s3_ready = !s3_valid_q || s4_ready;

@@ -76,6 +76,8 @@ module cmb_dispatch_pw
   logic                                  go;
 
   // FLOW
+  // Only the valid bits are reset. A stage reads the data of the stage before only while that
+  // one is valid, and the issue port is read only while it is valid.
   assign s4_ready = !s4_valid_q || go;
   assign s3_ready = !s3_valid_q || s4_ready;
   assign s2_ready = !s2_valid_q || s3_ready;
@@ -352,8 +354,15 @@ module cmb_dispatch_pw
       end
     end
 
+    // The item drives the PE ports also while it is not valid, so it is reset with its valid bit.
     always_ff @(posedge clk) begin
-      if (load) begin
+      if (!rst_n) begin
+        item_token_q[k] <= 1'b0;
+        item_half_q     <= 1'b0;
+        item_sub_q      <= 1'b0;
+        item_macs_q[k]  <= '0;
+        item_slot_q     <= '0;
+      end else if (load) begin
         item_token_q[k] <= head.token;
         item_half_q     <= head.half;
         item_sub_q      <= head.sub;

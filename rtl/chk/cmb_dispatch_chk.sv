@@ -105,6 +105,14 @@ module cmb_dispatch_chk
   endfunction
 
   // ISSUE
+  // The stage registers behind the issue ports have no reset. An item is issued only from a
+  // valid stage, so no unknown bit ever reaches a PE.
+  a_conv_item_known :
+  assert property (@(posedge clk) disable iff (!rst_n) conv_valid |-> !$isunknown(issue_item));
+
+  a_fc_item_known :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_valid |-> !$isunknown(fc_item));
+
   a_issue_needs_ready :
   assert property (@(posedge clk) disable iff (!rst_n) conv_valid |-> (&issue_ready));
 
@@ -123,6 +131,9 @@ module cmb_dispatch_chk
 
     assign one_lane = $onehot(dw_items[p].op.lane_en) && any_target(dw_items[p].op.tgt)
         && banks_distinct(dw_items[p].op.tgt) && (dw_items[p].op.value != '0);
+
+    a_dw_item_known :
+    assert property (@(posedge clk) disable iff (!rst_n) dw_valid[p] |-> !$isunknown(dw_items[p]));
 
     a_dw_needs_ready :
     assert property (@(posedge clk) disable iff (!rst_n) dw_valid[p] |-> issue_ready[p]);
@@ -202,6 +213,9 @@ module cmb_dispatch_chk
 
     a_one_group :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(owners));
+
+    a_pw_item_known :
+    assert property (@(posedge clk) disable iff (!rst_n) pw_valid[p] |-> !$isunknown(pw_items[p]));
 
     a_pw_member :
     assert property (@(posedge clk) disable iff (!rst_n) pw_valid[p] |-> ((owners != '0) && issue_ready[p]));
