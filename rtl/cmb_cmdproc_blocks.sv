@@ -33,7 +33,8 @@ module cmb_cmdproc_blocks
     input  logic        issue_tile,
     input  logic        tile_done,
     input  logic [ 1:0] drained,
-    output logic        unit_done       // the tile job of a unit's last block is done
+    output logic        unit_done,      // the tile job of a unit's last block is done
+    output logic        block_loading   // a block was given, and the next one is not loaded yet
 );
 
   typedef enum logic [1:0] {
@@ -128,7 +129,9 @@ module cmb_cmdproc_blocks
   logic        block_wait_q;  // the unit's previous block has not drained
   logic        open_sub_q;  // sub-bank and last-block flag of the open tile job
   logic        open_last_q;
+  logic        given_q;  // a block of this layer was given
   logic        unit_given;
+  logic        next_exists;
 
   assign block_sub   = weight_sub ^ block_q[0];
   assign block_first = block_first_q;
@@ -137,6 +140,11 @@ module cmb_cmdproc_blocks
   assign block_ready = (wsub_state_q[block_sub] == WS_READY) && !(unit_open && block_wait_q);
   assign unit_given  = streamed && issue_tile && last_block;
   assign unit_done   = tile_done && open_last_q;
+
+  // A block that the dispatch position waits for is either loading or waiting for its sub-bank.
+  assign next_exists   = unit_open || !units_given;
+  assign block_loading = streamed && run && given_q && next_exists
+                         && (wsub_state_q[block_sub] != WS_READY);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -151,6 +159,7 @@ module cmb_cmdproc_blocks
       block_wait_q  <= 1'b0;
       open_sub_q    <= 1'b0;
       open_last_q   <= 1'b0;
+      given_q       <= 1'b0;
     end else if (layer_start) begin
       wsub_state_q  <= {WS_FREE, WS_FREE};
       wsub_done_q   <= '0;
@@ -160,6 +169,7 @@ module cmb_cmdproc_blocks
       block_q       <= '0;
       block_first_q <= '0;
       block_wait_q  <= 1'b0;
+      given_q       <= 1'b0;
     end else begin
       // sub-banks
       for (int s = 0; s < 2; s++) begin
@@ -192,6 +202,7 @@ module cmb_cmdproc_blocks
 
       // blocks of the dispatched unit
       if (issue_tile) begin
+        given_q     <= 1'b1;
         open_sub_q  <= block_sub;
         open_last_q <= last_block;
         if (last_block) begin

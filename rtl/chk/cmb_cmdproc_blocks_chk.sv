@@ -16,7 +16,8 @@ module cmb_cmdproc_blocks_chk (
     input logic [1:0] load_ahead_q,
     input logic [1:0] sub_free,
     input logic [1:0] sub_ready,
-    input logic [1:0] sub_active
+    input logic [1:0] sub_active,
+    input logic       block_loading
 );
 
   // LOADS
@@ -39,6 +40,13 @@ module cmb_cmdproc_blocks_chk (
 
   a_done_of_given_block :
   assert property (@(posedge clk) disable iff (!rst_n) (streamed && tile_done) |-> sub_active[open_sub_q]);
+
+  // BLOCK WAIT
+  a_block_wait_streamed :
+  assert property (@(posedge clk) disable iff (!rst_n) block_loading |-> streamed);
+
+  a_no_give_while_loading :
+  assert property (@(posedge clk) disable iff (!rst_n) block_loading |-> !issue_tile);
 
 endmodule
 
