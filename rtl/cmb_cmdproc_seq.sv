@@ -449,7 +449,8 @@ module cmb_cmdproc_seq
       .issue_tile    (issue_tile),
       .tile_done     (tile.done),
       .drained       (tile.drained),
-      .unit_done     (unit_done)
+      .unit_done     (unit_done),
+      .block_loading (tile.block_wait)
   );
   assign issue_fire = !stop && params_in && !fire_busy_q && half_dispatched_q[fire_half_q]
                       && !half_firing_q[fire_half_q];
