@@ -73,6 +73,7 @@ module cmb_cmdproc
   logic         [      31:0] cnt_stall_input;
   logic         [      31:0] cnt_stall_output;
   logic         [      31:0] cnt_stall_weight;
+  logic         [      31:0] cnt_stall_block;
   logic         [      31:0] cnt_layers;
   // The flags and the words past the address are not read.
   // verilator lint_off UNUSEDSIGNAL
@@ -114,6 +115,7 @@ module cmb_cmdproc
       .cnt_stall_input (cnt_stall_input),
       .cnt_stall_output(cnt_stall_output),
       .cnt_stall_weight(cnt_stall_weight),
+      .cnt_stall_block (cnt_stall_block),
       .cnt_layers      (cnt_layers)
   );
 
@@ -266,6 +268,7 @@ module cmb_cmdproc
       .stat_stall_input  (tile.stat_stall_input),
       .stat_stall_output (fire.stat_stall_output),
       .stat_stall_weight (tile.stat_stall_weight),
+      .stat_stall_block  (tile.stat_stall_block),
       .stage_macs        (stage_macs),
       .merge_events      (merge_stat_events),
       .merge_macs        (merge_stat_macs),
@@ -278,6 +281,7 @@ module cmb_cmdproc
       .cnt_stall_input   (cnt_stall_input),
       .cnt_stall_output  (cnt_stall_output),
       .cnt_stall_weight  (cnt_stall_weight),
+      .cnt_stall_block   (cnt_stall_block),
       .cnt_layers        (cnt_layers)
   );
 

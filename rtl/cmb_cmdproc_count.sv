@@ -11,6 +11,7 @@ module cmb_cmdproc_count (
     input  logic        stat_stall_input,
     input  logic        stat_stall_output,
     input  logic        stat_stall_weight,
+    input  logic        stat_stall_block,
     input  logic [ 8:0] stage_macs,          // FC products, counted when the stager applies them
     input  logic [ 4:0] merge_events,
     input  logic [15:0] merge_macs,
@@ -23,6 +24,7 @@ module cmb_cmdproc_count (
     output logic [31:0] cnt_stall_input,
     output logic [31:0] cnt_stall_output,
     output logic [31:0] cnt_stall_weight,
+    output logic [31:0] cnt_stall_block,
     output logic [31:0] cnt_layers
 );
 
@@ -39,6 +41,7 @@ module cmb_cmdproc_count (
   logic        input_q;
   logic        output_q;
   logic        weight_q;
+  logic        block_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -52,6 +55,7 @@ module cmb_cmdproc_count (
       input_q        <= 1'b0;
       output_q       <= 1'b0;
       weight_q       <= 1'b0;
+      block_q        <= 1'b0;
     end else begin
       merge_events_q <= merge_events;
       merge_macs_q   <= merge_macs;
@@ -64,6 +68,7 @@ module cmb_cmdproc_count (
       input_q        <= stat_stall_input || merge_input_q;
       output_q       <= stat_stall_output || merge_output_q;
       weight_q       <= stat_stall_weight;
+      block_q        <= stat_stall_block;
     end
   end
 
@@ -80,6 +85,7 @@ module cmb_cmdproc_count (
   logic [31:0] run_input_q;
   logic [31:0] run_output_q;
   logic [31:0] run_weight_q;
+  logic [31:0] run_block_q;
   logic [32:0] macs_lo_sum;
 
   assign macs_lo_sum = {1'b0, run_macs_lo_q} + 33'(macs_q);
@@ -96,6 +102,7 @@ module cmb_cmdproc_count (
       run_input_q   <= '0;
       run_output_q  <= '0;
       run_weight_q  <= '0;
+      run_block_q   <= '0;
     end else if (start) begin
       counting_q    <= 1'b1;
       run_cycles_q  <= 32'd1;
@@ -107,6 +114,7 @@ module cmb_cmdproc_count (
       run_input_q   <= '0;
       run_output_q  <= '0;
       run_weight_q  <= '0;
+      run_block_q   <= '0;
     end else begin
       if (counting_q) run_cycles_q <= run_cycles_q + 32'd1;
       if (stop) counting_q <= 1'b0;
@@ -118,6 +126,7 @@ module cmb_cmdproc_count (
       run_input_q   <= run_input_q + 32'(input_q);
       run_output_q  <= run_output_q + 32'(output_q);
       run_weight_q  <= run_weight_q + 32'(weight_q);
+      run_block_q   <= run_block_q + 32'(block_q);
     end
   end
 
@@ -131,6 +140,7 @@ module cmb_cmdproc_count (
       cnt_stall_input  <= '0;
       cnt_stall_output <= '0;
       cnt_stall_weight <= '0;
+      cnt_stall_block  <= '0;
       cnt_layers       <= '0;
     end else if (latch) begin
       cnt_cycles       <= run_cycles_q;
@@ -140,6 +150,7 @@ module cmb_cmdproc_count (
       cnt_stall_input  <= run_input_q;
       cnt_stall_output <= run_output_q;
       cnt_stall_weight <= run_weight_q;
+      cnt_stall_block  <= run_block_q;
       cnt_layers       <= cnt_layers + 32'd1;
     end
   end

@@ -41,6 +41,7 @@ module cmb_cmdproc_regs
     input logic [31:0] cnt_stall_input,
     input logic [31:0] cnt_stall_output,
     input logic [31:0] cnt_stall_weight,
+    input logic [31:0] cnt_stall_block,
     input logic [31:0] cnt_layers
 );
 
@@ -68,6 +69,7 @@ module cmb_cmdproc_regs
   localparam logic [APB_AW-1:2] A_CNT_STALL_OUTPUT = 10'h016;
   localparam logic [APB_AW-1:2] A_CNT_STALL_WEIGHT = 10'h017;
   localparam logic [APB_AW-1:2] A_CNT_LAYERS = 10'h018;
+  localparam logic [APB_AW-1:2] A_CNT_STALL_BLOCK = 10'h019;
 
   localparam logic [31:0] ID_VALUE = 32'h434D_4201;
 
@@ -215,6 +217,7 @@ module cmb_cmdproc_regs
       A_CNT_STALL_OUTPUT: read_value = cnt_stall_output;
       A_CNT_STALL_WEIGHT: read_value = cnt_stall_weight;
       A_CNT_LAYERS:       read_value = cnt_layers;
+      A_CNT_STALL_BLOCK:  read_value = cnt_stall_block;
       default:            mapped = 1'b0;
     endcase
   end

@@ -83,6 +83,7 @@ module cmb_dispatch
   logic                                        pw_idle;
   logic                                        hazard_wait;
   logic                                        weight_wait;
+  logic                                        block_wait;
 
   // DEPTHWISE
   logic                                        mode_dw;
@@ -363,6 +364,10 @@ module cmb_dispatch
   assign hazard_wait = conv_hazard_wait || fc_hazard_wait || pw_hazard_wait || dw_hazard_wait;
   assign weight_wait = conv_weight_wait || fc_weight_wait || pw_weight_wait || dw_weight_wait;
 
+  // Waiting for a weight block starts once the PW groups have issued their last item, because a
+  // job ends when its token enters the group queues.
+  assign block_wait  = tile.block_wait && tile.job_ready && !tile.job_valid && pw_idle;
+
   // HAZARDS
   // CONV and FC operations are counted as they enter the PE queues, PW events as they enter a
   // group queue, once for every PE of the group.
@@ -428,6 +433,7 @@ module cmb_dispatch
   logic              stat_stall_hazard_q;
   logic              stat_stall_weight_q;
   logic              stat_stall_input_q;
+  logic              stat_stall_block_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -437,6 +443,7 @@ module cmb_dispatch
       stat_stall_hazard_q <= 1'b0;
       stat_stall_weight_q <= 1'b0;
       stat_stall_input_q  <= 1'b0;
+      stat_stall_block_q  <= 1'b0;
     end else begin
       done_q <= token_queued || dw_tokens;
       if (mode_dw) begin
@@ -449,6 +456,7 @@ module cmb_dispatch
       stat_stall_hazard_q <= hazard_wait;
       stat_stall_weight_q <= weight_wait;
       stat_stall_input_q  <= stall_input || dw_input_wait;
+      stat_stall_block_q  <= block_wait;
     end
   end
 
@@ -458,5 +466,6 @@ module cmb_dispatch
   assign tile.stat_stall_hazard = stat_stall_hazard_q;
   assign tile.stat_stall_weight = stat_stall_weight_q;
   assign tile.stat_stall_input  = stat_stall_input_q;
+  assign tile.stat_stall_block  = stat_stall_block_q;
 
 endmodule

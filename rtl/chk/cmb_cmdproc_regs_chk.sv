@@ -50,6 +50,7 @@ module cmb_cmdproc_regs_chk
     input logic [31:0] cnt_stall_input,
     input logic [31:0] cnt_stall_output,
     input logic [31:0] cnt_stall_weight,
+    input logic [31:0] cnt_stall_block,
     input logic [31:0] cnt_layers
 );
 
@@ -77,7 +78,8 @@ module cmb_cmdproc_regs_chk
     R_CNT_STALL_INPUT  = 10'h015,
     R_CNT_STALL_OUTPUT = 10'h016,
     R_CNT_STALL_WEIGHT = 10'h017,
-    R_CNT_LAYERS       = 10'h018
+    R_CNT_LAYERS       = 10'h018,
+    R_CNT_STALL_BLOCK  = 10'h019
   } reg_e;
 
   logic [ 9:0] word;
@@ -102,7 +104,8 @@ module cmb_cmdproc_regs_chk
       R_ID, R_CTRL, R_STATUS, R_RING_BASE_LO, R_RING_BASE_HI, R_RING_SIZE, R_RING_HEAD,
       R_RING_TAIL, R_IRQ_STATUS, R_IRQ_ENABLE, R_ERR_CAUSE, R_ERR_ADDR_LO, R_ERR_ADDR_HI,
       R_LAST_TAG, R_CNT_CYCLES, R_CNT_EVENTS, R_CNT_MACS_LO, R_CNT_MACS_HI, R_CNT_STALL_HAZARD,
-      R_CNT_STALL_INPUT, R_CNT_STALL_OUTPUT, R_CNT_STALL_WEIGHT, R_CNT_LAYERS:
+      R_CNT_STALL_INPUT, R_CNT_STALL_OUTPUT, R_CNT_STALL_WEIGHT, R_CNT_LAYERS,
+      R_CNT_STALL_BLOCK:
       ;
       default: in_map = 1'b0;
     endcase
@@ -214,6 +217,7 @@ module cmb_cmdproc_regs_chk
       R_CNT_STALL_OUTPUT: expected = cnt_stall_output;
       R_CNT_STALL_WEIGHT: expected = cnt_stall_weight;
       R_CNT_LAYERS:       expected = cnt_layers;
+      R_CNT_STALL_BLOCK:  expected = cnt_stall_block;
       default:            expected = '0;
     endcase
   end
@@ -285,5 +289,6 @@ bind cmb_cmdproc_regs cmb_cmdproc_regs_chk u_cmb_cmdproc_regs_chk (
     .cnt_stall_input (cnt_stall_input),
     .cnt_stall_output(cnt_stall_output),
     .cnt_stall_weight(cnt_stall_weight),
+    .cnt_stall_block (cnt_stall_block),
     .cnt_layers      (cnt_layers)
 );

@@ -34,6 +34,7 @@ module cmdproc_disp_model
   longint      sum_hazard;
   longint      sum_input;
   longint      sum_weight;
+  longint      sum_block;
 
   function automatic void clear_totals();
     sum_events = 0;
@@ -41,6 +42,7 @@ module cmdproc_disp_model
     sum_hazard = 0;
     sum_input  = 0;
     sum_weight = 0;
+    sum_block  = 0;
   endfunction
 
   function automatic int imin(input int a, input int b);
@@ -61,6 +63,7 @@ module cmdproc_disp_model
   logic        hazard_q;
   logic        input_q;
   logic        weight_q;
+  logic        block_q;
 
   assign tile.job_ready         = ready_q;
   assign tile.done              = done_q;
@@ -70,6 +73,7 @@ module cmdproc_disp_model
   assign tile.stat_stall_hazard = hazard_q;
   assign tile.stat_stall_input  = input_q;
   assign tile.stat_stall_weight = weight_q;
+  assign tile.stat_stall_block  = block_q;
 
   always @(posedge clk) begin
     logic        done_next;
@@ -79,6 +83,7 @@ module cmdproc_disp_model
     logic        hazard_next;
     logic        input_next;
     logic        weight_next;
+    logic        block_next;
 
     cycle++;
     done_next   = 1'b0;
@@ -88,6 +93,7 @@ module cmdproc_disp_model
     hazard_next = 1'b0;
     input_next  = 1'b0;
     weight_next = 1'b0;
+    block_next  = 1'b0;
 
     if (!rst_n || flush) begin
       busy = 1'b0;
@@ -131,6 +137,7 @@ module cmdproc_disp_model
         hazard_next = ($urandom_range(9) == 0);
         input_next  = ($urandom_range(9) == 0);
         weight_next = ($urandom_range(9) == 0);
+        block_next  = (cycle % 7 == 3);  // drawn from no random stream, so the others keep theirs
         // entry counts come on their own, in cycles with or without an issue
         if ($urandom_range(3) == 0) stage_next = 9'($urandom_range(0, 288));
         if (events_left > 0) begin
@@ -149,6 +156,7 @@ module cmdproc_disp_model
         sum_hazard += longint'(hazard_next);
         sum_input += longint'(input_next);
         sum_weight += longint'(weight_next);
+        sum_block += longint'(block_next);
       end
     end
 
@@ -161,6 +169,7 @@ module cmdproc_disp_model
     hazard_q <= hazard_next;
     input_q  <= input_next;
     weight_q <= weight_next;
+    block_q  <= block_next;
   end
 
 endmodule

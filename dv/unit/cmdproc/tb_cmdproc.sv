@@ -29,8 +29,9 @@ module tb_cmdproc;
   localparam logic [11:0] R_CNT_STALL_OUTPUT = 12'h058;
   localparam logic [11:0] R_CNT_STALL_WEIGHT = 12'h05C;
   localparam logic [11:0] R_CNT_LAYERS = 12'h060;
+  localparam logic [11:0] R_CNT_STALL_BLOCK = 12'h064;
 
-  localparam int NUM_REGS = 23;
+  localparam int NUM_REGS = 24;
   localparam logic [11:0] REG_ADDR[NUM_REGS] = '{
       R_ID,
       R_CTRL,
@@ -54,10 +55,12 @@ module tb_cmdproc;
       R_CNT_STALL_INPUT,
       R_CNT_STALL_OUTPUT,
       R_CNT_STALL_WEIGHT,
-      R_CNT_LAYERS
+      R_CNT_LAYERS,
+      R_CNT_STALL_BLOCK
   };
   localparam logic [31:0] REG_RESET[NUM_REGS] = '{
       32'h434D_4201,
+      0,
       0,
       0,
       0,
@@ -1052,6 +1055,7 @@ module tb_cmdproc;
     expect_reg(R_CNT_STALL_HAZARD, 32'(u_disp.sum_hazard), "CNT_STALL_HAZARD");
     expect_reg(R_CNT_STALL_INPUT, 32'(u_disp.sum_input), "CNT_STALL_INPUT");
     expect_reg(R_CNT_STALL_WEIGHT, 32'(u_disp.sum_weight), "CNT_STALL_WEIGHT");
+    expect_reg(R_CNT_STALL_BLOCK, 32'(u_disp.sum_block), "CNT_STALL_BLOCK");
     expect_reg(R_CNT_STALL_OUTPUT, 32'(u_fire.sum_output), "CNT_STALL_OUTPUT");
     rd(R_STATUS, data);
     check_eq(data, 0, "STATUS after the layer");
@@ -1136,8 +1140,8 @@ module tb_cmdproc;
     logic [11:0] unmapped[8] = '{
         12'h00C,
         12'h03C,
-        12'h064,
         12'h068,
+        12'h06C,
         12'h0FC,
         12'h400,
         12'h800,
@@ -1194,7 +1198,7 @@ module tb_cmdproc;
                               R_ERR_ADDR_HI, R_LAST_TAG, R_CNT_CYCLES, R_CNT_EVENTS,
                               R_CNT_MACS_LO, R_CNT_MACS_HI, R_CNT_STALL_HAZARD,
                               R_CNT_STALL_INPUT, R_CNT_STALL_OUTPUT, R_CNT_STALL_WEIGHT,
-                              R_CNT_LAYERS}) begin
+                              R_CNT_LAYERS, R_CNT_STALL_BLOCK}) begin
         wr(REG_ADDR[i], 32'hFFFF_FFFF);
         expect_reg(REG_ADDR[i], saved[i], "read-only register after a write");
       end
@@ -2503,6 +2507,7 @@ module tb_cmdproc;
     expect_reg(R_CNT_STALL_OUTPUT, 32'(dut.u_merge.sum_output), "merge CNT_STALL_OUTPUT");
     expect_reg(R_CNT_STALL_HAZARD, 0, "merge CNT_STALL_HAZARD");
     expect_reg(R_CNT_STALL_WEIGHT, 0, "merge CNT_STALL_WEIGHT");
+    expect_reg(R_CNT_STALL_BLOCK, 0, "merge CNT_STALL_BLOCK");
     if (loads > 0 && events > 0) check(dut.u_merge.sum_events > 0, "the merge issued no events");
   endtask
 

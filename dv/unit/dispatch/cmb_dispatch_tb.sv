@@ -571,6 +571,7 @@ module cmb_dispatch_tb #(
   int        stall_hazard_total;
   int        stall_weight_total;
   int        stall_input_total;
+  int        stall_block_total;
   int        events_total;
   int        progress;  // handshakes and releases seen
   int        loaded_events;  // buffer events times sweeps of the layer
@@ -581,6 +582,8 @@ module cmb_dispatch_tb #(
   bit        prev_any_busy;
   bit        prev_not_ready;
   bit        prev_active;
+  bit        prev_block_wait;  // the dispatcher had issued everything and a block was loading
+  int        layer_jobs_taken;
   bit        busy_seen                                                 [     2];
   bit        job_active;
   longint    macs_layer;
@@ -599,10 +602,20 @@ module cmb_dispatch_tb #(
       job_active   = 1'b0;
       prev_event   = 0;
       prev_token   = 1'b0;
+      prev_block_wait = 1'b0;
     end else begin
       int event_now;
       bit token_now;
       int group_tokens;
+      bit finished;
+      // Every job taken has passed its token, in PW through every group.
+      finished = !job_active;
+      if (layer_mode == MODE_PW) begin
+        finished = 1'b1;
+        for (int u = 0; u < u_array.unit_count(); u++) begin
+          if (unit_tokens[u] != layer_jobs_taken) finished = 1'b0;
+        end
+      end
       // Event issues are counted per unit: every PE, or one PW group.
       event_now    = 0;
       token_now    = 1'b0;
@@ -645,6 +658,10 @@ module cmb_dispatch_tb #(
         stall_hazard_total += int'(tile.stat_stall_hazard);
         stall_weight_total += int'(tile.stat_stall_weight);
         stall_input_total += int'(tile.stat_stall_input);
+        if (tile.stat_stall_block !== prev_block_wait) begin
+          fail($sformatf("stat_stall_block %b, expected %b", tile.stat_stall_block, prev_block_wait));
+        end
+        stall_block_total += int'(tile.stat_stall_block);
       end
       if (tile.done) jobs_done++;
       monitor_skip   = 1'b0;
@@ -654,6 +671,7 @@ module cmb_dispatch_tb #(
       prev_any_busy  = busy_seen[0] || busy_seen[1];
       prev_not_ready = (issue.ready != '1);
       prev_active    = job_active;
+      prev_block_wait = tile.block_wait && !tile.job_valid && finished;
       events_total += event_now;
       monitor_cycles++;
       if (event_now != 0) begin
@@ -665,6 +683,7 @@ module cmb_dispatch_tb #(
       if (tile.job_valid && tile.job_ready) begin
         job_active = 1'b1;
         jobs_taken++;
+        layer_jobs_taken++;
       end
       if (token_now) begin
         tokens_seen++;
@@ -751,8 +770,9 @@ module cmb_dispatch_tb #(
 
   // Returns in the first cycle after the flush or reset, when a job may be offered.
   task automatic abort(bit with_reset);
-    aborted        = 1'b1;
-    tile.job_valid = 1'b0;
+    aborted         = 1'b1;
+    tile.job_valid  = 1'b0;
+    tile.block_wait = 1'b0;
     if (with_reset) begin
       rst_n = 1'b0;
       repeat (3) @(negedge clk);
@@ -771,6 +791,7 @@ module cmb_dispatch_tb #(
     macs_seen.delete();
     tokens_seen       = 0;
     jobs_done         = 0;
+    layer_jobs_taken  = 0;
     macs_layer        = 0;
     unit_issue_cycles = 0;
     first_issue_cycle = -1;
@@ -907,6 +928,14 @@ module cmb_dispatch_tb #(
               if (aborted) break;
             end
 
+            // The next block of a streamed layer ends its load before its job is offered.
+            if (layer.blocks > 0 && job > 0) begin
+              tile.block_wait = 1'b1;
+              repeat ($urandom_range(1, 6)) tick();
+              tile.block_wait = 1'b0;
+              if (aborted) break;
+            end
+
             tj                = '0;
             tj.half           = 1'((first_half + unit) % 2);
             tj.first_of_layer = (job == 0);
@@ -941,6 +970,8 @@ module cmb_dispatch_tb #(
             end
             while (jobs_taken == taken_before && !aborted) tick();
             tile.job_valid = 1'b0;
+            // the following block often starts to load while this one runs
+            tile.block_wait = (layer.blocks > 0) && ($urandom_range(1) == 1);
             job++;
           end
           unit_last_job.push_back(job - 1);
@@ -949,6 +980,7 @@ module cmb_dispatch_tb #(
       end
     end
 
+    tile.block_wait = 1'b0;
     while ((jobs_done < job || u_array.releases < unit) && !aborted) begin
       tick();
     end
@@ -1047,6 +1079,8 @@ module cmb_dispatch_tb #(
     int stall_hazard_before;
     int stall_weight_before;
     int stall_input_before;
+    int stall_block_before;
+    int jobs_before;
     bit ok;
     string why;
     if (only != "" && only != layer.name) begin
@@ -1060,6 +1094,8 @@ module cmb_dispatch_tb #(
     stall_hazard_before     = stall_hazard_total;
     stall_weight_before     = stall_weight_total;
     stall_input_before      = stall_input_total;
+    stall_block_before      = stall_block_total;
+    jobs_before             = jobs_taken;
     u_array.updates_checked = 0;
     run_layer(layer, settings);
     ok  = 1'b1;
@@ -1075,6 +1111,14 @@ module cmb_dispatch_tb #(
     if (need_input_stall && stall_input_total == stall_input_before) begin
       ok  = 1'b0;
       why = "no wait for buffer words";
+    end
+    if (layer.blocks > 0 && !aborted && jobs_taken - jobs_before > 1 && stall_block_total == stall_block_before) begin
+      ok  = 1'b0;
+      why = "no wait for a weight block";
+    end
+    if (layer.blocks == 0 && stall_block_total != stall_block_before) begin
+      ok  = 1'b0;
+      why = "a block wait in a layer with resident weights";
     end
     if (need_drop && events_total - events_before >= loaded_events) begin
       ok  = 1'b0;
@@ -1161,6 +1205,7 @@ module cmb_dispatch_tb #(
     rst_n             = 1'b0;
     flush             = 1'b0;
     tile.job_valid    = 1'b0;
+    tile.block_wait   = 1'b0;
     tile.job          = '0;
     desc              = '0;
     geom              = '0;
