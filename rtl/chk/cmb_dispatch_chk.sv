@@ -44,6 +44,7 @@ module cmb_dispatch_chk
   input logic                                                         pw_token_queued,
   input logic                                                         pw_idle,
   input logic                                                         token_queued,
+  input logic                                                         token_half,
   input logic                                                         reopen_job,
   input logic                                                         reopen_job_half,
   input disp_job_t                                                    job_info,
@@ -167,6 +168,11 @@ module cmb_dispatch_chk
   a_event_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
     (event_issued && !job_info.unit_open) |-> !reaches_busy(issue_item.op.tgt, busy));
+
+  // A half takes operations and tokens only once fire has released it, apart from a later weight
+  // block of the unit that holds it. The formal proof of the half interlocks proves the same.
+  a_token_into_free_half :
+  assert property (@(posedge clk) disable iff (!rst_n) (token_queued && !job_info.unit_open) |-> !busy[token_half]);
 
   a_token_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
