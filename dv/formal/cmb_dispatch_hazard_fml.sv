@@ -16,19 +16,7 @@ module cmb_dispatch_hazard_fml
     input logic [       1:0][NUM_PE-1:0] retire,
     input logic [NUM_PE-1:0]             token_arrive,
     input logic [NUM_PE-1:0]             token_arrive_half,
-    input logic [       1:0]             release_half,
-
-    // TARGET PIPELINES
-    input disp_job_t                                      job_info,
-    input disp_pw_t                                       pw_info,
-    input disp_fc_t                                       fc_info,
-    input logic                [GROUPS-1:0][NUM_PE-1:0]   members,
-    input logic                                           conv_ev_valid,
-    input logic                                           fc_ev_valid,
-    input logic                                           pw_ev_valid,
-    input disp_event_t                                    ev,
-    input logic                [cmb_pkg::EVT_WORD_W-1:0]  ev_word,
-    input logic                [NUM_PE-1:0]               issue_ready
+    input logic [       1:0]             release_half
 );
 
   localparam int COUNT_W = PENDING_W + 1;
@@ -58,98 +46,6 @@ module cmb_dispatch_hazard_fml
       .fire_ready       (fire_ready),
       .pending          (pending)
   );
-
-  // TARGET PIPELINES
-  // The CONV, FC and PW pipelines of the dispatcher see the busy halves of the unit under proof,
-  // and take any events and job values.
-  logic                                 conv_valid;
-  cmb_pkg::cmb_issue_t                  conv_item;
-  logic                                 conv_event;
-  logic                                 conv_token;
-  logic                [           1:0] conv_halves;
-  logic                                 fc_valid;
-  cmb_pkg::cmb_issue_t                  fc_item;
-  logic                                 fc_event;
-  logic                                 fc_token;
-  logic                [           1:0][TAKE_W-1:0] pw_take;
-  logic                                 pw_token;
-  logic                                 pw_token_half;
-  logic                [    NUM_PE-1:0] pw_valid;
-  cmb_pkg::cmb_issue_t [    NUM_PE-1:0] pw_items;
-
-  // verilator lint_off PINCONNECTEMPTY
-  cmb_dispatch_conv #(
-      .NUM_PE(NUM_PE)
-  ) u_conv (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (flush),
-      .job_info    (job_info),
-      .ev_valid    (conv_ev_valid),
-      .ev_ready    (),
-      .ev          (ev),
-      .busy        (busy),
-      .issue_valid (conv_valid),
-      .issue_ready (issue_ready),
-      .issue_item  (conv_item),
-      .event_issued(conv_event),
-      .token_issued(conv_token),
-      .issue_halves(conv_halves),
-      .issue_macs  (),
-      .hazard_wait (),
-      .weight_wait (),
-      .empty       ()
-  );
-
-  cmb_dispatch_fc #(
-      .NUM_PE(NUM_PE)
-  ) u_fc (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flush       (flush),
-      .job_info    (job_info),
-      .fc_info     (fc_info),
-      .ev_valid    (fc_ev_valid),
-      .ev_ready    (),
-      .ev          (ev),
-      .busy        (busy),
-      .issue_valid (fc_valid),
-      .issue_ready (issue_ready),
-      .issue_item  (fc_item),
-      .event_issued(fc_event),
-      .token_issued(fc_token),
-      .hazard_wait (),
-      .weight_wait (),
-      .empty       ()
-  );
-
-  cmb_dispatch_pw #(
-      .NUM_PE(NUM_PE)
-  ) u_pw (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .flush        (flush),
-      .job_info     (job_info),
-      .pw_info      (pw_info),
-      .members      (members),
-      .ev_valid     (pw_ev_valid),
-      .ev_ready     (),
-      .ev           (ev),
-      .ev_word      (ev_word),
-      .busy         (busy),
-      .take         (pw_take),
-      .token_queued (pw_token),
-      .token_half   (pw_token_half),
-      .issue_valid  (pw_valid),
-      .issue_ready  (issue_ready),
-      .issue_item   (pw_items),
-      .events_issued(),
-      .issue_macs   (),
-      .hazard_wait  (),
-      .weight_wait  (),
-      .idle         ()
-  );
-  // verilator lint_on PINCONNECTEMPTY
 
   // RESET
   logic started_q = 1'b0;
@@ -249,23 +145,6 @@ module cmb_dispatch_hazard_fml
           assert (!awaiting_q[h]);
         end
       end
-    end
-  end
-
-  // ACCUMULATE ONLY INTO A FREE HALF
-  // A half is busy from its token to its release, which fire gives once the half is read and its
-  // valid bits are cleared. Only a later weight block of the unit that holds the half may add to
-  // it. FC layers do not stream their weights. The halves are those that the dispatcher counts:
-  // the event's own for CONV events and for PW, the job's for CONV tokens and FC.
-  always_comb begin
-    if (rst_n && !flush && started_q) begin
-      for (int h = 0; h < 2; h++) begin
-        if (conv_event && conv_halves[h]) assert (!busy[h] || job_info.unit_open);
-        if (pw_take[h] != '0) assert (!busy[h] || job_info.unit_open);
-      end
-      if (conv_token) assert (!busy[job_info.half] || job_info.unit_open);
-      if (pw_token) assert (!busy[pw_token_half] || job_info.unit_open);
-      if (fc_event || fc_token) assert (!busy[job_info.half]);
     end
   end
 

@@ -170,7 +170,8 @@ module cmb_dispatch_chk
     (event_issued && !job_info.unit_open) |-> !reaches_busy(issue_item.op.tgt, busy));
 
   // A half takes operations and tokens only once fire has released it, apart from a later weight
-  // block of the unit that holds it. The formal proof of the half interlocks proves the same.
+  // block of the unit that holds it. A formal proof covers the same rule for the CONV, FC and PW
+  // pipelines.
   a_token_into_free_half :
   assert property (@(posedge clk) disable iff (!rst_n) (token_queued && !job_info.unit_open) |-> !busy[token_half]);
 

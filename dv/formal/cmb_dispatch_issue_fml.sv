@@ -1,0 +1,190 @@
+// Formal wrapper of the dispatcher's CONV, FC and PW pipelines and the half interlocks they feed.
+module cmb_dispatch_issue_fml
+  import cmb_dispatch_pkg::*;
+#(
+    parameter int NUM_PE = 2
+) (
+    input logic                                         clk,
+    input logic                                         rst_n,
+    input logic                                         flush,
+    input logic                [                   1:0] mode,          // CONV, FC or PW
+    input disp_job_t                                    job_info,
+    input disp_pw_t                                     pw_info,
+    input disp_fc_t                                     fc_info,
+    input logic                [GROUPS-1:0][NUM_PE-1:0] members,
+    input logic                                         ev_valid,
+    input disp_event_t                                  ev,
+    input logic                [ cmb_pkg::EVT_WORD_W-1:0] ev_word,
+    input logic                [              NUM_PE-1:0] issue_ready,
+    input logic                                         reopen,
+    input logic                                         reopen_half,
+    input logic                [       1:0][NUM_PE-1:0] retire,
+    input logic                [              NUM_PE-1:0] token_arrive,
+    input logic                [              NUM_PE-1:0] token_arrive_half,
+    input logic                [                   1:0] release_half
+);
+
+  localparam logic [TAKE_W-1:0] ALL_PES = TAKE_W'(NUM_PE);
+
+  logic mode_fc;
+  logic mode_pw;
+
+  assign mode_fc = (mode == 2'd1);
+  assign mode_pw = (mode == 2'd2);
+
+  // TARGET PIPELINES
+  logic       [          1:0]             busy;
+  logic                                   conv_event;
+  logic                                   conv_token;
+  logic       [          1:0]             conv_halves;
+  logic                                   fc_event;
+  logic                                   fc_token;
+  logic       [          1:0][TAKE_W-1:0] pw_take;
+  logic                                   pw_token;
+  logic                                   pw_token_half;
+
+  // verilator lint_off PINCONNECTEMPTY
+  cmb_dispatch_conv #(
+      .NUM_PE(NUM_PE)
+  ) u_conv (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .job_info    (job_info),
+      .ev_valid    (ev_valid && !mode_fc && !mode_pw),
+      .ev_ready    (),
+      .ev          (ev),
+      .busy        (busy),
+      .issue_valid (),
+      .issue_ready (issue_ready),
+      .issue_item  (),
+      .event_issued(conv_event),
+      .token_issued(conv_token),
+      .issue_halves(conv_halves),
+      .issue_macs  (),
+      .hazard_wait (),
+      .weight_wait (),
+      .empty       ()
+  );
+
+  cmb_dispatch_fc #(
+      .NUM_PE(NUM_PE)
+  ) u_fc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .flush       (flush),
+      .job_info    (job_info),
+      .fc_info     (fc_info),
+      .ev_valid    (ev_valid && mode_fc),
+      .ev_ready    (),
+      .ev          (ev),
+      .busy        (busy),
+      .issue_valid (),
+      .issue_ready (issue_ready),
+      .issue_item  (),
+      .event_issued(fc_event),
+      .token_issued(fc_token),
+      .hazard_wait (),
+      .weight_wait (),
+      .empty       ()
+  );
+
+  cmb_dispatch_pw #(
+      .NUM_PE(NUM_PE)
+  ) u_pw (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .job_info     (job_info),
+      .pw_info      (pw_info),
+      .members      (members),
+      .ev_valid     (ev_valid && mode_pw),
+      .ev_ready     (),
+      .ev           (ev),
+      .ev_word      (ev_word),
+      .busy         (busy),
+      .take         (pw_take),
+      .token_queued (pw_token),
+      .token_half   (pw_token_half),
+      .issue_valid  (),
+      .issue_ready  (issue_ready),
+      .issue_item   (),
+      .events_issued(),
+      .issue_macs   (),
+      .hazard_wait  (),
+      .weight_wait  (),
+      .idle         ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  // COUNTS AS THE DISPATCHER GIVES THEM
+  logic [1:0][TAKE_W-1:0] take;
+  logic                   token_issue;
+  logic                   token_half;
+
+  always_comb begin
+    take = pw_take;
+    if (conv_event) begin
+      take[0] = conv_halves[0] ? ALL_PES : '0;
+      take[1] = conv_halves[1] ? ALL_PES : '0;
+    end else if (fc_event) begin
+      take[job_info.half] = ALL_PES;
+    end
+  end
+
+  assign token_issue = conv_token || fc_token || pw_token;
+  assign token_half  = mode_pw ? pw_token_half : job_info.half;
+
+  cmb_dispatch_hazard #(
+      .NUM_PE(NUM_PE)
+  ) u_hazard (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .flush            (flush),
+      .take             (take),
+      .token_issue      (token_issue),
+      .token_half       (token_half),
+      .token_pes        ('1),
+      .reopen           (reopen),
+      .reopen_half      (reopen_half),
+      .busy             (busy),
+      .retire           (retire),
+      .token_arrive     (token_arrive),
+      .token_arrive_half(token_arrive_half),
+      .release_half     (release_half),
+      .fire_ready       (),
+      .pending          ()
+  );
+
+  // RESET AND MODE
+  // The mode changes only between layers, once every pipeline has drained, so a run keeps one.
+  logic       started_q = 1'b0;
+  logic [1:0] mode_q;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+    mode_q    <= mode;
+  end
+
+  always_comb begin
+    if (!started_q) assume (!rst_n);
+    if (started_q) assume (mode == mode_q);
+  end
+
+  // ACCUMULATE ONLY INTO A FREE HALF
+  // A half is busy from its token to its release, which fire gives once the half is read and its
+  // valid bits are cleared. Only a later weight block of the unit that holds the half may add
+  // operations or a token to it, and FC layers never stream their weights. The pipelines take any
+  // events and job values, and the accumulators and fire return anything, so the rule holds for
+  // every busy state that the half interlocks reach.
+  always_comb begin
+    if (rst_n && !flush && started_q) begin
+      for (int h = 0; h < 2; h++) begin
+        if (take[h] != '0) assert (!busy[h] || job_info.unit_open);
+      end
+      if (token_issue) assert (!busy[token_half] || job_info.unit_open);
+      if (fc_event || fc_token) assert (!busy[job_info.half]);
+    end
+  end
+
+endmodule
