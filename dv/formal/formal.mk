@@ -3,7 +3,7 @@ FORMAL_BUILD    = $(BUILD)/formal
 FORMAL_TIMEOUT ?= 240
 SBY            ?= sby
 
-FORMAL_PROOFS  := fifo fifo_pow2 rr_arb acc_slice acc_slice_full hazard apb dma_rd dma_burst \
+FORMAL_PROOFS  := fifo fifo_pow2 rr_arb acc_slice acc_slice_full hazard hazard_issue apb dma_rd dma_burst \
                   dma_burst_run32 dma_dense_wr dma_store_wr dma_dense_wr_aw_held
 
 # Proofs that find a fault not yet fixed in the RTL
@@ -16,6 +16,7 @@ FORMAL_SIZE_rr_arb := 5 requesters
 FORMAL_SIZE_acc_slice := DEPTH 3
 FORMAL_SIZE_acc_slice_full := DEPTH 28
 FORMAL_SIZE_hazard := NUM_PE 2
+FORMAL_SIZE_hazard_issue := NUM_PE 2, CONV, FC and PW pipelines
 FORMAL_SIZE_apb := full register map
 FORMAL_SIZE_dma_rd := 5 read channels, 16 bursts
 FORMAL_SIZE_dma_burst := RUN_W 6
