@@ -45,6 +45,7 @@ module cmb_dispatch_chk
   input logic                                                         pw_idle,
   input logic                                                         token_queued,
   input logic                                                         token_half,
+  input logic                                                         block_wait,
   input logic                                                         reopen_job,
   input logic                                                         reopen_job_half,
   input disp_job_t                                                    job_info,
@@ -312,6 +313,12 @@ module cmb_dispatch_chk
   // DW jobs end per PE, after the next job may have been accepted.
   a_done_only_after_token :
   assert property (@(posedge clk) disable iff (!rst_n) (done_q && !mode_dw) |-> after_token_q);
+
+  // BLOCK WAIT
+  // A cycle that waits for a weight block issues and queues nothing.
+  a_block_wait_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    block_wait |-> (!conv_valid && !fc_valid && (pw_valid == '0) && (dw_valid == '0) && (take == '0) && !token_queued));
 
   // BUFFER READS
   a_read_held :
