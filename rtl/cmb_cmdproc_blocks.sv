@@ -33,7 +33,8 @@ module cmb_cmdproc_blocks
     input  logic        issue_tile,
     input  logic        tile_done,
     input  logic [ 1:0] drained,
-    output logic        unit_done       // the tile job of a unit's last block is done
+    output logic        unit_done,      // the tile job of a unit's last block is done
+    output logic        block_loading   // a block was given, and the next one is not loaded yet
 );
 
   typedef enum logic [1:0] {
@@ -77,19 +78,26 @@ module cmb_cmdproc_blocks
   logic [21:0] image_words36_q;  // bytes of one image PE
   logic [26:0] image_bytes_q;
   logic [AXI_AW-1:0] block_bytes_q;  // rounded up to 16 bytes
-  logic [4:0] image_pe_count;
+  logic [4:0] image_pe_count_q;
 
-  assign image_pe_count = (image_pes == '0) ? 5'd16 : image_pes;
+  logic [1:0] size_wait_q;  // cycles until the block size follows the descriptor
 
+  // The size takes three stages from the descriptor, which may arrive with the layer start, and
+  // the first block load waits for them.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      image_words36_q <= '0;
-      image_bytes_q   <= '0;
-      block_bytes_q   <= '0;
+      size_wait_q      <= '0;
+      image_pe_count_q <= '0;
+      image_words36_q  <= '0;
+      image_bytes_q    <= '0;
+      block_bytes_q    <= '0;
     end else begin
-      image_words36_q <= 22'({weight_words, 5'd0}) + 22'({weight_words, 2'd0});
-      image_bytes_q   <= 27'(image_words36_q * image_pe_count);
-      block_bytes_q   <= AXI_AW'({(image_bytes_q + 27'd15) >> 4, 4'd0});
+      if (layer_start) size_wait_q <= 2'd2;
+      else if (size_wait_q != '0) size_wait_q <= size_wait_q - 2'd1;
+      image_pe_count_q <= (image_pes == '0) ? 5'd16 : image_pes;
+      image_words36_q  <= 22'({weight_words, 5'd0}) + 22'({weight_words, 2'd0});
+      image_bytes_q    <= 27'(image_words36_q * image_pe_count_q);
+      block_bytes_q    <= AXI_AW'({(image_bytes_q + 27'd15) >> 4, 4'd0});
     end
   end
 
@@ -112,7 +120,7 @@ module cmb_cmdproc_blocks
     else unit_exists = !last_unit;
   end
 
-  assign want_load = streamed && run && unit_exists && !loading
+  assign want_load = streamed && run && (size_wait_q == '0) && unit_exists && !loading
                      && (wsub_state_q[load_sub] == WS_FREE);
 
   // DISPATCH POSITION
@@ -121,7 +129,9 @@ module cmb_cmdproc_blocks
   logic        block_wait_q;  // the unit's previous block has not drained
   logic        open_sub_q;  // sub-bank and last-block flag of the open tile job
   logic        open_last_q;
+  logic        given_q;  // a block of this layer was given
   logic        unit_given;
+  logic        next_exists;
 
   assign block_sub   = weight_sub ^ block_q[0];
   assign block_first = block_first_q;
@@ -130,6 +140,11 @@ module cmb_cmdproc_blocks
   assign block_ready = (wsub_state_q[block_sub] == WS_READY) && !(unit_open && block_wait_q);
   assign unit_given  = streamed && issue_tile && last_block;
   assign unit_done   = tile_done && open_last_q;
+
+  // A block that the dispatch position waits for is either loading or waiting for its sub-bank.
+  assign next_exists   = unit_open || !units_given;
+  assign block_loading = streamed && run && given_q && next_exists
+                         && (wsub_state_q[block_sub] != WS_READY);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -144,6 +159,7 @@ module cmb_cmdproc_blocks
       block_wait_q  <= 1'b0;
       open_sub_q    <= 1'b0;
       open_last_q   <= 1'b0;
+      given_q       <= 1'b0;
     end else if (layer_start) begin
       wsub_state_q  <= {WS_FREE, WS_FREE};
       wsub_done_q   <= '0;
@@ -153,6 +169,7 @@ module cmb_cmdproc_blocks
       block_q       <= '0;
       block_first_q <= '0;
       block_wait_q  <= 1'b0;
+      given_q       <= 1'b0;
     end else begin
       // sub-banks
       for (int s = 0; s < 2; s++) begin
@@ -185,6 +202,7 @@ module cmb_cmdproc_blocks
 
       // blocks of the dispatched unit
       if (issue_tile) begin
+        given_q     <= 1'b1;
         open_sub_q  <= block_sub;
         open_last_q <= last_block;
         if (last_block) begin

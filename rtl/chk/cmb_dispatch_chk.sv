@@ -44,6 +44,8 @@ module cmb_dispatch_chk
   input logic                                                         pw_token_queued,
   input logic                                                         pw_idle,
   input logic                                                         token_queued,
+  input logic                                                         token_half,
+  input logic                                                         block_wait,
   input logic                                                         reopen_job,
   input logic                                                         reopen_job_half,
   input disp_job_t                                                    job_info,
@@ -105,6 +107,14 @@ module cmb_dispatch_chk
   endfunction
 
   // ISSUE
+  // The stage registers behind the issue ports have no reset. An item is issued only from a
+  // valid stage, so no unknown bit ever reaches a PE.
+  a_conv_item_known :
+  assert property (@(posedge clk) disable iff (!rst_n) conv_valid |-> !$isunknown(issue_item));
+
+  a_fc_item_known :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_valid |-> !$isunknown(fc_item));
+
   a_issue_needs_ready :
   assert property (@(posedge clk) disable iff (!rst_n) conv_valid |-> (&issue_ready));
 
@@ -123,6 +133,9 @@ module cmb_dispatch_chk
 
     assign one_lane = $onehot(dw_items[p].op.lane_en) && any_target(dw_items[p].op.tgt)
         && banks_distinct(dw_items[p].op.tgt) && (dw_items[p].op.value != '0);
+
+    a_dw_item_known :
+    assert property (@(posedge clk) disable iff (!rst_n) dw_valid[p] |-> !$isunknown(dw_items[p]));
 
     a_dw_needs_ready :
     assert property (@(posedge clk) disable iff (!rst_n) dw_valid[p] |-> issue_ready[p]);
@@ -156,6 +169,12 @@ module cmb_dispatch_chk
   a_event_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
     (event_issued && !job_info.unit_open) |-> !reaches_busy(issue_item.op.tgt, busy));
+
+  // A half takes operations and tokens only once fire has released it, apart from a later weight
+  // block of the unit that holds it. A formal proof covers the same rule for the CONV, FC and PW
+  // pipelines.
+  a_token_into_free_half :
+  assert property (@(posedge clk) disable iff (!rst_n) (token_queued && !job_info.unit_open) |-> !busy[token_half]);
 
   a_token_not_busy :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -202,6 +221,9 @@ module cmb_dispatch_chk
 
     a_one_group :
     assert property (@(posedge clk) disable iff (!rst_n) $onehot0(owners));
+
+    a_pw_item_known :
+    assert property (@(posedge clk) disable iff (!rst_n) pw_valid[p] |-> !$isunknown(pw_items[p]));
 
     a_pw_member :
     assert property (@(posedge clk) disable iff (!rst_n) pw_valid[p] |-> ((owners != '0) && issue_ready[p]));
@@ -291,6 +313,12 @@ module cmb_dispatch_chk
   // DW jobs end per PE, after the next job may have been accepted.
   a_done_only_after_token :
   assert property (@(posedge clk) disable iff (!rst_n) (done_q && !mode_dw) |-> after_token_q);
+
+  // BLOCK WAIT
+  // A cycle that waits for a weight block issues and queues nothing.
+  a_block_wait_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    block_wait |-> (!conv_valid && !fc_valid && (pw_valid == '0) && (dw_valid == '0) && (take == '0) && !token_queued));
 
   // BUFFER READS
   a_read_held :
