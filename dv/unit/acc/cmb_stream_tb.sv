@@ -393,7 +393,8 @@ module cmb_stream_tb #(
     forever begin
       @(posedge clk);
       cycle++;
-      fc_entries_counted += 64'(stat_macs);
+      // A counter register holds its start state until the first clock of reset.
+      if (rst_n) fc_entries_counted += 64'(stat_macs);
       if (rst_n && !flush) begin
         for (int p = 0; p < NUM_PE; p++) begin
           logic [1:0] retire;
