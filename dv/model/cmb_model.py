@@ -1565,8 +1565,10 @@ class Block:
                 self.tail = (self.tail + 1) % self.ring_size
 
     def abort(self):
+        # HALTED clears, but ERR_CAUSE and ERR_ADDR keep the error
         self.tail = self.head
         self.enabled = False
+        self.halted = False
         self.irq_status |= IRQ_ABORTED
 
     def status(self):

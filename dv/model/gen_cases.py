@@ -8,13 +8,13 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from cmb_model import (  # noqa: E402
-    ACT_NONE, ACT_RELU, ACT_RELU6, CHAN_EVT_RD, CHAN_EVT_WR, CTRL_ABORT, CTRL_CLEAR, CTRL_ENABLE, ERR_NONE,
-    ID_VALUE, IRQ_ABORTED, IRQ_CMD, IRQ_ERROR, MAX_TILE_ROWS, MODE_CONV, MODE_FC, MODE_PW, MULTIPLIERS, NUM_PE,
-    OP_BARRIER, OP_INTERRUPT, OP_LAYER, POOL_NONE, REG_CNT_LAYERS, REG_CTRL, REG_ERR_ADDR_HI, REG_ERR_ADDR_LO,
-    REG_ERR_CAUSE, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_LAST_TAG, REG_RING_BASE_HI, REG_RING_BASE_LO,
-    REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL, REG_STATUS, RESP_DECERR, RESP_SLVERR, STATUS_BUSY, STATUS_HALTED,
-    Allocator, Block, Injection, Layer, LayerDesc, Memory, align16, ceil_div, command, conv_sums, fc_neuron_place,
-    fc_weight_image, hex_lines, param_words, store_list,
+    ACT_NONE, ACT_RELU, ACT_RELU6, CHAN_EVT_RD, CHAN_EVT_WR, CHAN_WEIGHT, CTRL_ABORT, CTRL_CLEAR, CTRL_ENABLE,
+    ERR_NONE, ID_VALUE, IRQ_ABORTED, IRQ_CMD, IRQ_ERROR, MAX_TILE_ROWS, MODE_CONV, MODE_FC, MODE_PW, MULTIPLIERS,
+    NUM_PE, OP_BARRIER, OP_INTERRUPT, OP_LAYER, OP_MERGE, POOL_NONE, REG_CNT_LAYERS, REG_CTRL, REG_ERR_ADDR_HI,
+    REG_ERR_ADDR_LO, REG_ERR_CAUSE, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_LAST_TAG, REG_RING_BASE_HI,
+    REG_RING_BASE_LO, REG_RING_HEAD, REG_RING_SIZE, REG_RING_TAIL, REG_STATUS, RESP_DECERR, RESP_SLVERR,
+    STATUS_BUSY, STATUS_HALTED, Allocator, Block, Injection, Layer, LayerDesc, Memory, Merge, align16, ceil_div,
+    command, conv_sums, fc_neuron_place, fc_weight_image, hex_lines, param_words, store_list,
 )
 
 BASE = 0x12_3400_0000
@@ -886,11 +886,11 @@ def abort_and_acknowledge(case):
 
 
 def enable_and_run(case, layers, writes_idle=False):
-    """Enable again and run the layers up to an INTERRUPT."""
+    """Enable again and run the layers and merges up to an INTERRUPT."""
     case.write(REG_CTRL, CTRL_ENABLE)
     case.write_later()
     for layer in layers:
-        case.push(OP_LAYER, layer)
+        case.push(OP_MERGE if isinstance(layer, Merge) else OP_LAYER, layer)
     case.push(OP_INTERRUPT)
     case.go()
     case.wait_irq("clean")
@@ -913,6 +913,43 @@ def case_abort_mid_layer(case):
     abort_and_acknowledge(case)
     enable_and_run(case, [clean])
     case.compare_layer(clean, "clean")
+
+
+def case_abort_halted(case):
+    """ABORT while the ring is halted on a SLVERR of the weights. HALTED clears and ERR_CAUSE and ERR_ADDR keep
+    the error, then a clean layer runs after enabling again."""
+    failing = case.conv(in_w=16, in_h=9, in_c=16, out_c=32, tile_w=16, tile_h=3, carry=True)
+    clean = case.conv(in_w=16, in_h=9, in_c=16, out_c=32, tile_w=16, tile_h=3, carry=True, act=ACT_NONE)
+    low = failing.desc.weight_addr + 32
+    case.inject(low, low + 15, False, RESP_SLVERR, CHAN_WEIGHT)
+    error_then_interrupt(case, failing)
+    if not case.block.halted:
+        raise ValueError(f"{case.name}: the injected error is never met")
+    case.script.append("clear_inject")
+    case.block.injections.clear()
+    case.acknowledge(IRQ_ERROR)
+    abort_and_acknowledge(case)
+    enable_and_run(case, [clean], writes_idle=True)
+    case.compare_layer(clean, "clean")
+    case.counters("clean", outcome_of(case, clean))
+
+
+def case_abort_idle(case):
+    """ABORT with the ring empty after a layer and its interrupt, then a clean layer after enabling again."""
+    first = case.conv(in_w=16, in_h=9, in_c=16, out_c=32, tile_w=16, tile_h=3, carry=True)
+    clean = case.conv(in_w=12, in_h=9, in_c=8, out_c=48, tile_w=12, tile_h=3, carry=True, act=ACT_NONE)
+    case.program()
+    case.push(OP_LAYER, first)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("first")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("first_idle")
+    abort_and_acknowledge(case)
+    enable_and_run(case, [clean], writes_idle=True)
+    case.compare_layer(first, "first")
+    case.compare_layer(clean, "clean")
+    case.counters("clean", outcome_of(case, clean))
 
 
 def case_registers(case):
@@ -1438,6 +1475,8 @@ CASES = {
     "param_error": (131, case_param_error),
     "abort_mid_layer": (132, case_abort_mid_layer),
     "registers": (133, case_registers),
+    "abort_halted": (135, case_abort_halted),
+    "abort_idle": (136, case_abort_idle),
 }
 CASES.update({f"random_conv_{index}": (200 + index, case_random_conv) for index in range(1, 13)})
 CASES.update({

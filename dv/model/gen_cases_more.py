@@ -920,6 +920,41 @@ def case_reset_merge_traffic(case):
     compare_all(case, [("rerun", merge)])
 
 
+# ABORT DURING A MERGE
+def abort_merge_then_clean(case, aborted, clean, traffic):
+    """ABORT once the merge has the given reads and writes outstanding, then the clean merge after enabling
+    again."""
+    case.program()
+    case.push(OP_MERGE, aborted)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.script.append(f"wait_traffic {traffic[0]} {traffic[1]} {case.cycles}")
+    case.expect(REG_STATUS, 1, 1, "before_abort.STATUS.BUSY")
+    base.abort_and_acknowledge(case)
+    base.enable_and_run(case, [clean], writes_idle=True)
+    compare_all(case, [("clean", clean)])
+    case.counters("clean", base.outcome_of(case, clean))
+
+
+def case_abort_merge(case):
+    """ABORT while a residual add has reads outstanding."""
+    a, b = two_lists(case, (12, 32, 64), 16, 1, slice_bounds(64, 64), density=0.4)
+    aborted = place_merge(case, MERGE_ADD, a, b, act=ACT_RELU, mult_a=1 << 14, mult_b=1 << 14, shift=15)
+    clean = place_merge(case, MERGE_ADD, a, b, act=ACT_NONE, mult_a=1 << 15, mult_b=1 << 14, shift=15)
+    abort_merge_then_clean(case, aborted, clean, (2, 0))
+
+
+def case_abort_gap_dense_backpressure(case):
+    """ABORT while global average pooling writes its dense vector, with WREADY low in 90 % of cycles, so the
+    merge unit stalls on its vector beats while the dense store has addresses issued. The AXI checker holds
+    every burst to the W beats of its AW length."""
+    source = gap_input(case, 1280)
+    aborted = place_merge(case, MERGE_GAP_DENSE, source, act=ACT_NONE, mult_a=3277 * 8, shift=14)
+    clean = place_merge(case, MERGE_GAP_DENSE, source, act=ACT_RELU, mult_a=3277 * 8, shift=14)
+    case.axi = (4, 60, 2, 30, 20, 20, 90, 10, 10)
+    abort_merge_then_clean(case, aborted, clean, (0, 3))
+
+
 CASES = {
     "pool_max2x2_conv": (301, case_pool_max2x2_conv),
     "pool_avg2x2_conv": (302, case_pool_avg2x2_conv),
@@ -963,6 +998,8 @@ CASES = {
     "dma_error_merge": (353, case_dma_error_merge),
     "dma_error_merge_write": (354, case_dma_error_merge_write),
     "reset_merge_traffic": (355, case_reset_merge_traffic),
+    "abort_merge": (358, case_abort_merge),
+    "abort_gap_dense_backpressure": (359, case_abort_gap_dense_backpressure),
     "target_ingest": (356, case_target_ingest),
     "target_merge": (357, case_target_merge),
 }

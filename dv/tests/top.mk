@@ -47,6 +47,8 @@ TOP_CASES := \
 	wide_band_drop \
 	param_error \
 	abort_mid_layer \
+	abort_halted \
+	abort_idle \
 	registers \
 	$(addprefix random_conv_,1 2 3 4 5 6 7 8 9 10 11 12) \
 	target_56x56 \
@@ -119,6 +121,8 @@ TOP_CASES := \
 	dma_error_merge \
 	dma_error_merge_write \
 	reset_merge_traffic \
+	abort_merge \
+	abort_gap_dense_backpressure \
 	target_ingest \
 	target_merge \
 	$(addprefix merge_random_,1 2 3 4 5 6) \
