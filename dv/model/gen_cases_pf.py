@@ -1,6 +1,8 @@
 from cmb_model import (
-    ACT_NONE, ACT_RELU, CHAN_CMD, CHAN_WEIGHT, CTRL_ENABLE, IRQ_CMD, OP_BARRIER, OP_INTERRUPT,
-    OP_LAYER, REG_CTRL, REG_RING_TAIL, RESP_DECERR, RESP_SLVERR,
+    ACT_NONE, ACT_RELU, CHAN_CMD, CHAN_WEIGHT, CTRL_ENABLE, ERR_DESC_ACC, ERR_DESC_BUFFER, ERR_DESC_CARRY,
+    ERR_DESC_GROUPS, ERR_DESC_MODE, ERR_DESC_ORDER, ERR_DESC_SHAPE, ERR_DESC_STRIP, ERR_DESC_TILE,
+    ERR_DESC_WEIGHTS, IRQ_CMD, OP_BARRIER, OP_INTERRUPT, OP_LAYER, REG_CTRL, REG_RING_TAIL, RESP_DECERR,
+    RESP_SLVERR,
 )
 from cmb_reads import read_bound
 
@@ -157,12 +159,13 @@ def case_pf_descriptor_read_error(case):
     command_read_error(case, RESP_DECERR, lambda case, failing: (failing.address, failing.address + 16))
 
 
-def case_pf_desc_error(case):
-    """The next layer's descriptor fails its check (too many accumulator words). The error waits until the
-    layer before completes, and the failing layer reads no weights, parameters or input."""
+def desc_error_ahead(case, cause, build):
+    """The next layer's descriptor fails the check of the given cause. The error waits until the layer before
+    completes, and the failing layer reads no weights, parameters or input."""
     first = big_conv(case, 0)
-    failing = case.conv(in_w=84, in_h=6, in_c=8, out_c=128, tile_w=84, tile_h=3, carry=True, density=0.1,
-                        weight_sub=1, check=False)
+    failing = build()
+    if failing.desc.check() != cause:
+        raise ValueError(f"{case.name}: the descriptor fails check {failing.desc.check():#x}, not {cause:#x}")
     clean = small_conv(case, 1)
     case.program()
     for layer in (first, failing, clean):
@@ -177,6 +180,66 @@ def case_pf_desc_error(case):
     no_reads(case, "failing_weights", weight_span(failing))
     no_reads(case, "failing_params", (desc.param_addr, desc.param_addr + len(failing.param_image()[0])))
     no_reads(case, "failing_input", (desc.in_ptab, desc.in_ptab + 16 * desc.input_layout().table_entries()))
+
+
+def case_pf_desc_error(case):
+    # too many accumulator words
+    desc_error_ahead(case, ERR_DESC_ACC, lambda: case.conv(
+        in_w=84, in_h=6, in_c=8, out_c=128, tile_w=84, tile_h=3, carry=True, density=0.1, weight_sub=1,
+        check=False))
+
+
+def case_pf_desc_error_mode(case):
+    # a reserved bit of word 0
+    desc_error_ahead(case, ERR_DESC_MODE, lambda: small_conv(case, 1, check=False, reserved={0: 1 << 18}))
+
+
+def case_pf_desc_error_shape(case):
+    desc_error_ahead(case, ERR_DESC_SHAPE, lambda: small_conv(case, 1, check=False, out_w=15))
+
+
+def case_pf_desc_error_tile(case):
+    # 129 input columns
+    desc_error_ahead(case, ERR_DESC_TILE, lambda: case.conv(
+        in_w=128, in_h=6, in_c=8, out_c=16, tile_w=64, tile_h=1, stride=2, pad=1, density=0.05, weight_sub=1,
+        check=False))
+
+
+def case_pf_desc_error_carry(case):
+    # carry with tiles of 4 rows
+    desc_error_ahead(case, ERR_DESC_CARRY, lambda: case.conv(
+        in_w=21, in_h=12, in_c=8, out_c=16, tile_w=21, tile_h=4, carry=True, weight_sub=1, check=False))
+
+
+def case_pf_desc_error_strip(case):
+    # strips of 2 columns with bands of 2
+    desc_error_ahead(case, ERR_DESC_STRIP, lambda: case.conv(
+        in_w=20, in_h=6, in_c=8, out_c=16, tile_w=2, tile_h=3, carry=True, in_strip_w=2, in_band=2, in_join=1,
+        density=0.2, weight_sub=1, check=False))
+
+
+def case_pf_desc_error_weights(case):
+    # parameters over the weights
+    desc_error_ahead(case, ERR_DESC_WEIGHTS, lambda: small_conv(case, 1, check=False, param_base=0))
+
+
+def case_pf_desc_error_buffer(case):
+    # the ring over the input buffers
+    desc_error_ahead(case, ERR_DESC_BUFFER, lambda: small_conv(case, 1, check=False, ring_bank=0))
+
+
+def case_pf_desc_error_order(case):
+    # channel-major output of two groups
+    desc_error_ahead(case, ERR_DESC_ORDER, lambda: case.pw(
+        in_w=12, in_h=8, in_c=8, out_c=32, tile_w=12, tile_h=4, groups_e=2, groups_g=8, pe_filters=2, weight_sub=1,
+        check=False, chan_major=1))
+
+
+def case_pf_desc_error_groups(case):
+    # 18 groups on 16 PEs
+    desc_error_ahead(case, ERR_DESC_GROUPS, lambda: case.pw(
+        in_w=12, in_h=6, in_c=8, out_c=36, tile_w=12, tile_h=6, groups_e=3, groups_g=6, pe_filters=2, weight_sub=1,
+        check=False))
 
 
 def case_pf_abort(case):
@@ -362,6 +425,15 @@ CASES = {
     "pf_chain_same_sub": (772, case_pf_chain_same_sub),
     "pf_weight_error": (773, case_pf_weight_error),
     "pf_desc_error": (774, case_pf_desc_error),
+    "pf_desc_error_mode": (782, case_pf_desc_error_mode),
+    "pf_desc_error_shape": (783, case_pf_desc_error_shape),
+    "pf_desc_error_tile": (784, case_pf_desc_error_tile),
+    "pf_desc_error_carry": (785, case_pf_desc_error_carry),
+    "pf_desc_error_strip": (786, case_pf_desc_error_strip),
+    "pf_desc_error_weights": (787, case_pf_desc_error_weights),
+    "pf_desc_error_buffer": (788, case_pf_desc_error_buffer),
+    "pf_desc_error_order": (789, case_pf_desc_error_order),
+    "pf_desc_error_groups": (790, case_pf_desc_error_groups),
     "pf_slot_error": (779, case_pf_slot_error),
     "pf_descriptor_read_error": (780, case_pf_descriptor_read_error),
     "pf_abort": (775, case_pf_abort),

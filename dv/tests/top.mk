@@ -191,6 +191,15 @@ TOP_CASES := \
 	pf_chain_same_sub \
 	pf_weight_error \
 	pf_desc_error \
+	pf_desc_error_mode \
+	pf_desc_error_shape \
+	pf_desc_error_tile \
+	pf_desc_error_carry \
+	pf_desc_error_strip \
+	pf_desc_error_weights \
+	pf_desc_error_buffer \
+	pf_desc_error_order \
+	pf_desc_error_groups \
 	pf_slot_error \
 	pf_descriptor_read_error \
 	pf_abort \
