@@ -415,6 +415,63 @@ def case_pool_random(case):
     single(case, place_layer(case, desc, density=density))
 
 
+def case_random_setting(case):
+    """A small random legal CONV or PW layer, with kernel, stride, weight width, activation, pooling and output
+    order drawn together."""
+    rng = case.rng
+    while True:
+        mode = int(rng.choice([MODE_CONV, MODE_PW]))
+        ksize = int(rng.choice([3, 5, 7])) if mode == MODE_CONV else 1
+        stride = int(rng.choice([1, 2]))
+        int4 = int(rng.integers(0, 2))
+        act = int(rng.integers(0, 3))
+        relu6_code = int(rng.integers(1, 128)) if act == ACT_RELU6 else 0
+        pool = int(rng.choice([POOL_NONE, POOL_2X2, POOL_3X3]))
+        pool_avg = int(rng.integers(0, 2)) if pool != POOL_NONE else 0
+        chan_major = int(rng.integers(0, 2))
+        tile_h = 2 * int(rng.integers(1, 3))
+        tile_w = 2 * int(rng.integers(1, 5))
+        out_w = int(rng.integers(2, 17))
+        out_h = int(rng.integers(2, 11))
+        in_c = int(rng.integers(1, 17))
+        if mode == MODE_CONV:
+            pad = int(rng.integers(0, ksize // 2 + 1))
+            out_c = int(rng.choice([4, 16, 40, 64]))
+            groups = (0, 0, 0)
+        else:
+            pad = 0
+            e = 1 if chan_major or pool == POOL_3X3 else int(rng.integers(1, 5))
+            g = int(rng.integers(1, 16 // e + 1))
+            f = int(rng.integers(1, 37))
+            out_c = int(rng.integers(1, 2 * g * f + 1))
+            groups = (e, g, f)
+        in_w = (out_w - 1) * stride + ksize - 2 * pad
+        in_h = (out_h - 1) * stride + ksize - 2 * pad
+        if min(in_w, in_h) < 1:
+            continue
+        desc = layer_desc(mode, in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, tile_w=tile_w, tile_h=tile_h,
+                          ksize=ksize, stride=stride, pad=pad, act=act, relu6_code=relu6_code, pool=pool,
+                          pool_avg=pool_avg, chan_major=chan_major, groups=groups, ibuf_banks_log2=2)
+        desc.int4 = int4
+        words = (in_c + 1) // 2 if int4 else in_c
+        if mode == MODE_CONV:
+            desc.weight_words = desc.slices * desc.full_groups * desc.passes * words
+            desc.param_words = desc.slices * desc.full_groups
+        else:
+            desc.weight_words = desc.slices * words
+            desc.param_words = 9 * desc.slices
+        desc.param_base = desc.weight_words
+        if desc.check() == ERR_NONE:
+            break
+    low, high = (-8, 8) if int4 else (-128, 128)
+    weights = rng.integers(low, high, size=(out_c, in_c, ksize, ksize)).astype(np.int64)
+    density = float(rng.uniform(0.05, 0.3))
+    case.script.append(f"note mode {mode} K {ksize} S {stride} pad {pad} int4 {int4} act {act} pool {pool} "
+                       f"avg {pool_avg} chan_major {chan_major} out {out_w}x{out_h} in_c {in_c} out_c {out_c} "
+                       f"groups {groups} tile {tile_w}x{tile_h}")
+    single(case, place_layer(case, desc, weights=weights, density=density))
+
+
 def expect_chip_error(case, label):
     """An error found without an AXI transfer reports channel 0xF and address zero."""
     case.expect(REG_ERR_CAUSE, 0xF00, 0xF00, f"{label}.ERR_CAUSE.channel")
@@ -1005,6 +1062,7 @@ CASES = {
 }
 CASES.update({f"pool_random_{index}": (360 + index, case_pool_random) for index in range(1, 9)})
 CASES.update({f"merge_random_{index}": (380 + index, case_merge_random) for index in range(1, 7)})
+CASES.update({f"random_setting_{index}": (390 + index, case_random_setting) for index in range(1, 9)})
 
 
 def cases(module):

@@ -94,6 +94,7 @@ TOP_CASES := \
 	pool_avg2x2_pw_e3 \
 	pool_eventless_bias \
 	$(addprefix pool_random_,1 2 3 4 5 6 7 8) \
+	$(addprefix random_setting_,1 2 3 4 5 6 7 8) \
 	desc_error_pool_odd \
 	desc_error_pool3x3_pw_e3 \
 	desc_error_chan_major_e2 \
