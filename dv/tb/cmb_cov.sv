@@ -82,6 +82,8 @@ module cmb_cov #(
   int unsigned     ring_size;
   bit              started;
   bit              halted;
+  longint unsigned last_cause;
+  longint unsigned kept_cause;  // ERR_CAUSE kept by an abort while halted
   command_t        commands[int unsigned];
   int unsigned     last_slot;
   longint unsigned expected_causes[$];
@@ -131,19 +133,21 @@ module cmb_cov #(
     x_config: cross cp_stride, cp_weight, cp_act, cp_pool, cp_order;
   endgroup
 
-  // INT4 weights are refused in DW and FC mode, and FC takes neither stride 2 nor pooling.
+  // FC takes neither stride 2 nor pooling.
   covergroup cg_dw;
     cp_stride: coverpoint stride {bins s1 = {1}; bins s2 = {2};}
+    cp_weight: coverpoint weight {bins int8 = {8}; bins int4 = {4};}
     cp_act: coverpoint act {bins none = {0}; bins relu = {1}; bins relu6 = {2};}
     cp_pool: coverpoint pool {bins none = {0}; bins max2 = {1}; bins max3 = {2}; bins avg2 = {5}; bins avg3 = {6};}
     cp_order: coverpoint order {bins row = {0}; bins chan = {1};}
-    x_config: cross cp_stride, cp_act, cp_pool, cp_order;
+    x_config: cross cp_stride, cp_weight, cp_act, cp_pool, cp_order;
   endgroup
 
   covergroup cg_fc;
+    cp_weight: coverpoint weight {bins int8 = {8}; bins int4 = {4};}
     cp_act: coverpoint act {bins none = {0}; bins relu = {1}; bins relu6 = {2};}
     cp_order: coverpoint order {bins row = {0}; bins chan = {1};}
-    x_config: cross cp_act, cp_order;
+    x_config: cross cp_weight, cp_act, cp_order;
   endgroup
 
   covergroup cg_merge;
@@ -271,12 +275,14 @@ module cmb_cov #(
     longint unsigned value;
     longint unsigned mask;
 
-    ring_base = 0;
-    ring_size = 0;
-    started   = 1'b0;
-    halted    = 1'b0;
-    last_slot = 0;
-    rst_seen  = 1'b0;
+    ring_base  = 0;
+    ring_size  = 0;
+    started    = 1'b0;
+    halted     = 1'b0;
+    last_cause = 0;
+    kept_cause = 0;
+    last_slot  = 0;
+    rst_seen   = 1'b0;
     foreach (error_at[id]) error_at[id] = 0;
     if ($value$plusargs("CASE=%s", case_dir)) begin
       fd = $fopen({case_dir, "/case.txt"}, "r");
@@ -479,7 +485,8 @@ module cmb_cov #(
       foreach (writes_open[id]) writes_open[id] = 0;
       foreach (aw_open[id]) aw_open[id].delete();
       commands.delete();
-      halted = 1'b0;
+      halted     = 1'b0;
+      kept_cause = 0;
     end else begin
 
       // APB
@@ -492,6 +499,7 @@ module cmb_cov #(
           REG_CTRL: begin
             if (pwdata[1]) begin
               sample_stop(0);
+              if (halted) kept_cause = last_cause;
               halted = 1'b0;
             end else if (pwdata[2]) begin
               halted = 1'b0;
@@ -502,7 +510,9 @@ module cmb_cov #(
       end
       if (psel && penable && pready && !pwrite && paddr == REG_ERR_CAUSE && expected_causes.size() != 0) begin
         value = expected_causes.pop_front();
-        if (value[7:0] != 8'h0) begin
+        if (value[7:0] != 8'h0 && value != kept_cause) begin
+          last_cause = value;
+          kept_cause = 0;
           sample_error(value);
           halted = 1'b1;
         end
