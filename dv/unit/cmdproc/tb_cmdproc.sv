@@ -2907,6 +2907,15 @@ module tb_cmdproc;
     slot_b = put_cmd(OP_LAYER, 16'hE002, DESC_AREA + 40'h100);
     slot_c = put_cmd(OP_LAYER, 16'hE003, DESC_AREA + 40'h200);
     wr(R_RING_HEAD, 32'(ring_head));
+
+    // The port is held while a read-ahead job waits, until a job of the layer waits beside it. A
+    // random ready pattern alone lets the two miss each other for some seeds.
+    for (int cycle = 0; (cycle < 20000) && (contended == 0); cycle++) begin
+      @(negedge clk);
+      u_dma.ready_percent = dut.ahead_job_valid ? 0 : 25;
+    end
+    u_dma.ready_percent = 25;
+
     wait_tail(slot_c + 1, 400000);
     wait_status(ST_BUSY, 0, 2000);
     u_dma.ready_percent = 70;
