@@ -6,15 +6,18 @@ COV_BIN         = $(COV_DIR)/bin
 COV_RUNS        = $(COV_DIR)/runs
 COV_SCRIPT      := dv/coverage/report.py
 COV_EXCLUDE     := dv/coverage/exclusions.txt
-COV_BUILD_JOBS  ?= 2
+COV_BINS        := dv/coverage/bins.txt
 COV_SEEDS       := 1 2
 
-# The runs are capped at 4 in parallel, because synthesis shares the build machine.
-COV_JOBS        ?= 4
-COV_JOBS_CAPPED = $(shell [ $(COV_JOBS) -gt 4 ] && echo 4 || echo $(COV_JOBS))
+# A run that has not ended in this many seconds is stopped and fails.
+COV_RUN_LIMIT   ?= 1800
 
-# Lint is the job of make lint, so warnings do not stop a coverage build.
-COV_VERILATOR   := verilator --binary --timing --assert -Wno-fatal --timescale 1ns/1ps \
+# Builds and runs share COV_JOBS job slots, one per core unless a shared machine asks for fewer.
+COV_JOBS        ?= $(shell nproc)
+
+# Lint is the job of make lint, so warnings do not stop a coverage build. The C++ of a build is compiled
+# by a make under this one, so that it takes its job slots from the same pool as the runs.
+COV_VERILATOR   := verilator --cc --exe --main --timing --assert -Wno-fatal --timescale 1ns/1ps \
                    --x-initial unique --x-assign unique --coverage-line --coverage-user
 
 .PHONY: coverage coverage-build coverage-runs coverage-report
@@ -29,8 +32,11 @@ define cov_build
 $(COV_BIN)/$(1): $(2) $$(call cov_sources,$(2))
 	@mkdir -p $(COV_DIR)/obj $(COV_BIN)
 	@echo "coverage build $(1)"
-	@$(COV_VERILATOR) -j $(COV_BUILD_JOBS) --top-module $(3) $(4) -Mdir $(COV_DIR)/obj/$(1) -o ../../bin/$(1) \
-		-f $(2) > $(COV_DIR)/obj/$(1).log 2>&1 || { tail -40 $(COV_DIR)/obj/$(1).log; echo "FAIL coverage build $(1)"; exit 1; }
+	+@start=$$$$(date +%s); \
+	{ $(COV_VERILATOR) --top-module $(3) $(4) -Mdir $(COV_DIR)/obj/$(1) -o ../../bin/$(1) -f $(2) && \
+	  $(MAKE) --no-print-directory -C $(COV_DIR)/obj/$(1) -f V$(3).mk; } > $(COV_DIR)/obj/$(1).log 2>&1 \
+	|| { tail -40 $(COV_DIR)/obj/$(1).log; echo "FAIL coverage build $(1)"; exit 1; }; \
+	echo "coverage build $(1): $$$$(($$$$(date +%s) - start)) s"
 COV_BUILDS += $(COV_BIN)/$(1)
 endef
 
@@ -79,7 +85,8 @@ define cov_run
 $(COV_RUNS)/$(1).pass: $(COV_BIN)/$(2) $(5)
 	@mkdir -p $(COV_RUNS)
 	@rm -f $(COV_RUNS)/$(1).pass $(COV_RUNS)/$(1).dat
-	@$(COV_BIN)/$(2) $(3) +verilator+coverage+file+$(COV_RUNS)/$(1).dat > $(COV_RUNS)/$(1).log 2>&1 \
+	@timeout $(COV_RUN_LIMIT) $(COV_BIN)/$(2) $(3) +verilator+coverage+file+$(COV_RUNS)/$(1).dat \
+		> $(COV_RUNS)/$(1).log 2>&1 \
 		&& grep -q '$(4)' $(COV_RUNS)/$(1).log \
 		|| { echo "FAIL coverage run $(1), log in $(COV_RUNS)/$(1).log"; exit 1; }
 	@touch $$@
@@ -114,7 +121,7 @@ $(COV_RUNS)/store-$(1).pass: $(COV_BIN)/store $(COV_DIR)/cases/.done
 	@rm -f $$@ $(COV_RUNS)/store-$(1)-*.dat
 	@failed=0; for dir in $(COV_DIR)/cases/store/$(1)/*/; do \
 		name=$$$$(basename $$$$dir); \
-		$(COV_BIN)/store +CASE=$$$${dir%/} $$$$(cat $$$$dir/plusargs) $(call COV_RANDOM,$(1)) \
+		timeout $(COV_RUN_LIMIT) $(COV_BIN)/store +CASE=$$$${dir%/} $$$$(cat $$$$dir/plusargs) $(call COV_RANDOM,$(1)) \
 			+verilator+coverage+file+$(COV_RUNS)/store-$(1)-$$$$name.dat > $(COV_RUNS)/store-$(1)-$$$$name.log 2>&1 \
 			&& grep -q '^PASS' $(COV_RUNS)/store-$(1)-$$$$name.log \
 			|| { echo "FAIL coverage run store-$(1)-$$$$name"; failed=1; }; \
@@ -129,14 +136,17 @@ $(foreach seed,$(COV_SEEDS),$(eval $(call cov_store_run,$(seed))))
 # Every run is tried, then the report names the runs that failed and fails with them.
 coverage-runs: $(addprefix $(COV_RUNS)/,$(addsuffix .pass,$(COV_RUN_NAMES)))
 
-coverage: $(COV_DIR)/cases/.done $(foreach case,$(TOP_CASES),$(TOP_DIR)/cases/$(case)/case.txt)
+# Case generation is left to the runs that need it, so that it shares their job slots.
+coverage:
 	@mkdir -p $(COV_RUNS)
 	@rm -f $(COV_RUNS)/*.pass $(COV_RUNS)/*.dat
 	@echo $(COV_RUN_NAMES) > $(COV_DIR)/runs.txt
-	-@$(MAKE) --no-print-directory -k -j $(COV_JOBS_CAPPED) coverage-runs
+	@date +%s > $(COV_DIR)/started
+	-@$(MAKE) --no-print-directory -k -j $(COV_JOBS) coverage-runs
+	@echo "coverage builds and runs: $$(($$(date +%s) - $$(cat $(COV_DIR)/started))) s with $(COV_JOBS) jobs"
 	@$(PYTHON) $(COV_SCRIPT) --runs $(COV_DIR)/runs.txt --data $(COV_RUNS) --files $(RTL_F) \
-		--exclude $(COV_EXCLUDE) --out $(COV_DIR)
+		--exclude $(COV_EXCLUDE) --bins $(COV_BINS) --out $(COV_DIR)
 
 coverage-report:
 	@$(PYTHON) $(COV_SCRIPT) --runs $(COV_DIR)/runs.txt --data $(COV_RUNS) --files $(RTL_F) \
-		--exclude $(COV_EXCLUDE) --out $(COV_DIR)
+		--exclude $(COV_EXCLUDE) --bins $(COV_BINS) --out $(COV_DIR)

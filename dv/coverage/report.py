@@ -112,6 +112,36 @@ def excluded(entries, path, line, arm=None):
     return None
 
 
+def read_reasons(path):
+    """Entries of the form 'covergroup.point pattern reason'. The pattern has one field per coverpoint of the
+    point, separated by commas, each a bin name, several joined by '|', or '*' for any bin."""
+    entries = []
+    errors = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 2)
+            if len(parts) < 3 or parts[0].count(".") != 1:
+                errors.append(f"{path}:{number}: not 'covergroup.point pattern reason': {text}")
+                continue
+            fields = [field.split("|") for field in parts[1].split(",")]
+            entries.append({"point": parts[0], "fields": fields, "text": parts[1], "reason": parts[2],
+                            "where": f"{path}:{number}"})
+    return entries, errors
+
+
+def reason_of(entries, group, point, name):
+    components = name.split("_x_")
+    for entry in entries:
+        if entry["point"] != f"{group}.{point}" or len(entry["fields"]) != len(components):
+            continue
+        if all(field == ["*"] or component in field for field, component in zip(entry["fields"], components)):
+            return entry
+    return None
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -122,6 +152,7 @@ def main():
     parser.add_argument("--data", required=True, help="folder of the runs' data, pass markers and logs")
     parser.add_argument("--files", required=True, help="file list of the design")
     parser.add_argument("--exclude", required=True)
+    parser.add_argument("--bins", required=True, help="reasons of the functional coverage bins left empty")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     failures = []
@@ -246,8 +277,12 @@ def main():
     print(f"lines and branches never reached: {missed_path}")
 
     # FUNCTIONAL COVERAGE
+    # The empty bins are listed by their reason, and those without one by name.
     if not bins:
         failures.append("no covergroup data")
+    reasons, errors = read_reasons(args.bins)
+    failures.extend(errors)
+    used = set()
     report = []
     summary = []
     for group in sorted(bins):
@@ -263,16 +298,27 @@ def main():
             hit = sum(1 for count in values.values() if count)
             report.append(f"  {point}: {hit} of {len(values)} bins hit")
             summary.append(f"  {point}: {hit} of {len(values)} bins hit")
-            unhit = [f"    missed {name}" for name in sorted(name for name, count in values.items() if not count)]
-            report.extend(unhit)
-            if len(values) <= 40:
-                summary.extend(unhit)
+            grouped = defaultdict(list)
+            for name in sorted(name for name, count in values.items() if not count):
+                entry = reason_of(reasons, group, point, name)
+                grouped[entry["where"] if entry else None].append(name)
+                report.append(f"    missed {name}")
+            for entry in reasons:
+                if entry["where"] in grouped:
+                    used.add(entry["where"])
+                    summary.append(f"    {len(grouped[entry['where']])} empty {entry['text']}: {entry['reason']}")
+            for name in grouped.get(None, []):
+                summary.append(f"    empty {name}: no reason given")
+    # A reason whose bins were all hit is only noted, because new cases fill bins.
+    for entry in reasons:
+        if entry["where"] not in used:
+            summary.append(f"note: {entry['where']}: {entry['point']} {entry['text']} matches no empty bin")
     functional_path = os.path.join(args.out, "functional.txt")
     with open(functional_path, "w", encoding="ascii") as handle:
         handle.write("\n".join(report) + "\n")
     print()
     print("\n".join(summary))
-    print(f"every bin, and the missed bins of crosses: {functional_path}")
+    print(f"every bin hit count and every missed bin: {functional_path}")
 
     print()
     for failure in failures:
