@@ -415,6 +415,63 @@ def case_pool_random(case):
     single(case, place_layer(case, desc, density=density))
 
 
+def case_random_setting(case):
+    """A small random legal CONV or PW layer, with kernel, stride, weight width, activation, pooling and output
+    order drawn together."""
+    rng = case.rng
+    while True:
+        mode = int(rng.choice([MODE_CONV, MODE_PW]))
+        ksize = int(rng.choice([3, 5, 7])) if mode == MODE_CONV else 1
+        stride = int(rng.choice([1, 2]))
+        int4 = int(rng.integers(0, 2))
+        act = int(rng.integers(0, 3))
+        relu6_code = int(rng.integers(1, 128)) if act == ACT_RELU6 else 0
+        pool = int(rng.choice([POOL_NONE, POOL_2X2, POOL_3X3]))
+        pool_avg = int(rng.integers(0, 2)) if pool != POOL_NONE else 0
+        chan_major = int(rng.integers(0, 2))
+        tile_h = 2 * int(rng.integers(1, 3))
+        tile_w = 2 * int(rng.integers(1, 5))
+        out_w = int(rng.integers(2, 17))
+        out_h = int(rng.integers(2, 11))
+        in_c = int(rng.integers(1, 17))
+        if mode == MODE_CONV:
+            pad = int(rng.integers(0, ksize // 2 + 1))
+            out_c = int(rng.choice([4, 16, 40, 64]))
+            groups = (0, 0, 0)
+        else:
+            pad = 0
+            e = 1 if chan_major or pool == POOL_3X3 else int(rng.integers(1, 5))
+            g = int(rng.integers(1, 16 // e + 1))
+            f = int(rng.integers(1, 37))
+            out_c = int(rng.integers(1, 2 * g * f + 1))
+            groups = (e, g, f)
+        in_w = (out_w - 1) * stride + ksize - 2 * pad
+        in_h = (out_h - 1) * stride + ksize - 2 * pad
+        if min(in_w, in_h) < 1:
+            continue
+        desc = layer_desc(mode, in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, tile_w=tile_w, tile_h=tile_h,
+                          ksize=ksize, stride=stride, pad=pad, act=act, relu6_code=relu6_code, pool=pool,
+                          pool_avg=pool_avg, chan_major=chan_major, groups=groups, ibuf_banks_log2=2)
+        desc.int4 = int4
+        words = (in_c + 1) // 2 if int4 else in_c
+        if mode == MODE_CONV:
+            desc.weight_words = desc.slices * desc.full_groups * desc.passes * words
+            desc.param_words = desc.slices * desc.full_groups
+        else:
+            desc.weight_words = desc.slices * words
+            desc.param_words = 9 * desc.slices
+        desc.param_base = desc.weight_words
+        if desc.check() == ERR_NONE:
+            break
+    low, high = (-8, 8) if int4 else (-128, 128)
+    weights = rng.integers(low, high, size=(out_c, in_c, ksize, ksize)).astype(np.int64)
+    density = float(rng.uniform(0.05, 0.3))
+    case.script.append(f"note mode {mode} K {ksize} S {stride} pad {pad} int4 {int4} act {act} pool {pool} "
+                       f"avg {pool_avg} chan_major {chan_major} out {out_w}x{out_h} in_c {in_c} out_c {out_c} "
+                       f"groups {groups} tile {tile_w}x{tile_h}")
+    single(case, place_layer(case, desc, weights=weights, density=density))
+
+
 def expect_chip_error(case, label):
     """An error found without an AXI transfer reports channel 0xF and address zero."""
     case.expect(REG_ERR_CAUSE, 0xF00, 0xF00, f"{label}.ERR_CAUSE.channel")
@@ -920,6 +977,41 @@ def case_reset_merge_traffic(case):
     compare_all(case, [("rerun", merge)])
 
 
+# ABORT DURING A MERGE
+def abort_merge_then_clean(case, aborted, clean, traffic):
+    """ABORT once the merge has the given reads and writes outstanding, then the clean merge after enabling
+    again."""
+    case.program()
+    case.push(OP_MERGE, aborted)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.script.append(f"wait_traffic {traffic[0]} {traffic[1]} {case.cycles}")
+    case.expect(REG_STATUS, 1, 1, "before_abort.STATUS.BUSY")
+    base.abort_and_acknowledge(case)
+    base.enable_and_run(case, [clean], writes_idle=True)
+    compare_all(case, [("clean", clean)])
+    case.counters("clean", base.outcome_of(case, clean))
+
+
+def case_abort_merge(case):
+    """ABORT while a residual add has reads outstanding."""
+    a, b = two_lists(case, (12, 32, 64), 16, 1, slice_bounds(64, 64), density=0.4)
+    aborted = place_merge(case, MERGE_ADD, a, b, act=ACT_RELU, mult_a=1 << 14, mult_b=1 << 14, shift=15)
+    clean = place_merge(case, MERGE_ADD, a, b, act=ACT_NONE, mult_a=1 << 15, mult_b=1 << 14, shift=15)
+    abort_merge_then_clean(case, aborted, clean, (2, 0))
+
+
+def case_abort_gap_dense_backpressure(case):
+    """ABORT while global average pooling writes its dense vector, with WREADY low in 90 % of cycles, so the
+    merge unit stalls on its vector beats while the dense store has addresses issued. The AXI checker holds
+    every burst to the W beats of its AW length."""
+    source = gap_input(case, 1280)
+    aborted = place_merge(case, MERGE_GAP_DENSE, source, act=ACT_NONE, mult_a=3277 * 8, shift=14)
+    clean = place_merge(case, MERGE_GAP_DENSE, source, act=ACT_RELU, mult_a=3277 * 8, shift=14)
+    case.axi = (4, 60, 2, 30, 20, 20, 90, 10, 10)
+    abort_merge_then_clean(case, aborted, clean, (0, 3))
+
+
 CASES = {
     "pool_max2x2_conv": (301, case_pool_max2x2_conv),
     "pool_avg2x2_conv": (302, case_pool_avg2x2_conv),
@@ -963,11 +1055,14 @@ CASES = {
     "dma_error_merge": (353, case_dma_error_merge),
     "dma_error_merge_write": (354, case_dma_error_merge_write),
     "reset_merge_traffic": (355, case_reset_merge_traffic),
+    "abort_merge": (358, case_abort_merge),
+    "abort_gap_dense_backpressure": (359, case_abort_gap_dense_backpressure),
     "target_ingest": (356, case_target_ingest),
     "target_merge": (357, case_target_merge),
 }
 CASES.update({f"pool_random_{index}": (360 + index, case_pool_random) for index in range(1, 9)})
 CASES.update({f"merge_random_{index}": (380 + index, case_merge_random) for index in range(1, 7)})
+CASES.update({f"random_setting_{index}": (390 + index, case_random_setting) for index in range(1, 9)})
 
 
 def cases(module):

@@ -48,6 +48,8 @@ TOP_CASES := \
 	wide_band_drop \
 	param_error \
 	abort_mid_layer \
+	abort_halted \
+	abort_idle \
 	registers \
 	$(addprefix random_conv_,1 2 3 4 5 6 7 8 9 10 11 12) \
 	target_56x56 \
@@ -93,6 +95,7 @@ TOP_CASES := \
 	pool_avg2x2_pw_e3 \
 	pool_eventless_bias \
 	$(addprefix pool_random_,1 2 3 4 5 6 7 8) \
+	$(addprefix random_setting_,1 2 3 4 5 6 7 8) \
 	desc_error_pool_odd \
 	desc_error_pool3x3_pw_e3 \
 	desc_error_chan_major_e2 \
@@ -120,6 +123,8 @@ TOP_CASES := \
 	dma_error_merge \
 	dma_error_merge_write \
 	reset_merge_traffic \
+	abort_merge \
+	abort_gap_dense_backpressure \
 	target_ingest \
 	target_merge \
 	$(addprefix merge_random_,1 2 3 4 5 6) \
@@ -188,6 +193,15 @@ TOP_CASES := \
 	pf_chain_same_sub \
 	pf_weight_error \
 	pf_desc_error \
+	pf_desc_error_mode \
+	pf_desc_error_shape \
+	pf_desc_error_tile \
+	pf_desc_error_carry \
+	pf_desc_error_strip \
+	pf_desc_error_weights \
+	pf_desc_error_buffer \
+	pf_desc_error_order \
+	pf_desc_error_groups \
 	pf_slot_error \
 	pf_descriptor_read_error \
 	pf_abort \
