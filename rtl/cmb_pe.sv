@@ -14,6 +14,7 @@ module cmb_pe
   input logic                                     in_token_half,
   input cmb_lane_op_t                             in_op,
   input logic         [LANES-1:0][MULTS-1:0][7:0] in_weight,
+  input logic         [LANES-1:1][          7:0] in_value,   // copies of in_op.value
 
   // UPDATES PER BANK AND LANE
   output logic [ACC_BANKS-1:0][LANES-1:0]                upd_valid,
@@ -54,6 +55,15 @@ module cmb_pe
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
+
+    logic signed [7:0] value;
+
+    if (l == 0) begin : g_first
+      assign value = in_op.value;
+    end else begin : g_copy
+      assign value = in_value[l];
+    end
+
     for (genvar m = 0; m < MULTS; m++) begin : g_mult
 
       logic load;
@@ -62,7 +72,7 @@ module cmb_pe
 
       always_ff @(posedge clk) begin
         if (load) begin
-          prod_q[l][m] <= PRODUCT_W'($signed(in_weight[l][m]) * $signed(in_op.value));
+          prod_q[l][m] <= PRODUCT_W'($signed(in_weight[l][m]) * value);
         end
       end
 

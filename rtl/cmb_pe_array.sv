@@ -42,6 +42,7 @@ module cmb_pe_array #(
       .in_token_half (pe.token_half[p]),
       .in_op         (pe.op[p]),
       .in_weight     (pe.weight[p]),
+      .in_value      (pe.value[p]),
       .upd_valid     (upd_valid[p]),
       .upd_half      (upd_half[p]),
       .upd_addr      (upd_addr[p]),

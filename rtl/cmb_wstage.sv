@@ -78,6 +78,7 @@ module cmb_wstage #(
       .out_token_half(pe.token_half[p]),
       .out_op        (pe.op[p]),
       .out_weight    (pe.weight[p]),
+      .out_value     (pe.value[p]),
       .out_entries   (entries[p])
     );
 

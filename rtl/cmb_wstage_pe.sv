@@ -29,6 +29,7 @@ module cmb_wstage_pe
   output logic out_token_half,
   output cmb_lane_op_t out_op,
   output logic [LANES-1:0][MULTS-1:0][7:0] out_weight,
+  output logic [LANES-1:1][7:0] out_value,  // copies of out_op.value for lanes 1 up
   output logic [FC_COUNT_W-1:0] out_entries  // valid FC entries of the operation
 );
 
@@ -424,6 +425,23 @@ module cmb_wstage_pe
       out_op     <= lane_op;
       out_weight <= weight;
     end
+  end
+
+  // VALUE COPIES
+  // The value reaches every multiplier of the PE, so lanes 1 up take it from copies of their own.
+  // Synthesis keeps the copies apart, where it would otherwise join them.
+  for (genvar l = 1; l < LANES; l++) begin : g_value
+
+    (* keep *) logic [7:0] value_q;
+
+    always_ff @(posedge clk) begin
+      if (arrive_event) begin
+        value_q <= lane_op.value;
+      end
+    end
+
+    assign out_value[l] = value_q;
+
   end
 
 endmodule

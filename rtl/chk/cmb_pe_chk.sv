@@ -15,6 +15,7 @@ module cmb_pe_chk
   input logic         [PE_COUNT-1:0]                                          in_token_half,
   input cmb_lane_op_t [PE_COUNT-1:0]                                          in_op,
   input logic         [PE_COUNT-1:0][    LANES-1:0][MULTS-1:0][          7:0] in_weight,
+  input logic         [PE_COUNT-1:0][    LANES-1:1][          7:0]             in_value,
   input logic         [PE_COUNT-1:0][ACC_BANKS-1:0][LANES-1:0]                upd_valid,
   input logic         [PE_COUNT-1:0][ACC_BANKS-1:0]                           upd_half,
   input logic         [PE_COUNT-1:0][ACC_BANKS-1:0][LANES-1:0][   ACC_AW-1:0] upd_addr,
@@ -36,6 +37,12 @@ module cmb_pe_chk
   localparam int ORDER_W = $clog2(ORDER_DEPTH);
 
   for (genvar p = 0; p < PE_COUNT; p++) begin : g_pe
+
+    // VALUE COPIES
+    a_value_copies :
+    assert property (@(posedge clk) (rst_n && !flush && in_valid[p])
+      |-> (in_value[p] == {(LANES - 1) {in_op[p].value}}))
+    else $error("PE %0d: a lane's copy of the value differs from the operation's", p);
 
     // TARGETS
     logic       bank_clash;
@@ -284,6 +291,7 @@ bind cmb_pe_array cmb_pe_chk #(
   .in_token_half(pe.token_half),
   .in_op        (pe.op),
   .in_weight    (pe.weight),
+  .in_value     (pe.value),
   .upd_valid    (upd_valid),
   .upd_half     (upd_half),
   .upd_addr     (upd_addr),

@@ -106,6 +106,9 @@ module cmb_acc_tb #(
     pe.token_half       = stage_token_half;
     pe.op               = stage_op;
     pe.weight           = stage_weight;
+    for (int p = 0; p < NUM_PE; p++) begin
+      pe.value[p] = {(LANES - 1) {stage_op[p].value}};
+    end
     acc_rd.valid        = stage_rd_valid;
     acc_rd.half         = stage_rd_half;
     acc_rd.bank         = stage_rd_bank;
