@@ -1,4 +1,4 @@
-// Requantizer of one fire lane: one sum per cycle through a six-stage pipeline.
+// Requantizer of one fire lane: one sum per cycle through an eight-stage pipeline.
 module cmb_fire_requant
   import cmb_pkg::*;
 #(
@@ -19,13 +19,14 @@ module cmb_fire_requant
     output logic signed [      7:0] out_value
 );
 
-  localparam int STAGES = 6;
+  localparam int STAGES = 8;
   localparam int HALF_W = SUM_W / 2;
   localparam int PROD_W = 2 * SUM_W;
+  localparam int WINDOW_W = 16;  // product bits that the fine shift can reach
 
   logic        [STAGES-1:0]            valid_q;
   logic        [STAGES-1:0][TAG_W-1:0] tag_q;
-  logic        [       2:0][      5:0] shift_q;  // to the shift stage
+  logic        [       4:0][      5:0] shift_q;  // to the shift stages
 
   // OPERANDS
   // The operands are registered first, because the lane's queue head and lane select come
@@ -51,7 +52,7 @@ module cmb_fire_requant
 
   always_ff @(posedge clk) begin
     tag_q   <= {tag_q[STAGES-2:0], in_tag};
-    shift_q <= {shift_q[1:0], shift_in_q};
+    shift_q <= {shift_q[3:0], shift_in_q};
   end
 
   // PARTIAL PRODUCTS
@@ -79,36 +80,76 @@ module cmb_fire_requant
   end
 
   // MIDDLE SUM
-  logic signed [ SUM_W+1:0] middle_q;
-  logic signed [PROD_W-1:0] outer_q;
+  logic signed [SUM_W+1:0] middle_q;
+  logic        [SUM_W-1:0] outer_low_q;
+  logic        [SUM_W-1:0] outer_high_q;
 
   always_ff @(posedge clk) begin
-    middle_q <= (SUM_W + 2)'(high_low_q) + (SUM_W + 2)'(low_high_q);
-    outer_q  <= {high_high_q, low_low_q};
+    middle_q     <= (SUM_W + 2)'(high_low_q) + (SUM_W + 2)'(low_high_q);
+    outer_low_q  <= low_low_q;
+    outer_high_q <= high_high_q;
   end
 
-  // FULL PRODUCT
+  // PRODUCT, LOW WORD
+  // The middle sum lands at bit 16, so the low word takes its low half and hands a carry to the
+  // high word, which is added in the next stage.
+  logic [HALF_W:0] low_upper;
+  logic [ SUM_W-1:0] product_low_q;
+  logic              carry_q;
+  logic [ SUM_W-1:0] product_high_in_q;
+  logic [ SUM_W-1:0] middle_upper_q;
+
+  assign low_upper = (HALF_W + 1)'(outer_low_q[SUM_W-1:HALF_W]) + (HALF_W + 1)'(middle_q[HALF_W-1:0]);
+
+  always_ff @(posedge clk) begin
+    product_low_q     <= {low_upper[HALF_W-1:0], outer_low_q[HALF_W-1:0]};
+    carry_q           <= low_upper[HALF_W];
+    product_high_in_q <= outer_high_q;
+    middle_upper_q    <= SUM_W'($signed(middle_q[SUM_W+1:HALF_W]));
+  end
+
+  // PRODUCT, HIGH WORD
   logic signed [PROD_W-1:0] product_q;
 
   always_ff @(posedge clk) begin
-    product_q <= outer_q + (PROD_W'(middle_q) <<< HALF_W);
+    product_q <= {product_high_in_q + middle_upper_q + SUM_W'(carry_q), product_low_q};
   end
 
-  // SHIFT
+  // COARSE SHIFT
+  // The product is shifted by whole bytes, and only the window of bits that the fine shift reads
+  // is kept. The bits above the window must all equal the sign, or the quotient saturates.
+  logic signed [  PROD_W-1:0] coarse;
+  logic        [WINDOW_W-1:0] window_q;
+  logic                       sign_q;
+  logic                       above_q;  // bits above the window equal the sign
+  logic                       coarse_round_q;  // the bit below the byte shift
+
+  assign coarse = product_q >>> {shift_q[3][5:3], 3'b000};
+
+  always_ff @(posedge clk) begin
+    window_q       <= coarse[WINDOW_W-1:0];
+    sign_q         <= product_q[PROD_W-1];
+    above_q        <= (coarse[PROD_W-1:WINDOW_W] == {(PROD_W - WINDOW_W) {product_q[PROD_W-1]}});
+    coarse_round_q <= (shift_q[3][5:3] != '0) && product_q[{shift_q[3][5:3], 3'b000}-6'd1];
+  end
+
+  // FINE SHIFT
   // The quotient is saturated to nine bits here, which leaves the final clamp exact.
-  logic signed [PROD_W-1:0] quotient;
+  logic        [       2:0] fine;
+  logic signed [WINDOW_W:0] quotient;
   logic                     round_bit;
   logic signed [       8:0] quotient_q;
   logic                     round_q;
 
-  assign quotient  = product_q >>> shift_q[2];
-  assign round_bit = (shift_q[2] != '0) && product_q[shift_q[2]-6'd1];
+  assign fine      = shift_q[4][2:0];
+  assign quotient  = $signed({sign_q, window_q}) >>> fine;
+  assign round_bit = (fine != '0) ? window_q[4'(fine)-4'd1] : coarse_round_q;
 
   always_ff @(posedge clk) begin
-    if (quotient[PROD_W-1:8] == {(PROD_W - 8) {quotient[8]}}) begin
+    if (above_q && (quotient[WINDOW_W:8] == {(WINDOW_W - 7) {quotient[8]}})) begin
       quotient_q <= quotient[8:0];
     end else begin
-      quotient_q <= quotient[PROD_W-1] ? -9'sd256 : 9'sd255;
+      quotient_q <= sign_q ? -9'sd256 : 9'sd255;
     end
     round_q <= round_bit;
   end
