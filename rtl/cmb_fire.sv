@@ -26,10 +26,12 @@ module cmb_fire #(
   localparam int CHAN_W = EV_CHAN_W + 1;
   localparam int SLOT_W = $clog2(MAX_GROUPS);
   localparam int STEP_W = 7;
-  localparam int QUEUE_DEPTH = 4;
+  localparam int QUEUE_DEPTH = 5;  // covers the read credit loop
   localparam int RESULT_DEPTH = 12;  // covers the requantizer and collector latency
   localparam int QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
-  localparam int ACC_LATENCY = 2;  // read request to sums
+  localparam int ACC_LATENCY = 3;  // read issue to sums, through the group register
+  localparam int READ_GROUP = 4;  // PEs behind one copy of the read request
+  localparam int READ_GROUPS = (NUM_PE + READ_GROUP - 1) / READ_GROUP;
   localparam int INFO_DEPTH = 16;  // steps between read and merger
   localparam int INFO_W = EV_CHAN_W + EV_COL_W + 13;
   localparam int FLIGHT_W = SLOT_W + 6;
@@ -321,7 +323,12 @@ module cmb_fire #(
   logic                                 sum_end;
   logic [            3:0]               sum_count;
 
-  assign in_flight = (QCOUNT_W + 1)'(flight_valid_q[0]) + (QCOUNT_W + 1)'(flight_valid_q[1]);
+  always_comb begin
+    in_flight = '0;
+    for (int s = 0; s < ACC_LATENCY; s++) begin
+      in_flight = in_flight + (QCOUNT_W + 1)'(flight_valid_q[s]);
+    end
+  end
 
   always_comb begin
     credit_ok = 1'b1;
@@ -352,11 +359,37 @@ module cmb_fire #(
   assign {sum_slot, sum_first, sum_end, sum_count} = flight_tag_q[ACC_LATENCY-1];
   assign sum_slot_next = flight_tag_q[ACC_LATENCY-2][FLIGHT_W-1-:SLOT_W];
 
-  for (genvar p = 0; p < NUM_PE; p++) begin : g_acc_rd
-    assign acc_rd.valid[p] = issue;
-    assign acc_rd.half[p]  = job_q.half;
-    assign acc_rd.bank[p]  = step_bank;
-    assign acc_rd.addr[p]  = step_addr;
+  // READ REQUEST COPIES
+  // Each group of PEs takes the read request from a copy of its own, so that no net reaches all the
+  // accumulators. The copies are kept apart in synthesis, which would otherwise join them.
+  for (genvar g = 0; g < READ_GROUPS; g++) begin : g_read_group
+
+    (* keep *) logic              read_valid_q;
+    (* keep *) logic              read_half_q;
+    (* keep *) logic [       3:0] read_bank_q;
+    (* keep *) logic [ACC_AW-1:0] read_addr_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        read_valid_q <= 1'b0;
+        read_half_q  <= 1'b0;
+        read_bank_q  <= '0;
+        read_addr_q  <= '0;
+      end else begin
+        read_valid_q <= issue;
+        read_half_q  <= job_q.half;
+        read_bank_q  <= step_bank;
+        read_addr_q  <= step_addr;
+      end
+    end
+
+    for (genvar p = g * READ_GROUP; p < (g + 1) * READ_GROUP && p < NUM_PE; p++) begin : g_acc_rd
+      assign acc_rd.valid[p] = read_valid_q;
+      assign acc_rd.half[p]  = read_half_q;
+      assign acc_rd.bank[p]  = read_bank_q;
+      assign acc_rd.addr[p]  = read_addr_q;
+    end
+
   end
 
   // RELEASE
