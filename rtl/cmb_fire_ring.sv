@@ -171,9 +171,10 @@ module cmb_fire_ring (
   logic [1:0][    RING_W-1:0] port_word;
   logic [1:0][EVT_WORD_W-1:0] port_data;
 
+  // Queue words have no reset, so a port shows its head only while it holds one.
   always_comb begin
     for (int q = 0; q < 2; q++) begin
-      {port_word[q], port_data[q]} = port_out[q];
+      {port_word[q], port_data[q]} = port_valid[q] ? port_out[q] : '0;
     end
   end
 
@@ -320,8 +321,9 @@ module cmb_fire_ring (
       .count    (rec_count)
   );
 
+  // Likewise the record is shown only while the queue holds one.
   assign seg.valid = rec_valid && (&rec_written);
-  assign seg.rec   = rec_head;
+  assign seg.rec   = rec_valid ? rec_head : '0;
   assign rec_pop   = seg.valid && seg.ready;
   assign done      = rec_pop && rec_head.last_of_unit;
 

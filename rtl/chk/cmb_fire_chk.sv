@@ -1,6 +1,8 @@
 // Assertions of the fire unit on its job, hazard, read, ring and record ports.
 module cmb_fire_chk #(
-    parameter int NUM_PE = cmb_pkg::NUM_PE
+    parameter int NUM_PE = cmb_pkg::NUM_PE,
+    parameter int FLIGHT_W = 8,
+    parameter int INFO_W = 8
 ) (
     input logic                                                                 clk,
     input logic                                                                 rst_n,
@@ -39,7 +41,12 @@ module cmb_fire_chk #(
     input logic                                                                 pair_ready,
     input logic              [                    1:0]                          pair_words,
     input logic              [                    1:0][cmb_pkg::EVT_WORD_W-1:0] pair_data,
-    input logic                                                                 pair_row_end
+    input logic                                                                 pair_row_end,
+    input logic                                                                 sum_tag_valid,
+    input logic              [               FLIGHT_W-1:0]                      sum_tag,
+    input logic                                                                 info_valid,
+    input logic                                                                 info_pop,
+    input logic              [                 INFO_W-1:0]                      info_data
 );
 
   import cmb_pkg::*;
@@ -114,6 +121,18 @@ module cmb_fire_chk #(
   a_read_latency :
   assert property (@(posedge clk) (rst_n && !flush && acc_valid[0])
     |-> ##2 ((acc_rvalid == '1) || (cut_q != '0) || !rst_n || flush));
+
+  // QUEUE WORDS
+  // The tags of reads in flight and the step information queue have no reset. Each is read only
+  // under a valid bit that resets, and must be known then.
+  a_sum_tag_known :
+  assert property (@(posedge clk) (rst_n && !flush && sum_tag_valid) |-> !$isunknown(sum_tag));
+
+  a_info_known :
+  assert property (@(posedge clk) (rst_n && !flush && info_valid) |-> !$isunknown(info_data));
+
+  a_info_pop_valid :
+  assert property (@(posedge clk) (rst_n && !flush && info_pop) |-> info_valid);
 
   // RELEASE
   a_release_own_half :
@@ -267,7 +286,9 @@ module cmb_fire_chk #(
 endmodule
 
 bind cmb_fire cmb_fire_chk #(
-    .NUM_PE(NUM_PE)
+    .NUM_PE  (NUM_PE),
+    .FLIGHT_W(FLIGHT_W),
+    .INFO_W  (INFO_W)
 ) u_cmb_fire_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -306,5 +327,20 @@ bind cmb_fire cmb_fire_chk #(
     .pair_ready     (pair_ready),
     .pair_words     (pair_words),
     .pair_data      (pair_data),
-    .pair_row_end   (pair_row_end)
+    .pair_row_end   (pair_row_end),
+    .sum_tag_valid  (flight_valid_q[ACC_LATENCY-1]),
+    .sum_tag        (flight_tag_q[ACC_LATENCY-1]),
+    .info_valid     (info_valid),
+    .info_pop       (info_pop),
+    .info_data      ({
+      info_chan,
+      info_col,
+      info_seg,
+      info_seg_end,
+      info_row_end,
+      info_last,
+      info_slot,
+      info_chunk,
+      info_chunk_end
+    })
 );

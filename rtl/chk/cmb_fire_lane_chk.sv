@@ -1,6 +1,8 @@
 // Assertions of one fire lane: its queues never overflow and its reservations stay in range.
 module cmb_fire_lane_chk #(
     parameter  int RESULT_DEPTH = 8,
+    parameter  int ENTRY_W      = 8,
+    parameter  int TAG_W        = 4,
     localparam int RCOUNT_W     = $clog2(RESULT_DEPTH + 1)
 ) (
     input logic                clk,
@@ -16,7 +18,22 @@ module cmb_fire_lane_chk #(
     input logic                loading_q,
     input logic                load_stream,
     input logic [         6:0] request_count_q,
-    input logic [         6:0] pop_count_q
+    input logic [         6:0] pop_count_q,
+
+    // queue words and pipelines without reset
+    input logic                                                pool_max,
+    input logic                                                sum_first,
+    input logic [cmb_pkg::LANES-1:0][cmb_pkg::SUM_W-1:0]       largest_q,
+    input logic                                                head_valid,
+    input logic                                                head_pop,
+    input logic [       ENTRY_W-1:0]                           head_entry,
+    input logic                                                rq_valid,
+    input logic [         TAG_W-1:0]                           rq_tag,
+    input logic                                                out_has_value,
+    input logic [               7:0]                           rq_value,
+    input logic [cmb_pkg::LANES-1:0][7:0]                      final_values_q,
+    input logic                                                result_valid,
+    input logic [cmb_pkg::LANES-1:0][7:0]                      result_values
 );
 
   // Reset and flush terms sit inside the properties, because the simulators sample a disable clause
@@ -44,6 +61,38 @@ module cmb_fire_lane_chk #(
   assert property (@(posedge clk) (rst_n && !flush && loading_q && load_stream)
     |-> ((request_count_q - pop_count_q) <= 7'(cmb_pkg::MAX_GROUPS)));
 
+  // QUEUE WORDS
+  // The queues and pipelines of the lane hold data without reset, each under a valid bit that
+  // resets. Their words must be known whenever that bit is set.
+  a_head_known :
+  assert property (@(posedge clk) (rst_n && !flush && head_valid) |-> !$isunknown(head_entry));
+
+  a_head_pop_valid :
+  assert property (@(posedge clk) (rst_n && !flush && head_pop) |-> head_valid);
+
+  // The largest sum is read only after the window's first read has written it.
+  a_largest_known :
+  assert property (@(posedge clk) (rst_n && !flush && sum_valid && pool_max && !sum_first)
+    |-> !$isunknown(largest_q));
+
+  a_requant_tag_known :
+  assert property (@(posedge clk) (rst_n && !flush && rq_valid) |-> !$isunknown(rq_tag));
+
+  a_requant_value_known :
+  assert property (@(posedge clk) (rst_n && !flush && rq_valid && out_has_value)
+    |-> !$isunknown(rq_value));
+
+  a_final_known :
+  assert property (@(posedge clk) (rst_n && !flush && final_valid_q)
+    |-> !$isunknown(final_values_q));
+
+  a_result_known :
+  assert property (@(posedge clk) (rst_n && !flush && result_valid) |-> !$isunknown(result_values));
+
 endmodule
 
-bind cmb_fire_lane cmb_fire_lane_chk #(.RESULT_DEPTH(RESULT_DEPTH)) u_cmb_fire_lane_chk (.*);
+bind cmb_fire_lane cmb_fire_lane_chk #(
+    .RESULT_DEPTH(RESULT_DEPTH),
+    .ENTRY_W     (ENTRY_W),
+    .TAG_W       (TAG_W)
+) u_cmb_fire_lane_chk (.*);
