@@ -56,38 +56,41 @@ module cmb_fire_requant
   end
 
   // PARTIAL PRODUCTS
-  // x is split into a signed high half and an unsigned low half, and the multiplier into two
-  // unsigned halves, so that each product is a 16x16 multiply.
-  logic signed [HALF_W-1:0] x_high;
-  logic        [HALF_W-1:0] x_low;
-  logic        [HALF_W-2:0] mult_high;
-  logic        [HALF_W-1:0] mult_low;
-  logic        [ SUM_W-1:0] low_low_q;
-  logic signed [   SUM_W:0] low_high_q;
-  logic signed [   SUM_W:0] high_low_q;
-  logic signed [ SUM_W-1:0] high_high_q;
+  // x is split into a signed high half and an unsigned low half, and the multiplier into four
+  // unsigned bytes, so that each product is a 16x8 multiply. The next stage adds them in pairs.
+  localparam int BYTES = 4;
+  localparam int LOW_PART_W = HALF_W + 8;
+  localparam int HIGH_PART_W = HALF_W + 9;
+
+  logic signed [HALF_W-1:0]                  x_high;
+  logic        [HALF_W-1:0]                  x_low;
+  logic        [ BYTES-1:0][            7:0] mult_byte;
+  logic        [ BYTES-1:0][ LOW_PART_W-1:0] low_part_q;  // x_low times byte b
+  logic        [ BYTES-1:0][HIGH_PART_W-1:0] high_part_q;  // x_high times byte b, signed
 
   assign x_high    = x_q[SUM_W-1:HALF_W];
   assign x_low     = x_q[HALF_W-1:0];
-  assign mult_high = mult_q[SUM_W-2:HALF_W];
-  assign mult_low  = mult_q[HALF_W-1:0];
+  assign mult_byte = {1'b0, mult_q};
 
   always_ff @(posedge clk) begin
-    low_low_q   <= x_low * mult_low;
-    low_high_q  <= $signed({2'b00, x_low}) * $signed({3'b000, mult_high});
-    high_low_q  <= x_high * $signed({1'b0, mult_low});
-    high_high_q <= x_high * $signed({1'b0, mult_high});
+    for (int b = 0; b < BYTES; b++) begin
+      low_part_q[b]  <= x_low * mult_byte[b];
+      high_part_q[b] <= x_high * $signed({1'b0, mult_byte[b]});
+    end
   end
 
-  // MIDDLE SUM
+  // PAIR SUMS
+  // The middle sum holds the two cross products, x_high times the low multiplier half and x_low
+  // times the high half, both at bit 16.
   logic signed [SUM_W+1:0] middle_q;
   logic        [SUM_W-1:0] outer_low_q;
   logic        [SUM_W-1:0] outer_high_q;
 
   always_ff @(posedge clk) begin
-    middle_q     <= (SUM_W + 2)'(high_low_q) + (SUM_W + 2)'(low_high_q);
-    outer_low_q  <= low_low_q;
-    outer_high_q <= high_high_q;
+    middle_q <= (SUM_W + 2)'($signed(high_part_q[0])) + ((SUM_W + 2)'($signed(high_part_q[1])) <<< 8)
+        + (SUM_W + 2)'(low_part_q[2]) + ((SUM_W + 2)'(low_part_q[3]) << 8);
+    outer_low_q <= SUM_W'(low_part_q[0]) + (SUM_W'(low_part_q[1]) << 8);
+    outer_high_q <= SUM_W'($signed(high_part_q[2])) + (SUM_W'($signed(high_part_q[3])) << 8);
   end
 
   // PRODUCT, LOW WORD
