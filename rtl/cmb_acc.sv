@@ -68,24 +68,12 @@ module cmb_acc
     end
   end
 
-  // RELEASE
-  // Registered before it fans out to every valid bit of the PE. The dispatcher needs far more than
-  // this cycle to bring a new update of the half to the read stage.
-  logic [1:0] clear_half_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
-      clear_half_q <= '0;
-    end else begin
-      clear_half_q <= release_half;
-    end
-  end
-
-  // FIRE REQUEST
-  logic              fire_valid_q;
-  logic              fire_half_q;
-  logic [       3:0] fire_bank_q;
-  logic [ADDR_W-1:0] fire_addr_q;
+  // RELEASE AND FIRE REQUEST
+  // Both are registered per bank, so that each copy reaches the four slices of its bank only.
+  // Synthesis keeps the copies apart, where it would otherwise join them. The release is
+  // registered before it fans out to the valid bits. The dispatcher needs far more than this
+  // cycle to bring a new update of the half to the read stage.
+  logic fire_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -95,21 +83,35 @@ module cmb_acc
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rd_valid) begin
-      fire_half_q <= rd_half;
-      fire_bank_q <= rd_bank;
-      fire_addr_q <= rd_addr[ADDR_W-1:0];
-    end
-  end
-
   // SLICES
   logic [ACC_BANKS-1:0]                       fire_read;
   logic [ACC_BANKS-1:0][LANES-1:0][SUM_W-1:0] fire_word;
 
   for (genvar b = 0; b < ACC_BANKS; b++) begin : g_bank
 
-    assign fire_read[b] = fire_valid_q && (fire_bank_q == 4'(b));
+    (* keep *) logic [       1:0] clear_half_q;
+    (* keep *) logic              fire_read_q;
+    (* keep *) logic              fire_half_q;
+    (* keep *) logic [ADDR_W-1:0] fire_addr_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || flush) begin
+        clear_half_q <= '0;
+        fire_read_q  <= 1'b0;
+      end else begin
+        clear_half_q <= release_half;
+        fire_read_q  <= rd_valid && (rd_bank == 4'(b));
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_valid) begin
+        fire_half_q <= rd_half;
+        fire_addr_q <= rd_addr[ADDR_W-1:0];
+      end
+    end
+
+    assign fire_read[b] = fire_read_q;
 
     for (genvar l = 0; l < LANES; l++) begin : g_lane
 
@@ -125,7 +127,7 @@ module cmb_acc
         .upd_addr   (upd_addr[b][l][ADDR_W-1:0]),
         .upd_product(upd_product[b][l]),
         .clear_half (clear_half_q),
-        .fire_read  (fire_read[b]),
+        .fire_read  (fire_read_q),
         .fire_half  (fire_half_q),
         .fire_addr  (fire_addr_q),
         .fire_word  (fire_word[b][l])
