@@ -1,4 +1,4 @@
-// Requantizer of one fire lane: one sum per cycle through an eight-stage pipeline.
+// Requantizer of one fire lane: one sum per cycle through a six-stage pipeline.
 module cmb_fire_requant
   import cmb_pkg::*;
 #(
@@ -19,14 +19,14 @@ module cmb_fire_requant
     output logic signed [      7:0] out_value
 );
 
-  localparam int STAGES = 8;
+  localparam int STAGES = 6;
   localparam int HALF_W = SUM_W / 2;
   localparam int PROD_W = 2 * SUM_W;
   localparam int WINDOW_W = 16;  // product bits that the fine shift can reach
 
   logic        [STAGES-1:0]            valid_q;
   logic        [STAGES-1:0][TAG_W-1:0] tag_q;
-  logic        [       4:0][      5:0] shift_q;  // to the shift stages
+  logic        [       3:0][      5:0] shift_q;  // to the shift stages
 
   // OPERANDS
   // The operands are registered first, because the lane's queue head and lane select come
@@ -52,7 +52,7 @@ module cmb_fire_requant
 
   always_ff @(posedge clk) begin
     tag_q   <= {tag_q[STAGES-2:0], in_tag};
-    shift_q <= {shift_q[3:0], shift_in_q};
+    shift_q <= {shift_q[2:0], shift_in_q};
   end
 
   // PARTIAL PRODUCTS
@@ -93,29 +93,11 @@ module cmb_fire_requant
     outer_high_q <= SUM_W'($signed(high_part_q[2])) + (SUM_W'($signed(high_part_q[3])) << 8);
   end
 
-  // PRODUCT, LOW WORD
-  // The middle sum lands at bit 16, so the low word takes its low half and hands a carry to the
-  // high word, which is added in the next stage.
-  logic [HALF_W:0] low_upper;
-  logic [ SUM_W-1:0] product_low_q;
-  logic              carry_q;
-  logic [ SUM_W-1:0] product_high_in_q;
-  logic [ SUM_W-1:0] middle_upper_q;
-
-  assign low_upper = (HALF_W + 1)'(outer_low_q[SUM_W-1:HALF_W]) + (HALF_W + 1)'(middle_q[HALF_W-1:0]);
-
-  always_ff @(posedge clk) begin
-    product_low_q     <= {low_upper[HALF_W-1:0], outer_low_q[HALF_W-1:0]};
-    carry_q           <= low_upper[HALF_W];
-    product_high_in_q <= outer_high_q;
-    middle_upper_q    <= SUM_W'($signed(middle_q[SUM_W+1:HALF_W]));
-  end
-
-  // PRODUCT, HIGH WORD
+  // FULL PRODUCT
   logic signed [PROD_W-1:0] product_q;
 
   always_ff @(posedge clk) begin
-    product_q <= {product_high_in_q + middle_upper_q + SUM_W'(carry_q), product_low_q};
+    product_q <= {outer_high_q, outer_low_q} + (PROD_W'(middle_q) <<< HALF_W);
   end
 
   // COARSE SHIFT
@@ -127,43 +109,39 @@ module cmb_fire_requant
   logic                       above_q;  // bits above the window equal the sign
   logic                       coarse_round_q;  // the bit below the byte shift
 
-  assign coarse = product_q >>> {shift_q[3][5:3], 3'b000};
+  assign coarse = product_q >>> {shift_q[2][5:3], 3'b000};
 
   always_ff @(posedge clk) begin
     window_q       <= coarse[WINDOW_W-1:0];
     sign_q         <= product_q[PROD_W-1];
     above_q        <= (coarse[PROD_W-1:WINDOW_W] == {(PROD_W - WINDOW_W) {product_q[PROD_W-1]}});
-    coarse_round_q <= (shift_q[3][5:3] != '0) && product_q[{shift_q[3][5:3], 3'b000}-6'd1];
+    coarse_round_q <= (shift_q[2][5:3] != '0) && product_q[{shift_q[2][5:3], 3'b000}-6'd1];
   end
 
-  // FINE SHIFT
-  // The quotient is saturated to nine bits here, which leaves the final clamp exact.
+  // FINE SHIFT, ROUND AND CLAMP
+  // The quotient is saturated to nine bits, which leaves the clamp exact.
   logic        [       2:0] fine;
   logic signed [WINDOW_W:0] quotient;
   logic                     round_bit;
-  logic signed [       8:0] quotient_q;
-  logic                     round_q;
+  logic signed [       8:0] limited;
+  logic signed [       9:0] rounded;
+  logic signed [       9:0] lower;
+  logic signed [       9:0] upper;
+  logic signed [       7:0] value_q;
 
-  assign fine      = shift_q[4][2:0];
+  assign fine      = shift_q[3][2:0];
   assign quotient  = $signed({sign_q, window_q}) >>> fine;
   assign round_bit = (fine != '0) ? window_q[4'(fine)-4'd1] : coarse_round_q;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
     if (above_q && (quotient[WINDOW_W:8] == {(WINDOW_W - 7) {quotient[8]}})) begin
-      quotient_q <= quotient[8:0];
+      limited = quotient[8:0];
     end else begin
-      quotient_q <= sign_q ? -9'sd256 : 9'sd255;
+      limited = sign_q ? -9'sd256 : 9'sd255;
     end
-    round_q <= round_bit;
   end
 
-  // ROUND AND CLAMP
-  logic signed [9:0] rounded;
-  logic signed [9:0] lower;
-  logic signed [9:0] upper;
-  logic signed [7:0] value_q;
-
-  assign rounded = 10'(quotient_q) + 10'(round_q);
+  assign rounded = 10'(limited) + 10'(round_bit);
   assign lower = (act == ACT_NONE) ? -10'sd128 : 10'sd0;
   assign upper = (act == ACT_RELU6 && relu6_code < 8'd127) ? $signed(
       {2'b00, relu6_code}
