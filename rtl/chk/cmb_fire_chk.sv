@@ -134,6 +134,11 @@ module cmb_fire_chk #(
   a_info_pop_valid :
   assert property (@(posedge clk) (rst_n && !flush && info_pop) |-> info_valid);
 
+  // The merger's pipeline holds data without reset under valid bits of its own.
+  a_pair_known :
+  assert property (@(posedge clk) (rst_n && !flush && pair_valid && (pair_words != '0))
+    |-> !$isunknown(pair_data[0]) && ((pair_words != 2'd2) || !$isunknown(pair_data[1])));
+
   // RELEASE
   a_release_own_half :
   assert property (@(posedge clk) (rst_n && !flush && (|release_half))

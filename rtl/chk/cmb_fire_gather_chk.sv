@@ -1,6 +1,7 @@
 // Assertions of the PW gatherer: held banks stay in range and only full PEs reach the merger.
 module cmb_fire_gather_chk #(
-    parameter int NUM_PE = cmb_pkg::NUM_PE
+    parameter int NUM_PE     = cmb_pkg::NUM_PE,
+    parameter int NUM_BLOCKS = cmb_pkg::NUM_PE
 ) (
     input logic                           clk,
     input logic                           rst_n,
@@ -15,7 +16,8 @@ module cmb_fire_gather_chk #(
     input logic [$clog2(NUM_PE)-1:0]      pe_q,
     input logic                           running_q,
     input logic                           step_valid,
-    input logic                           step_pop
+    input logic                           step_pop,
+    input logic [NUM_BLOCKS-1:0][cmb_pkg::LANES-1:0][7:0] step_values
 );
 
   for (genvar p = 0; p < NUM_PE; p++) begin : g_pe
@@ -35,6 +37,15 @@ module cmb_fire_gather_chk #(
   a_pop_offered :
   assert property (@(posedge clk) (rst_n && !flush && step_pop && running_q) |-> step_valid);
 
+  // The held words have no reset. Banks past the PE's count are masked, and the rest were taken
+  // before the PE was full.
+  a_step_known :
+  assert property (@(posedge clk) (rst_n && !flush && running_q && step_valid)
+    |-> !$isunknown(step_values));
+
 endmodule
 
-bind cmb_fire_gather cmb_fire_gather_chk #(.NUM_PE(NUM_PE)) u_cmb_fire_gather_chk (.*);
+bind cmb_fire_gather cmb_fire_gather_chk #(
+    .NUM_PE    (NUM_PE),
+    .NUM_BLOCKS(NUM_BLOCKS)
+) u_cmb_fire_gather_chk (.*);
