@@ -87,9 +87,11 @@ module cmb_fire_requant
   logic        [SUM_W-1:0] outer_high_q;
 
   always_ff @(posedge clk) begin
-    middle_q <= (SUM_W + 2)'($signed(high_part_q[0])) + ((SUM_W + 2)'($signed(high_part_q[1])) <<< 8)
-        + (SUM_W + 2)'(low_part_q[2]) + ((SUM_W + 2)'(low_part_q[3]) << 8);
-    outer_low_q <= SUM_W'(low_part_q[0]) + (SUM_W'(low_part_q[1]) << 8);
+    middle_q <= (SUM_W + 2)'($signed(high_part_q[0]))
+        + ((SUM_W + 2)'($signed(high_part_q[1])) <<< 8)
+        + (SUM_W + 2)'(low_part_q[2])
+        + ((SUM_W + 2)'(low_part_q[3]) << 8);
+    outer_low_q  <= SUM_W'(low_part_q[0]) + (SUM_W'(low_part_q[1]) << 8);
     outer_high_q <= SUM_W'($signed(high_part_q[2])) + (SUM_W'($signed(high_part_q[3])) << 8);
   end
 

@@ -17,7 +17,8 @@ module cmb_fire_ring_chk #(
   // PORT QUEUES
   for (genvar q = 0; q < 2; q++) begin : g_port
     a_port_known :
-    assert property (@(posedge clk) (rst_n && !flush && port_valid[q]) |-> !$isunknown(port_out[q]));
+    assert property (@(posedge clk) (rst_n && !flush && port_valid[q])
+      |-> !$isunknown(port_out[q]));
   end
 
   // RECORD QUEUE
