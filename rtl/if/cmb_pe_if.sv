@@ -9,7 +9,9 @@ interface cmb_pe_if #(
   logic [NUM_PE-1:0]                                  token_half;
   cmb_lane_op_t [NUM_PE-1:0]                          op;
   logic [NUM_PE-1:0][LANES-1:0][MULTS-1:0][7:0]       weight;      // signed INT8, lane l mult m
-  logic [NUM_PE-1:0][LANES-1:1][7:0]                  value;       // op.value again, lanes 1 up
+  localparam int VALUE_COPIES = LANES * 3;                           // one per three multipliers
+
+  logic [NUM_PE-1:0][VALUE_COPIES-1:1][7:0]           value;       // op.value again
 
   modport stage (
     output valid, token, token_half, op, weight, value
