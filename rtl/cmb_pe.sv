@@ -2,7 +2,9 @@
 module cmb_pe
   import cmb_pkg::*;
 #(
-  parameter int PRODUCT_W = 16
+  parameter  int PRODUCT_W    = 16,
+  localparam int GROUP_MULTS  = 3,                        // multipliers behind one value copy
+  localparam int VALUE_COPIES = LANES * MULTS / GROUP_MULTS
 ) (
   input logic clk,
   input logic rst_n,
@@ -14,7 +16,7 @@ module cmb_pe
   input logic                                     in_token_half,
   input cmb_lane_op_t                             in_op,
   input logic         [LANES-1:0][MULTS-1:0][7:0] in_weight,
-  input logic         [LANES-1:1][          7:0] in_value,   // copies of in_op.value
+  input logic         [VALUE_COPIES-1:1][    7:0] in_value,   // copies of in_op.value
 
   // UPDATES PER BANK AND LANE
   output logic [ACC_BANKS-1:0][LANES-1:0]                upd_valid,
@@ -55,18 +57,18 @@ module cmb_pe
   end
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-
-    logic signed [7:0] value;
-
-    if (l == 0) begin : g_first
-      assign value = in_op.value;
-    end else begin : g_copy
-      assign value = in_value[l];
-    end
-
     for (genvar m = 0; m < MULTS; m++) begin : g_mult
 
-      logic load;
+      localparam int COPY = l * (MULTS / GROUP_MULTS) + m / GROUP_MULTS;
+
+      logic              load;
+      logic signed [7:0] value;
+
+      if (COPY == 0) begin : g_first
+        assign value = in_op.value;
+      end else begin : g_copy
+        assign value = in_value[COPY];
+      end
 
       assign load = in_valid && in_op.tgt[m].lane_en[l];
 

@@ -2,8 +2,9 @@
 module cmb_wstage_pe
   import cmb_pkg::*;
 #(
-  parameter int QUEUE_DEPTH = 16,
-  parameter int LIST_DEPTH  = 4
+  parameter  int QUEUE_DEPTH  = 16,
+  parameter  int LIST_DEPTH   = 4,
+  localparam int VALUE_COPIES = LANES * 3
 ) (
   input logic              clk,
   input logic              rst_n,      // also low in a flush
@@ -29,7 +30,7 @@ module cmb_wstage_pe
   output logic out_token_half,
   output cmb_lane_op_t out_op,
   output logic [LANES-1:0][MULTS-1:0][7:0] out_weight,
-  output logic [LANES-1:1][7:0] out_value,  // copies of out_op.value for lanes 1 up
+  output logic [VALUE_COPIES-1:1][7:0] out_value,  // copies of out_op.value
   output logic [FC_COUNT_W-1:0] out_entries  // valid FC entries of the operation
 );
 
@@ -428,9 +429,10 @@ module cmb_wstage_pe
   end
 
   // VALUE COPIES
-  // The value reaches every multiplier of the PE, so lanes 1 up take it from copies of their own.
-  // Synthesis keeps the copies apart, where it would otherwise join them.
-  for (genvar l = 1; l < LANES; l++) begin : g_value
+  // The value reaches every multiplier of the PE, so each group of three multipliers of a lane
+  // takes it from a copy of its own, and the first group from out_op. Synthesis keeps the copies
+  // apart, where it would otherwise join them.
+  for (genvar c = 1; c < VALUE_COPIES; c++) begin : g_value
 
     (* keep *) logic [7:0] value_q;
 
@@ -440,7 +442,7 @@ module cmb_wstage_pe
       end
     end
 
-    assign out_value[l] = value_q;
+    assign out_value[c] = value_q;
 
   end
 

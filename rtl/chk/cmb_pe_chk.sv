@@ -15,7 +15,7 @@ module cmb_pe_chk
   input logic         [PE_COUNT-1:0]                                          in_token_half,
   input cmb_lane_op_t [PE_COUNT-1:0]                                          in_op,
   input logic         [PE_COUNT-1:0][    LANES-1:0][MULTS-1:0][          7:0] in_weight,
-  input logic         [PE_COUNT-1:0][    LANES-1:1][          7:0]             in_value,
+  input logic         [PE_COUNT-1:0][LANES*3-1:1][          7:0]               in_value,
   input logic         [PE_COUNT-1:0][ACC_BANKS-1:0][LANES-1:0]                upd_valid,
   input logic         [PE_COUNT-1:0][ACC_BANKS-1:0]                           upd_half,
   input logic         [PE_COUNT-1:0][ACC_BANKS-1:0][LANES-1:0][   ACC_AW-1:0] upd_addr,
@@ -41,8 +41,8 @@ module cmb_pe_chk
     // VALUE COPIES
     a_value_copies :
     assert property (@(posedge clk) (rst_n && !flush && in_valid[p])
-      |-> (in_value[p] == {(LANES - 1) {in_op[p].value}}))
-    else $error("PE %0d: a lane's copy of the value differs from the operation's", p);
+      |-> (in_value[p] == {(LANES * 3 - 1) {in_op[p].value}}))
+    else $error("PE %0d: a copy of the value differs from the operation's", p);
 
     // TARGETS
     logic       bank_clash;

@@ -107,7 +107,7 @@ module cmb_acc_tb #(
     pe.op               = stage_op;
     pe.weight           = stage_weight;
     for (int p = 0; p < NUM_PE; p++) begin
-      pe.value[p] = {(LANES - 1) {stage_op[p].value}};
+      pe.value[p] = {(LANES * 3 - 1) {stage_op[p].value}};
     end
     acc_rd.valid        = stage_rd_valid;
     acc_rd.half         = stage_rd_half;
