@@ -22,10 +22,11 @@ module cmb_fire_requant
   localparam int STAGES = 6;
   localparam int HALF_W = SUM_W / 2;
   localparam int PROD_W = 2 * SUM_W;
+  localparam int WINDOW_W = 16;  // product bits that the fine shift can reach
 
   logic        [STAGES-1:0]            valid_q;
   logic        [STAGES-1:0][TAG_W-1:0] tag_q;
-  logic        [       2:0][      5:0] shift_q;  // to the shift stage
+  logic        [       3:0][      5:0] shift_q;  // to the shift stages
 
   // OPERANDS
   // The operands are registered first, because the lane's queue head and lane select come
@@ -51,75 +52,98 @@ module cmb_fire_requant
 
   always_ff @(posedge clk) begin
     tag_q   <= {tag_q[STAGES-2:0], in_tag};
-    shift_q <= {shift_q[1:0], shift_in_q};
+    shift_q <= {shift_q[2:0], shift_in_q};
   end
 
   // PARTIAL PRODUCTS
-  // x is split into a signed high half and an unsigned low half, and the multiplier into two
-  // unsigned halves, so that each product is a 16x16 multiply.
-  logic signed [HALF_W-1:0] x_high;
-  logic        [HALF_W-1:0] x_low;
-  logic        [HALF_W-2:0] mult_high;
-  logic        [HALF_W-1:0] mult_low;
-  logic        [ SUM_W-1:0] low_low_q;
-  logic signed [   SUM_W:0] low_high_q;
-  logic signed [   SUM_W:0] high_low_q;
-  logic signed [ SUM_W-1:0] high_high_q;
+  // x is split into a signed high half and an unsigned low half, and the multiplier into four
+  // unsigned bytes, so that each product is a 16x8 multiply. The next stage adds them in pairs.
+  localparam int BYTES = 4;
+  localparam int LOW_PART_W = HALF_W + 8;
+  localparam int HIGH_PART_W = HALF_W + 9;
+
+  logic signed [HALF_W-1:0]                  x_high;
+  logic        [HALF_W-1:0]                  x_low;
+  logic        [ BYTES-1:0][            7:0] mult_byte;
+  logic        [ BYTES-1:0][ LOW_PART_W-1:0] low_part_q;  // x_low times byte b
+  logic        [ BYTES-1:0][HIGH_PART_W-1:0] high_part_q;  // x_high times byte b, signed
 
   assign x_high    = x_q[SUM_W-1:HALF_W];
   assign x_low     = x_q[HALF_W-1:0];
-  assign mult_high = mult_q[SUM_W-2:HALF_W];
-  assign mult_low  = mult_q[HALF_W-1:0];
+  assign mult_byte = {1'b0, mult_q};
 
   always_ff @(posedge clk) begin
-    low_low_q   <= x_low * mult_low;
-    low_high_q  <= $signed({2'b00, x_low}) * $signed({3'b000, mult_high});
-    high_low_q  <= x_high * $signed({1'b0, mult_low});
-    high_high_q <= x_high * $signed({1'b0, mult_high});
+    for (int b = 0; b < BYTES; b++) begin
+      low_part_q[b]  <= x_low * mult_byte[b];
+      high_part_q[b] <= x_high * $signed({1'b0, mult_byte[b]});
+    end
   end
 
-  // MIDDLE SUM
-  logic signed [ SUM_W+1:0] middle_q;
-  logic signed [PROD_W-1:0] outer_q;
+  // PAIR SUMS
+  // The middle sum holds the two cross products, x_high times the low multiplier half and x_low
+  // times the high half, both at bit 16.
+  logic signed [SUM_W+1:0] middle_q;
+  logic        [SUM_W-1:0] outer_low_q;
+  logic        [SUM_W-1:0] outer_high_q;
 
   always_ff @(posedge clk) begin
-    middle_q <= (SUM_W + 2)'(high_low_q) + (SUM_W + 2)'(low_high_q);
-    outer_q  <= {high_high_q, low_low_q};
+    middle_q <= (SUM_W + 2)'($signed(high_part_q[0]))
+        + ((SUM_W + 2)'($signed(high_part_q[1])) <<< 8)
+        + (SUM_W + 2)'(low_part_q[2])
+        + ((SUM_W + 2)'(low_part_q[3]) << 8);
+    outer_low_q  <= SUM_W'(low_part_q[0]) + (SUM_W'(low_part_q[1]) << 8);
+    outer_high_q <= SUM_W'($signed(high_part_q[2])) + (SUM_W'($signed(high_part_q[3])) << 8);
   end
 
   // FULL PRODUCT
   logic signed [PROD_W-1:0] product_q;
 
   always_ff @(posedge clk) begin
-    product_q <= outer_q + (PROD_W'(middle_q) <<< HALF_W);
+    product_q <= {outer_high_q, outer_low_q} + (PROD_W'(middle_q) <<< HALF_W);
   end
 
-  // SHIFT
-  // The quotient is saturated to nine bits here, which leaves the final clamp exact.
-  logic signed [PROD_W-1:0] quotient;
-  logic                     round_bit;
-  logic signed [       8:0] quotient_q;
-  logic                     round_q;
+  // COARSE SHIFT
+  // The product is shifted by whole bytes, and only the window of bits that the fine shift reads
+  // is kept. The bits above the window must all equal the sign, or the quotient saturates.
+  logic signed [  PROD_W-1:0] coarse;
+  logic        [WINDOW_W-1:0] window_q;
+  logic                       sign_q;
+  logic                       above_q;  // bits above the window equal the sign
+  logic                       coarse_round_q;  // the bit below the byte shift
 
-  assign quotient  = product_q >>> shift_q[2];
-  assign round_bit = (shift_q[2] != '0) && product_q[shift_q[2]-6'd1];
+  assign coarse = product_q >>> {shift_q[2][5:3], 3'b000};
 
   always_ff @(posedge clk) begin
-    if (quotient[PROD_W-1:8] == {(PROD_W - 8) {quotient[8]}}) begin
-      quotient_q <= quotient[8:0];
-    end else begin
-      quotient_q <= quotient[PROD_W-1] ? -9'sd256 : 9'sd255;
-    end
-    round_q <= round_bit;
+    window_q       <= coarse[WINDOW_W-1:0];
+    sign_q         <= product_q[PROD_W-1];
+    above_q        <= (coarse[PROD_W-1:WINDOW_W] == {(PROD_W - WINDOW_W) {product_q[PROD_W-1]}});
+    coarse_round_q <= (shift_q[2][5:3] != '0) && product_q[{shift_q[2][5:3], 3'b000}-6'd1];
   end
 
-  // ROUND AND CLAMP
-  logic signed [9:0] rounded;
-  logic signed [9:0] lower;
-  logic signed [9:0] upper;
-  logic signed [7:0] value_q;
+  // FINE SHIFT, ROUND AND CLAMP
+  // The quotient is saturated to nine bits, which leaves the clamp exact.
+  logic        [       2:0] fine;
+  logic signed [WINDOW_W:0] quotient;
+  logic                     round_bit;
+  logic signed [       8:0] limited;
+  logic signed [       9:0] rounded;
+  logic signed [       9:0] lower;
+  logic signed [       9:0] upper;
+  logic signed [       7:0] value_q;
 
-  assign rounded = 10'(quotient_q) + 10'(round_q);
+  assign fine      = shift_q[3][2:0];
+  assign quotient  = $signed({sign_q, window_q}) >>> fine;
+  assign round_bit = (fine != '0) ? window_q[4'(fine)-4'd1] : coarse_round_q;
+
+  always_comb begin
+    if (above_q && (quotient[WINDOW_W:8] == {(WINDOW_W - 7) {quotient[8]}})) begin
+      limited = quotient[8:0];
+    end else begin
+      limited = sign_q ? -9'sd256 : 9'sd255;
+    end
+  end
+
+  assign rounded = 10'(limited) + 10'(round_bit);
   assign lower = (act == ACT_NONE) ? -10'sd128 : 10'sd0;
   assign upper = (act == ACT_RELU6 && relu6_code < 8'd127) ? $signed(
       {2'b00, relu6_code}
