@@ -28,15 +28,16 @@ module cmb_merge
   } tag_t;
 
   // JOB
+  // A job is registered as it is taken and launched a cycle later, so that the counts and bounds
+  // derived from it start from flops rather than from the sequencer's descriptor.
   logic           busy_q;
-  // verilator lint_off UNUSEDSIGNAL
-  cmb_merge_job_t job_q;  // the tile fields travel with the start
-  // verilator lint_on UNUSEDSIGNAL
+  logic           launch_q;
+  cmb_merge_job_t job_q;
   logic           start;
   logic           end_sent_q;
   logic           job_done;
 
-  assign ctl.job_ready = !busy_q;
+  assign ctl.job_ready = !busy_q && !launch_q;
   assign start         = ctl.job_valid && ctl.job_ready;
 
   // BUFFER SET
@@ -44,8 +45,8 @@ module cmb_merge
   logic [EVT_BANK_W-1:0] a_bank;
   logic [           1:0] buf_log2;
 
-  assign a_bank = EVT_BANK_W'(MERGE_A_BANK) + (ctl.job.buffer ? EVT_BANK_W'(MERGE_SET_BANKS) : '0);
-  assign buf_log2 = (ctl.job.kind == MJ_ADD) ? 2'(MERGE_ADD_LOG2) : 2'(MERGE_BUF_LOG2);
+  assign a_bank = EVT_BANK_W'(MERGE_A_BANK) + (job_q.buffer ? EVT_BANK_W'(MERGE_SET_BANKS) : '0);
+  assign buf_log2 = (job_q.kind == MJ_ADD) ? 2'(MERGE_ADD_LOG2) : 2'(MERGE_BUF_LOG2);
 
   // STREAMS
   cmb_ebank_if b_rd ();
@@ -73,12 +74,12 @@ module cmb_merge
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .start     (start && ((ctl.job.kind == MJ_ADD) || (ctl.job.kind == MJ_SUM))),
+      .start     (launch_q && ((job_q.kind == MJ_ADD) || (job_q.kind == MJ_SUM))),
       .base_bank (a_bank),
       .banks_log2(buf_log2),
-      .events    (ctl.job.a_events),
-      .width     (ctl.job.width),
-      .band      (ctl.job.band),
+      .events    (job_q.a_events),
+      .width     (job_q.width),
+      .band      (job_q.band),
       .head      (a_head),
       .head_seg  (a_seg),
       .head_valid(a_valid),
@@ -92,12 +93,12 @@ module cmb_merge
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .start     (start && (ctl.job.kind == MJ_ADD)),
+      .start     (launch_q && (job_q.kind == MJ_ADD)),
       .base_bank (a_bank + EVT_BANK_W'(MERGE_B_BANK - MERGE_A_BANK)),
       .banks_log2(buf_log2),
-      .events    (ctl.job.b_events),
-      .width     (ctl.job.width),
-      .band      (ctl.job.band),
+      .events    (job_q.b_events),
+      .width     (job_q.width),
+      .band      (job_q.band),
       .head      (b_head),
       .head_seg  (b_seg),
       .head_valid(b_valid),
@@ -167,8 +168,8 @@ module cmb_merge
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),
-      .start       (start && (ctl.job.kind != MJ_ADD)),
-      .kind        (ctl.job.kind),
+      .start       (launch_q && (job_q.kind != MJ_ADD)),
+      .kind        (job_q.kind),
       .channels    (ctl.channels),
       .done        (sum_done),
       .in_event    (a_head[0]),
@@ -286,26 +287,26 @@ module cmb_merge
     end
   end
 
-  assign tile_push = start && ((ctl.job.kind == MJ_ADD) || ((ctl.job.kind == MJ_OUT)
-                                                            && !ctl.job.to_dense));
+  assign tile_push = launch_q && ((job_q.kind == MJ_ADD) || ((job_q.kind == MJ_OUT)
+                                                            && !job_q.to_dense));
 
   // A strip narrower than two bands has its right band start after the left band. Strips of a
   // merge are at most 128 columns wide.
   logic [7:0] right_start;
   logic       narrow;
 
-  assign narrow = (13'(ctl.job.width) < 13'(2 * ctl.job.band));
-  assign right_start = !narrow ? 8'(ctl.job.width - 12'(ctl.job.band))
-                     : (ctl.job.width < 12'(ctl.job.band)) ? 8'(ctl.job.width) : 8'(ctl.job.band);
+  assign narrow = (13'(job_q.width) < 13'(2 * job_q.band));
+  assign right_start = !narrow ? 8'(job_q.width - 12'(job_q.band))
+                     : (job_q.width < 12'(job_q.band)) ? 8'(job_q.width) : 8'(job_q.band);
 
   always_comb begin
     tile             = '0;
-    tile.row         = ctl.job.row;
-    tile.strip       = ctl.job.strip;
-    tile.slice       = ctl.job.slice;
-    tile.col_base    = ctl.job.col_base;
+    tile.row         = job_q.row;
+    tile.strip       = job_q.strip;
+    tile.slice       = job_q.slice;
+    tile.col_base    = job_q.col_base;
     tile.chan_major  = ctl.chan_major;
-    tile.body_first  = (ctl.job.width < 12'(ctl.job.band)) ? 8'(ctl.job.width) : 8'(ctl.job.band);
+    tile.body_first  = (job_q.width < 12'(job_q.band)) ? 8'(job_q.width) : 8'(job_q.band);
     tile.right_first = right_start;
   end
 
@@ -412,15 +413,19 @@ module cmb_merge
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       busy_q     <= 1'b0;
+      launch_q   <= 1'b0;
       job_q      <= '0;
       end_sent_q <= 1'b0;
       b_stream_q <= 1'b0;
     end else begin
+      launch_q <= start;
       if (start) begin
+        job_q <= ctl.job;
+      end
+      if (launch_q) begin
         busy_q     <= 1'b1;
-        job_q      <= ctl.job;
         end_sent_q <= 1'b0;
-        b_stream_q <= (ctl.job.kind == MJ_ADD);
+        b_stream_q <= (job_q.kind == MJ_ADD);
       end else if (job_done) begin
         busy_q     <= 1'b0;
         end_sent_q <= 1'b1;

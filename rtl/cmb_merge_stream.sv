@@ -49,16 +49,17 @@ module cmb_merge_stream
   assign rd.wdata = '0;
 
   // SEGMENTS
-  logic [11:0] width_q;
+  // The right band's first column is taken at the start, so the read data meets two compares only.
   logic [ 1:0] band_q;
+  logic [12:0] right_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      width_q <= '0;
       band_q  <= '0;
+      right_q <= '0;
     end else if (start) begin
-      width_q <= width;
       band_q  <= band;
+      right_q <= 13'(width) - 13'(band);
     end
   end
 
@@ -69,7 +70,7 @@ module cmb_merge_stream
       logic [EV_COL_W-1:0] col;
       col = rd.rdata[32*e+:EV_COL_W];
       if (13'(col) < 13'(band_q)) word_seg[e] = 2'd0;
-      else if (13'(col) >= 13'(width_q) - 13'(band_q)) word_seg[e] = 2'd2;
+      else if (13'(col) >= right_q) word_seg[e] = 2'd2;
       else word_seg[e] = 2'd1;
     end
   end

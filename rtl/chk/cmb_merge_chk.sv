@@ -16,6 +16,7 @@ module cmb_merge_chk
     input logic           sum_done,
     input logic [96:0]    params,  // command parameters read by the rescale and output stages
     input logic           start,
+    input logic           launch,
     input logic           chan_major,
 
     // STREAMS AND ITEMS
@@ -70,7 +71,14 @@ module cmb_merge_chk
   assert property (job_valid && !job_ready |=> job_valid && $stable(job));
 
   a_job_when_idle :
-  assert property (start |-> !busy);
+  assert property (start |-> !busy && !launch);
+
+  // A job launches the cycle after it is taken, and runs from then on.
+  a_launch_after_start :
+  assert property (start |=> launch);
+
+  a_launch_once :
+  assert property (launch |-> !busy ##1 busy && !launch);
 
   a_done_busy :
   assert property (done_valid |-> busy);
@@ -164,6 +172,7 @@ bind cmb_merge cmb_merge_chk u_cmb_merge_chk (
     .params       ({ctl.act, ctl.relu6_code, ctl.chan_major, ctl.mult_a, ctl.mult_b, ctl.shift,
                     ctl.channels}),
     .start        (start),
+    .launch       (launch_q),
     .chan_major   (ctl.chan_major),
     .a_valid      (a_valid),
     .a_pop        (a_pop),
