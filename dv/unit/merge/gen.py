@@ -190,6 +190,13 @@ def test_add_narrow(c):
         c.add_tile(c.random_tile(width, 50, 0.6), c.random_tile(width, 50, 0.6), width, band, 0, 1, 0, 0)
 
 
+def test_add_wide_mult(c):
+    # multipliers with every byte set, one of each sign, so that every digit product of the
+    # rescaler counts
+    add_case(c, ACT_NONE, 127, 0, 0x5A3C96E1, -0x3B7F12C5, 31,
+             [(24, 2, 48, 0.5), (24, 1, 48, 0.5)], stall=5, overlap=0.6)
+
+
 def test_add_dense(c):
     # every position of both lists at once, to measure one event a cycle from each stream
     c.config(OP_ADD, ACT_NONE, 127, 0, 1 << 14, 1 << 14, 15, 64, 0)
@@ -246,6 +253,11 @@ def test_gap_dense(c):
     gap_case(c, OP_DENSE, 1280, 3, 5, 0.4, 12000, 16, ACT_NONE, 127, 20)
 
 
+def test_gap_wide_mult(c):
+    # sums of either sign times a negative multiplier with every byte set
+    gap_case(c, OP_GAP, 64, 3, 8, 0.6, -0x2468ACE1, 36, ACT_NONE, 127, 5)
+
+
 def test_gap_dense_odd(c):
     gap_case(c, OP_DENSE, 37, 2, 7, 0.8, 50000, 15, ACT_RELU6, 60, 10)
 
@@ -257,11 +269,13 @@ TESTS = {
     "add_saturate": test_add_saturate,
     "add_chan": test_add_chan,
     "add_narrow": test_add_narrow,
+    "add_wide_mult": test_add_wide_mult,
     "add_dense": test_add_dense,
     "gap_events": test_gap_events,
     "gap_relu": test_gap_relu,
     "gap_dense": test_gap_dense,
     "gap_dense_odd": test_gap_dense_odd,
+    "gap_wide_mult": test_gap_wide_mult,
 }
 
 
