@@ -1,4 +1,4 @@
-// Merge rescaler: a times Ma plus b times Mb, rounded shift and activation clamp, in five stages.
+// Merge rescaler: a times Ma plus b times Mb, rounded shift and activation clamp, in six stages.
 module cmb_merge_scale
   import cmb_pkg::*;
 #(
@@ -21,7 +21,7 @@ module cmb_merge_scale
     output logic signed [      7:0] out_value
 );
 
-  localparam int STAGES = 5;
+  localparam int STAGES = 6;
   localparam int P_W = 66;  // a Ma, b Mb and the rounding term never overflow
 
   logic [STAGES-1:0]            valid_q;
@@ -48,8 +48,36 @@ module cmb_merge_scale
     b_q <= in_b;
   end
 
+  // DIGIT PRODUCTS
+  // The multipliers are cut into bytes and a into halves, so every product is at most 17 by 9
+  // bits. Only the top byte and the top half are signed.
+  logic signed [ 8:0] digit_a[4];
+  logic signed [ 8:0] digit_b[4];
+  logic signed [16:0] half_a [2];
+
+  always_comb begin
+    for (int d = 0; d < 4; d++) begin
+      digit_a[d] = {(d == 3) && mult_a[8*d+7], mult_a[8*d+:8]};
+      digit_b[d] = {(d == 3) && mult_b[8*d+7], mult_b[8*d+:8]};
+    end
+    half_a[0] = {1'b0, a_q[15:0]};
+    half_a[1] = {a_q[31], a_q[31:16]};
+  end
+
+  logic signed [25:0] pa_q   [2][4];  // half h of a times byte d of Ma
+  logic signed [16:0] pb_q   [4];  // b times byte d of Mb
+
+  always_ff @(posedge clk) begin
+    for (int d = 0; d < 4; d++) begin
+      for (int h = 0; h < 2; h++) begin
+        pa_q[h][d] <= half_a[h] * digit_a[d];
+      end
+      pb_q[d] <= b_q * digit_b[d];
+    end
+  end
+
   // PARTIAL PRODUCTS
-  // Every product is at most 17 by 17 bits, with the low halves taken unsigned.
+  // Byte pairs join into the 17 by 17 products of the halves.
   logic signed [33:0] ll_q;
   logic signed [33:0] lh_q;
   logic signed [33:0] hl_q;
@@ -58,12 +86,12 @@ module cmb_merge_scale
   logic signed [25:0] bh_q;
 
   always_ff @(posedge clk) begin
-    ll_q <= signed'({1'b0, a_q[15:0]}) * signed'({1'b0, mult_a[15:0]});
-    lh_q <= signed'({1'b0, a_q[15:0]}) * signed'({mult_a[31], mult_a[31:16]});
-    hl_q <= signed'({a_q[31], a_q[31:16]}) * signed'({1'b0, mult_a[15:0]});
-    hh_q <= signed'({a_q[31], a_q[31:16]}) * signed'({mult_a[31], mult_a[31:16]});
-    bl_q <= b_q * signed'({1'b0, mult_b[15:0]});
-    bh_q <= b_q * signed'({mult_b[31], mult_b[31:16]});
+    ll_q <= 34'(pa_q[0][0]) + (34'(pa_q[0][1]) <<< 8);
+    lh_q <= 34'(pa_q[0][2]) + (34'(pa_q[0][3]) <<< 8);
+    hl_q <= 34'(pa_q[1][0]) + (34'(pa_q[1][1]) <<< 8);
+    hh_q <= 34'(pa_q[1][2]) + (34'(pa_q[1][3]) <<< 8);
+    bl_q <= 26'(pb_q[0]) + (26'(pb_q[1]) <<< 8);
+    bh_q <= 26'(pb_q[2]) + (26'(pb_q[3]) <<< 8);
   end
 
   // SUMS
