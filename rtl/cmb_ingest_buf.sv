@@ -41,9 +41,11 @@ module cmb_ingest_buf
 );
 
   localparam int SLOTS = LANES_IN + EVT_PER_WORD;  // carry of up to 7 plus a full input
+  localparam int PLACES = SLOTS - LANES_IN + 1;  // where a taken input can land
   localparam int HAVE_W = $clog2(SLOTS + 1);
   localparam int WORD_IX_W = EVT_AW + 8;  // words of up to 2^7 banks
-  localparam int QUEUE_DEPTH = 2;
+  localparam int QUEUE_DEPTH = 3;
+  localparam int QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam logic [HAVE_W-1:0] ONE_WORD = HAVE_W'(EVT_PER_WORD);
   localparam logic [HAVE_W-1:0] TWO_WORDS = HAVE_W'(2 * EVT_PER_WORD);
 
@@ -59,52 +61,38 @@ module cmb_ingest_buf
   logic       [    HAVE_W-1:0] have_q;
   logic                        final_q;
   logic                        overflow_q;
-  logic                        full_q;  // every word of the buffer written
-  logic                        one_left_q;  // room for one more word only
   logic       [ WORD_IX_W-1:0] word_q;
-  logic       [ WORD_IX_W-1:0] limit;
+  logic       [ WORD_IX_W-1:0] words_left_q;  // words of the buffer not yet written
   logic       [          15:0] events_q;
 
-  // WORDS DUE
-  // Two words go out when 16 events wait, or at the end when more than 8 do. Both queues must
-  // have room, which keeps the choice of queue off the emit path.
-  logic       [           1:0] wanted;
-  logic       [           1:0] emit_count;
-  logic                        queues_ready;
-  logic                        even_in_ready;
-  logic                        odd_in_ready;
-
-  always_comb begin
-    if ((have_q >= TWO_WORDS) || (final_q && (have_q > ONE_WORD))) wanted = 2'd2;
-    else if ((have_q >= ONE_WORD) || (final_q && (have_q != '0))) wanted = 2'd1;
-    else wanted = 2'd0;
-  end
-
-  assign queues_ready = even_in_ready && odd_in_ready && !overflow_q && !stop;
-
-  always_comb begin
-    emit_count = '0;
-    if (queues_ready && !full_q) emit_count = (one_left_q && (wanted == 2'd2)) ? 2'd1 : wanted;
-  end
+  // The words of a cycle, the events left after them and where a taken input lands are all chosen
+  // a cycle ahead, so that the staging moves its events under registered selects only.
+  logic       [           1:0] emit_q;
+  logic       [    HAVE_W-1:0] after_q;
+  logic       [    PLACES-1:0] place_q;  // one-hot of after_q
+  logic                        ready_q;
 
   // WORD OUT
   // Word i goes to bank buf_bank + (i mod 2^n) at address i >> n. Even words leave through the
   // even queue and odd words through the odd one. The word that would pass the buffer end is
   // never written.
-  logic   [EVT_WORD_W-1:0] word_data      [2];
-  logic   [ WORD_IX_W-1:0] lane_mask;
-  eword_t [           1:0] word_out;
-  logic   [ WORD_IX_W-1:0] word_index     [2];
-  logic                    even_push;
-  logic                    odd_push;
-  eword_t                  even_in;
-  eword_t                  odd_in;
-  eword_t                  even_out;
-  eword_t                  odd_out;
-  logic                    even_valid_raw;
-  logic                    odd_valid_raw;
+  logic   [   EVT_WORD_W-1:0] word_data      [2];
+  logic   [    WORD_IX_W-1:0] lane_mask;
+  eword_t [              1:0] word_out;
+  logic   [    WORD_IX_W-1:0] word_index     [2];
+  logic                       even_push;
+  logic                       odd_push;
+  logic                       even_in_ready;
+  logic                       odd_in_ready;
+  logic   [QUEUE_COUNT_W-1:0] even_count;
+  logic   [QUEUE_COUNT_W-1:0] odd_count;
+  eword_t                     even_in;
+  eword_t                     odd_in;
+  eword_t                     even_out;
+  eword_t                     odd_out;
+  logic                       even_valid_raw;
+  logic                       odd_valid_raw;
 
-  assign limit     = WORD_IX_W'(EVT_DEPTH) << banks_log2_q;
   assign lane_mask = (WORD_IX_W'(1) << banks_log2_q) - 1'b1;
 
   always_comb begin
@@ -122,12 +110,11 @@ module cmb_ingest_buf
     end
   end
 
-  assign even_push = (emit_count == 2'd2) || ((emit_count == 2'd1) && !word_q[0]);
-  assign odd_push  = (emit_count == 2'd2) || ((emit_count == 2'd1) && word_q[0]);
+  assign even_push = (emit_q == 2'd2) || ((emit_q == 2'd1) && !word_q[0]);
+  assign odd_push  = (emit_q == 2'd2) || ((emit_q == 2'd1) && word_q[0]);
   assign even_in   = word_q[0] ? word_out[1] : word_out[0];
   assign odd_in    = word_q[0] ? word_out[0] : word_out[1];
 
-  // verilator lint_off PINCONNECTEMPTY
   cmb_fifo #(
       .WIDTH($bits(eword_t)),
       .DEPTH(QUEUE_DEPTH)
@@ -140,7 +127,7 @@ module cmb_ingest_buf
       .out_valid(even_valid_raw),
       .out_ready(even_ready || stop),
       .out_data (even_out),
-      .count    ()                     // ready alone tells when there is space
+      .count    (even_count)
   );
 
   cmb_fifo #(
@@ -155,9 +142,8 @@ module cmb_ingest_buf
       .out_valid(odd_valid_raw),
       .out_ready(odd_ready || stop),
       .out_data (odd_out),
-      .count    ()                    // ready alone tells when there is space
+      .count    (odd_count)
   );
-  // verilator lint_on PINCONNECTEMPTY
 
   // After an error the queues drain without writing, so a flush finds them empty.
   assign even_valid = even_valid_raw && !stop;
@@ -170,75 +156,108 @@ module cmb_ingest_buf
   assign odd_data   = odd_out.data;
 
   // STAGING
-  logic       [HAVE_W-1:0] have_after;
-  cmb_event_t [ SLOTS-1:0] shifted;
-  cmb_event_t [ SLOTS-1:0] slot_next;
-  logic                    take;
+  cmb_event_t [SLOTS-1:0] shifted;
+  cmb_event_t [SLOTS-1:0] slot_next;
+  logic                   take;
 
-  always_comb begin
-    case (emit_count)
-      2'd2:    have_after = (have_q > TWO_WORDS) ? have_q - TWO_WORDS : '0;
-      2'd1:    have_after = (have_q > ONE_WORD) ? have_q - ONE_WORD : '0;
-      default: have_after = have_q;
-    endcase
-  end
-
-  assign in_ready = (have_after <= HAVE_W'(SLOTS - LANES_IN)) && !final_q && !overflow_q;
-  assign take     = in_valid && in_ready;
+  assign in_ready = ready_q;
+  assign take     = in_valid && ready_q;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      case (emit_count)
+      cmb_event_t landed;
+      logic       here;
+      case (emit_q)
         2'd2: shifted[s] = (s + 2 * EVT_PER_WORD < SLOTS) ? slot_q[s+2*EVT_PER_WORD] : NULL_EVENT;
         2'd1: shifted[s] = (s + EVT_PER_WORD < SLOTS) ? slot_q[s+EVT_PER_WORD] : NULL_EVENT;
         default: shifted[s] = slot_q[s];
       endcase
-    end
-    slot_next = shifted;
-    if (take) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        for (int j = 0; j < LANES_IN; j++) begin
-          if ((HAVE_W'(s) >= have_after) && (HAVE_W'(s) - have_after == HAVE_W'(j))) begin
-            slot_next[s] = in_events[j];
-          end
+      landed = '0;
+      here   = 1'b0;
+      for (int p = 0; p < PLACES; p++) begin
+        if ((s >= p) && (s - p < LANES_IN)) begin
+          landed = landed | (place_q[p] ? in_events[s-p] : '0);
+          here   = here | place_q[p];
         end
       end
+      slot_next[s] = (take && here) ? landed : shifted[s];
     end
   end
 
-  // The overflow is raised when a word is due and the buffer has no room for it.
+  // NEXT CYCLE
+  // Two words go out when 16 events wait, or at the end when more than 8 do. Both queues must
+  // have room for a word even if neither drains this cycle, which keeps their ready signals off
+  // the choice.
+  logic [   HAVE_W-1:0] have_next;
+  logic                 final_next;
+  logic                 full_next;
+  logic                 one_left_next;
+  logic                 queues_next;
+  logic [          1:0] wanted_next;
+  logic [          1:0] emit_next;
+  logic                 overflow_next;
+  logic [   HAVE_W-1:0] after_next;
   logic [WORD_IX_W-1:0] word_next;
 
-  assign word_next = word_q + WORD_IX_W'(emit_count);
+  assign have_next     = after_q + (take ? HAVE_W'(in_count) : '0);
+  assign final_next    = take ? in_end : final_q;
+  assign word_next     = word_q + WORD_IX_W'(emit_q);
+  assign full_next     = (words_left_q == WORD_IX_W'(emit_q));
+  assign one_left_next = (words_left_q == WORD_IX_W'(emit_q) + 1'b1);
+  assign queues_next   = (even_count + QUEUE_COUNT_W'(even_push) < QUEUE_COUNT_W'(QUEUE_DEPTH))
+                         && (odd_count + QUEUE_COUNT_W'(odd_push) < QUEUE_COUNT_W'(QUEUE_DEPTH))
+                         && !overflow_q && !stop;
+
+  always_comb begin
+    if ((have_next >= TWO_WORDS) || (final_next && (have_next > ONE_WORD))) wanted_next = 2'd2;
+    else if ((have_next >= ONE_WORD) || (final_next && (have_next != '0))) wanted_next = 2'd1;
+    else wanted_next = 2'd0;
+  end
+
+  // The overflow is raised when a word is due and the buffer has no room for it.
+  always_comb begin
+    emit_next = '0;
+    if (queues_next && !full_next) begin
+      emit_next = (one_left_next && (wanted_next == 2'd2)) ? 2'd1 : wanted_next;
+    end
+    overflow_next = overflow_q || ((wanted_next != '0) && queues_next && full_next);
+    case (emit_next)
+      2'd2:    after_next = (have_next > TWO_WORDS) ? have_next - TWO_WORDS : '0;
+      2'd1:    after_next = (have_next > ONE_WORD) ? have_next - ONE_WORD : '0;
+      default: after_next = have_next;
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || start) begin
       bank_q       <= start ? buf_bank : '0;
       banks_log2_q <= start ? buf_banks_log2 : '0;
+      words_left_q <= start ? (WORD_IX_W'(EVT_DEPTH) << buf_banks_log2) : '0;
       slot_q       <= '0;
       have_q       <= '0;
       final_q      <= 1'b0;
       overflow_q   <= 1'b0;
-      full_q       <= 1'b0;
-      one_left_q   <= 1'b0;
       word_q       <= '0;
       events_q     <= '0;
+      emit_q       <= '0;
+      after_q      <= '0;
+      place_q      <= PLACES'(1);
+      ready_q      <= 1'b1;
     end else begin
-      slot_q <= slot_next;
-      if (emit_count != '0) begin
-        word_q     <= word_next;
-        full_q     <= (word_next == limit);
-        one_left_q <= (word_next + 1'b1 == limit);
+      slot_q     <= slot_next;
+      have_q     <= have_next;
+      final_q    <= final_next;
+      overflow_q <= overflow_next;
+      word_q     <= word_next;
+      emit_q     <= emit_next;
+      after_q    <= after_next;
+      ready_q    <= (after_next <= HAVE_W'(SLOTS - LANES_IN)) && !final_next && !overflow_next;
+      for (int p = 0; p < PLACES; p++) begin
+        place_q[p] <= (after_next == HAVE_W'(p));
       end
-      if ((wanted != '0) && queues_ready && full_q) begin
-        overflow_q <= 1'b1;
-      end
+      words_left_q <= words_left_q - WORD_IX_W'(emit_q);
       if (take) begin
-        have_q   <= have_after + HAVE_W'(in_count);
         events_q <= events_q + 16'(in_count);
-        final_q  <= in_end;
-      end else begin
-        have_q <= have_after;
       end
     end
   end
@@ -246,5 +265,10 @@ module cmb_ingest_buf
   assign complete = final_q && (have_q == '0) && !even_valid_raw && !odd_valid_raw && !overflow_q;
   assign overflow = overflow_q;
   assign events   = events_q;
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_buf;
+  assign unused_buf = even_in_ready ^ odd_in_ready;
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

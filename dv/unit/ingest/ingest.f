@@ -7,4 +7,5 @@ rtl/cmb_ingest_buf.sv
 rtl/cmb_ingest.sv
 rtl/chk/cmb_fifo_chk.sv
 rtl/chk/cmb_ingest_chk.sv
+rtl/chk/cmb_ingest_buf_chk.sv
 dv/unit/ingest/tb_ingest.sv
