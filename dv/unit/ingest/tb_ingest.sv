@@ -217,6 +217,14 @@ module tb_ingest;
     run_job(0, 1, 32, 120, 100, 3, 1'b1);
     run_job(3, 8, 8, 120, 95, 2, 1'b1);
 
+    // Back pressure: the banks refuse most words while every byte is an event, so both write
+    // queues fill.
+    stall = 70;
+    gaps  = 0;
+    run_job(4, 16, 4, 100, 100, 2, 1'b0);
+    run_job(0, 1, 8, 120, 90, 3, 1'b0);
+    stall = 0;
+
     // An all-zero tile gives an empty list.
     run_job(2, 3, 4, 64, 0, 0, 1'b0);
 
