@@ -15,6 +15,7 @@ rtl/chk/cmb_fire_lane_chk.sv
 rtl/chk/cmb_fire_gather_chk.sv
 rtl/chk/cmb_fire_chunk_chk.sv
 rtl/chk/cmb_ingest_chk.sv
+rtl/chk/cmb_ingest_buf_chk.sv
 rtl/chk/cmb_merge_chk.sv
 rtl/chk/cmb_pe_chk.sv
 rtl/chk/cmb_rr_arb_chk.sv
