@@ -214,13 +214,27 @@ module cmb_ingest_buf
     else wanted_next = 2'd0;
   end
 
-  // The overflow is raised when a word is due and the buffer has no room for it.
+  // The overflow is raised when a word is due and the buffer has no room for it. It is judged on
+  // this cycle's state rather than a cycle ahead, so that the last words written have left their
+  // queues before the overflow stops the writes.
+  logic [1:0] wanted;
+  logic       overflow_set;
+
+  always_comb begin
+    if ((have_q >= TWO_WORDS) || (final_q && (have_q > ONE_WORD))) wanted = 2'd2;
+    else if ((have_q >= ONE_WORD) || (final_q && (have_q != '0))) wanted = 2'd1;
+    else wanted = 2'd0;
+  end
+
+  assign overflow_set = (wanted != '0) && even_in_ready && odd_in_ready && !overflow_q && !stop
+                        && (words_left_q == '0);
+
   always_comb begin
     emit_next = '0;
     if (queues_next && !full_next) begin
       emit_next = (one_left_next && (wanted_next == 2'd2)) ? 2'd1 : wanted_next;
     end
-    overflow_next = overflow_q || ((wanted_next != '0) && queues_next && full_next);
+    overflow_next = overflow_q || overflow_set;
     case (emit_next)
       2'd2:    after_next = (have_next > TWO_WORDS) ? have_next - TWO_WORDS : '0;
       2'd1:    after_next = (have_next > ONE_WORD) ? have_next - ONE_WORD : '0;
@@ -265,10 +279,5 @@ module cmb_ingest_buf
   assign complete = final_q && (have_q == '0) && !even_valid_raw && !odd_valid_raw && !overflow_q;
   assign overflow = overflow_q;
   assign events   = events_q;
-
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_buf;
-  assign unused_buf = even_in_ready ^ odd_in_ready;
-  // verilator lint_on UNUSEDSIGNAL
 
 endmodule
