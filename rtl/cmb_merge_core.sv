@@ -38,6 +38,21 @@ module cmb_merge_core
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  // ORDER OF THE HEADS
+  // Every pair of window places is compared at once, so step 2 only picks among compares that
+  // are already made rather than comparing behind step 1.
+  logic [1:0][1:0] a_first;  // a place i at or before b place j
+  logic [1:0][1:0] b_first;
+
+  always_comb begin
+    for (int i = 0; i < 2; i++) begin
+      for (int j = 0; j < 2; j++) begin
+        a_first[i][j] = (key_of(a_seg[i], a_head[i]) <= key_of(b_seg[j], b_head[j]));
+        b_first[i][j] = (key_of(b_seg[j], b_head[j]) <= key_of(a_seg[i], a_head[i]));
+      end
+    end
+  end
+
   // TWO STEPS
   // Step 1 looks at both stream heads. Step 2 looks at the heads left after step 1.
   always_comb begin
@@ -73,8 +88,8 @@ module cmb_merge_core
       use_b       = 1'b0;
       if (enable && (step == 0 || item_valid[0])) begin
         if (a_here && b_here) begin
-          use_a = (key_of(a_event_seg, a_event) <= key_of(b_event_seg, b_event));
-          use_b = (key_of(b_event_seg, b_event) <= key_of(a_event_seg, a_event));
+          use_a = a_first[a_take[0]][b_take[0]];
+          use_b = b_first[a_take[0]][b_take[0]];
         end else if (a_here && b_done) begin
           use_a = 1'b1;
         end else if (b_here && a_done) begin
