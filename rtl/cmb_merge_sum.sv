@@ -40,10 +40,8 @@ module cmb_merge_sum
 
   logic                       active_q;
   cmb_merge_job_e             kind_q;
-  logic           [     15:0] channels_q;
-  logic           [GROUP_W:0] groups;  // words of both banks
-
-  assign groups = (GROUP_W + 1)'((17'(channels_q) + 17'd7) >> 3);
+  logic           [     15:0] last_chan_q;
+  logic           [GROUP_W:0] groups_q;  // words of both banks
 
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [EVT_BANK_W-1:0] group_bank(input logic [GROUP_W-1:0] group);
@@ -59,7 +57,7 @@ module cmb_merge_sum
   logic [GROUP_W:0] clear_q;  // next group to zero
   logic             clear_write;
 
-  assign clear_write = active_q && (kind_q == MJ_CLEAR) && (clear_q != groups);
+  assign clear_write = active_q && (kind_q == MJ_CLEAR) && (clear_q != groups_q);
 
   // COLLECTOR
   // Events of one word are added up here while the previous word's read-modify-write runs. Each
@@ -168,7 +166,7 @@ module cmb_merge_sum
   logic                  reading;
 
   assign reading  = active_q && (kind_q == MJ_OUT);
-  assign out_read = reading && (read_q != groups) && (credit_q != CREDIT_W'(RD_DEPTH));
+  assign out_read = reading && (read_q != groups_q) && (credit_q != CREDIT_W'(RD_DEPTH));
 
   // verilator lint_off PINCONNECTEMPTY
   cmb_fifo #(
@@ -190,7 +188,7 @@ module cmb_merge_sum
   assign out_valid = reading && word_valid;
   assign out_chan  = chan_q;
   assign out_sum   = word_head[SUM_W*chan_q[2:0]+:SUM_W];
-  assign out_last  = (16'(chan_q) == channels_q - 1'b1);
+  assign out_last  = (16'(chan_q) == last_chan_q);
   assign word_pop  = out_valid && out_ready && ((chan_q[2:0] == 3'd7) || out_last);
 
   // BANK PORTS
@@ -236,7 +234,7 @@ module cmb_merge_sum
 
   always_comb begin
     case (kind_q)
-      MJ_CLEAR: finished = (clear_q == groups);
+      MJ_CLEAR: finished = (clear_q == groups_q);
       MJ_SUM:   finished = in_exhausted && !stage_valid_q && !collect_q && (rmw_q == R_IDLE);
       MJ_OUT:   finished = out_valid && out_ready && out_last;
       default:  finished = 1'b1;
@@ -245,21 +243,23 @@ module cmb_merge_sum
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      active_q   <= 1'b0;
-      kind_q     <= MJ_CLEAR;
-      channels_q <= '0;
-      clear_q    <= '0;
-      read_q     <= '0;
-      credit_q   <= '0;
-      chan_q     <= '0;
+      active_q    <= 1'b0;
+      kind_q      <= MJ_CLEAR;
+      last_chan_q <= '0;
+      groups_q    <= '0;
+      clear_q     <= '0;
+      read_q      <= '0;
+      credit_q    <= '0;
+      chan_q      <= '0;
     end else if (start) begin
-      active_q   <= 1'b1;
-      kind_q     <= kind;
-      channels_q <= channels;
-      clear_q    <= '0;
-      read_q     <= '0;
-      credit_q   <= '0;
-      chan_q     <= '0;
+      active_q    <= 1'b1;
+      kind_q      <= kind;
+      last_chan_q <= channels - 1'b1;
+      groups_q    <= (GROUP_W + 1)'((17'(channels) + 17'd7) >> 3);
+      clear_q     <= '0;
+      read_q      <= '0;
+      credit_q    <= '0;
+      chan_q      <= '0;
     end else begin
       if (active_q && finished) active_q <= 1'b0;
       if (clear_write && sum_wr.ready) clear_q <= clear_q + 1'b1;
