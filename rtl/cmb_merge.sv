@@ -189,10 +189,12 @@ module cmb_merge
 
   // END TOKEN
   // The tile's end follows its last item through the scaler, so the packer closes the tile in order.
+  // Exhausted streams show no head, so no item leaves beside the end and the ordering is not waited
+  // for.
   logic send_end;
 
   assign send_end = busy_q && !end_sent_q && room_q
-                    && (((job_q.kind == MJ_ADD) && a_exhausted && b_exhausted && (item_valid == '0))
+                    && (((job_q.kind == MJ_ADD) && a_exhausted && b_exhausted)
                         || ((job_q.kind == MJ_OUT) && !job_q.to_dense && out_valid && out_ready
                             && out_last));
 

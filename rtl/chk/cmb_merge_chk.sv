@@ -21,8 +21,10 @@ module cmb_merge_chk
 
     // STREAMS AND ITEMS
     input logic       [1:0]      a_valid,
+    input logic                  a_exhausted,
     input logic       [1:0]      a_pop,
     input logic       [1:0]      b_valid,
+    input logic                  b_exhausted,
     input logic       [1:0]      b_pop,
     input logic       [1:0]      item_valid,
     input cmb_event_t [1:0]      item_pos,
@@ -116,6 +118,13 @@ module cmb_merge_chk
   a_pop_b :
   assert property ((b_pop != '0 |-> b_valid[0]) and (b_pop == 2'd2 |-> b_valid[1]) and (b_pop != 2'd3));
 
+  // The end token of a residual add relies on this.
+  a_exhausted_quiet :
+  assert property ((a_exhausted |-> (a_valid == '0)) and (b_exhausted |-> (b_valid == '0)));
+
+  a_end_alone :
+  assert property (a_exhausted && b_exhausted |-> (item_valid == '0));
+
   // ORDER
   // The positions of one storage tile leave in strictly ascending order, so none leaves twice.
   logic             seen_q;
@@ -175,8 +184,10 @@ bind cmb_merge cmb_merge_chk u_cmb_merge_chk (
     .launch       (launch_q),
     .chan_major   (ctl.chan_major),
     .a_valid      (a_valid),
+    .a_exhausted  (a_exhausted),
     .a_pop        (a_pop),
     .b_valid      (b_valid),
+    .b_exhausted  (b_exhausted),
     .b_pop        (b_pop),
     .item_valid   (item_valid),
     .item_pos     (item_pos),
