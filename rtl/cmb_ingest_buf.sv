@@ -55,43 +55,43 @@ module cmb_ingest_buf
     logic [EVT_WORD_W-1:0] data;
   } eword_t;
 
-  logic       [EVT_BANK_W-1:0] bank_q;
-  logic       [           2:0] banks_log2_q;
-  cmb_event_t [     SLOTS-1:0] slot_q;
-  logic       [    HAVE_W-1:0] have_q;
-  logic                        final_q;
-  logic                        overflow_q;
-  logic       [ WORD_IX_W-1:0] word_q;
-  logic       [ WORD_IX_W-1:0] words_left_q;  // words of the buffer not yet written
-  logic       [          15:0] events_q;
+  logic       [   EVT_BANK_W-1:0] bank_q;
+  logic       [              2:0] banks_log2_q;
+  cmb_event_t [        SLOTS-1:0] slot_q;
+  logic       [       HAVE_W-1:0] have_q;
+  logic                           final_q;
+  logic                           overflow_q;
+  logic       [    WORD_IX_W-1:0] word_q;
+  logic       [    WORD_IX_W-1:0] words_left_q;  // words of the buffer not yet written
+  logic       [             15:0] events_q;
 
   // The words of a cycle, the events left after them and where a taken input lands are all chosen
   // a cycle ahead, so that the staging moves its events under registered selects only.
-  logic       [           1:0] emit_q;
-  logic       [    HAVE_W-1:0] after_q;
-  logic       [    PLACES-1:0] place_q;  // one-hot of after_q
-  logic                        ready_q;
+  logic       [              1:0] emit_q;
+  logic       [       HAVE_W-1:0] after_q;
+  logic       [       PLACES-1:0] place_q;  // one-hot of after_q
+  logic                           ready_q;
 
   // WORD OUT
   // Word i goes to bank buf_bank + (i mod 2^n) at address i >> n. Even words leave through the
   // even queue and odd words through the odd one. The word that would pass the buffer end is
   // never written.
-  logic   [   EVT_WORD_W-1:0] word_data      [2];
-  logic   [    WORD_IX_W-1:0] lane_mask;
-  eword_t [              1:0] word_out;
-  logic   [    WORD_IX_W-1:0] word_index     [2];
-  logic                       even_push;
-  logic                       odd_push;
-  logic                       even_in_ready;
-  logic                       odd_in_ready;
-  logic   [QUEUE_COUNT_W-1:0] even_count;
-  logic   [QUEUE_COUNT_W-1:0] odd_count;
-  eword_t                     even_in;
-  eword_t                     odd_in;
-  eword_t                     even_out;
-  eword_t                     odd_out;
-  logic                       even_valid_raw;
-  logic                       odd_valid_raw;
+  logic       [   EVT_WORD_W-1:0] word_data                                            [2];
+  logic       [    WORD_IX_W-1:0] lane_mask;
+  eword_t     [              1:0] word_out;
+  logic       [    WORD_IX_W-1:0] word_index                                           [2];
+  logic                           even_push;
+  logic                           odd_push;
+  logic                           even_in_ready;
+  logic                           odd_in_ready;
+  logic       [QUEUE_COUNT_W-1:0] even_count;
+  logic       [QUEUE_COUNT_W-1:0] odd_count;
+  eword_t                         even_in;
+  eword_t                         odd_in;
+  eword_t                         even_out;
+  eword_t                         odd_out;
+  logic                           even_valid_raw;
+  logic                           odd_valid_raw;
 
   assign lane_mask = (WORD_IX_W'(1) << banks_log2_q) - 1'b1;
 
@@ -199,10 +199,10 @@ module cmb_ingest_buf
   logic [   HAVE_W-1:0] after_next;
   logic [WORD_IX_W-1:0] word_next;
 
-  assign have_next     = after_q + (take ? HAVE_W'(in_count) : '0);
-  assign final_next    = take ? in_end : final_q;
-  assign word_next     = word_q + WORD_IX_W'(emit_q);
-  assign full_next     = (words_left_q == WORD_IX_W'(emit_q));
+  assign have_next = after_q + (take ? HAVE_W'(in_count) : '0);
+  assign final_next = take ? in_end : final_q;
+  assign word_next = word_q + WORD_IX_W'(emit_q);
+  assign full_next = (words_left_q == WORD_IX_W'(emit_q));
   assign one_left_next = (words_left_q == WORD_IX_W'(emit_q) + 1'b1);
   assign queues_next   = (even_count + QUEUE_COUNT_W'(even_push) < QUEUE_COUNT_W'(QUEUE_DEPTH))
                          && (odd_count + QUEUE_COUNT_W'(odd_push) < QUEUE_COUNT_W'(QUEUE_DEPTH))

@@ -45,7 +45,7 @@ module cmb_merge
   logic [EVT_BANK_W-1:0] a_bank;
   logic [           1:0] buf_log2;
 
-  assign a_bank = EVT_BANK_W'(MERGE_A_BANK) + (job_q.buffer ? EVT_BANK_W'(MERGE_SET_BANKS) : '0);
+  assign a_bank   = EVT_BANK_W'(MERGE_A_BANK) + (job_q.buffer ? EVT_BANK_W'(MERGE_SET_BANKS) : '0);
   assign buf_log2 = (job_q.kind == MJ_ADD) ? 2'(MERGE_ADD_LOG2) : 2'(MERGE_BUF_LOG2);
 
   // STREAMS
