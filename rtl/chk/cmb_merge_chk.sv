@@ -16,12 +16,15 @@ module cmb_merge_chk
     input logic           sum_done,
     input logic [96:0]    params,  // command parameters read by the rescale and output stages
     input logic           start,
+    input logic           launch,
     input logic           chan_major,
 
     // STREAMS AND ITEMS
     input logic       [1:0]      a_valid,
+    input logic                  a_exhausted,
     input logic       [1:0]      a_pop,
     input logic       [1:0]      b_valid,
+    input logic                  b_exhausted,
     input logic       [1:0]      b_pop,
     input logic       [1:0]      item_valid,
     input cmb_event_t [1:0]      item_pos,
@@ -70,7 +73,14 @@ module cmb_merge_chk
   assert property (job_valid && !job_ready |=> job_valid && $stable(job));
 
   a_job_when_idle :
-  assert property (start |-> !busy);
+  assert property (start |-> !busy && !launch);
+
+  // A job launches the cycle after it is taken, and runs from then on.
+  a_launch_after_start :
+  assert property (start |=> launch);
+
+  a_launch_once :
+  assert property (launch |-> !busy ##1 busy && !launch);
 
   a_done_busy :
   assert property (done_valid |-> busy);
@@ -107,6 +117,13 @@ module cmb_merge_chk
 
   a_pop_b :
   assert property ((b_pop != '0 |-> b_valid[0]) and (b_pop == 2'd2 |-> b_valid[1]) and (b_pop != 2'd3));
+
+  // The end token of a residual add relies on this.
+  a_exhausted_quiet :
+  assert property ((a_exhausted |-> (a_valid == '0)) and (b_exhausted |-> (b_valid == '0)));
+
+  a_end_alone :
+  assert property (a_exhausted && b_exhausted |-> (item_valid == '0));
 
   // ORDER
   // The positions of one storage tile leave in strictly ascending order, so none leaves twice.
@@ -164,10 +181,13 @@ bind cmb_merge cmb_merge_chk u_cmb_merge_chk (
     .params       ({ctl.act, ctl.relu6_code, ctl.chan_major, ctl.mult_a, ctl.mult_b, ctl.shift,
                     ctl.channels}),
     .start        (start),
+    .launch       (launch_q),
     .chan_major   (ctl.chan_major),
     .a_valid      (a_valid),
+    .a_exhausted  (a_exhausted),
     .a_pop        (a_pop),
     .b_valid      (b_valid),
+    .b_exhausted  (b_exhausted),
     .b_pop        (b_pop),
     .item_valid   (item_valid),
     .item_pos     (item_pos),
