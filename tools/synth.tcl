@@ -29,6 +29,7 @@ set units {}
 set shares {}
 set srams {}
 set repeated {}
+set proofs {}
 set kept {}
 set fh [open $units_file]
 foreach line [split [read $fh] "\n"] {
@@ -37,10 +38,10 @@ foreach line [split [read $fh] "\n"] {
     continue
   }
   set words [regexp -all -inline {\S+} $line]
-  if {[llength $words] != 4} {
+  lassign $words kind name instance detail
+  if {[llength $words] < 4 || ([llength $words] > 4 && $kind ne "proof")} {
     error "$units_file: cannot read the line '$line'"
   }
-  lassign $words kind name instance detail
   switch -- $kind {
     unit {
       lappend units [list $name $instance]
@@ -56,6 +57,9 @@ foreach line [split [read $fh] "\n"] {
     repeated {
       lappend repeated [list $name $instance $detail]
     }
+    proof {
+      lappend proofs [list $name $instance $detail]
+    }
     default {
       error "$units_file: unknown kind '$kind'"
     }
@@ -67,8 +71,9 @@ if {[llength $units] == 0 || [llength $shares] == 0 || [llength $srams] == 0} {
 }
 
 # Every kept module is built apart with the ports of its text, so that each can be proved alone
-# against its RTL, and a repeated one is built once for all its places.
-set_keep_hierarchy -ports {*}[lsort -unique [concat $kept [lmap entry $repeated {lindex $entry 2}]]]
+# against its RTL, and a repeated one is built once for all its places. Modules of proof lines are
+# kept for equivalence only and count in the area and slack of the unit around them.
+set_keep_hierarchy -ports {*}[lsort -unique [concat $kept [lmap entry [concat $repeated $proofs] {lindex $entry 2}]]]
 
 # DESIGN
 set parameters {}
@@ -158,18 +163,35 @@ foreach port [all_outputs] {
 
 # The same ends timed by the cells alone, without the wire loads that reports take from the
 # area of the whole design
-set cells_slack [dict create]
-foreach name [dict keys $unit_ends] {
-  set file $out_dir/cells_only_$name.txt
-  report_checks -to [dict get $unit_ends $name] -no_wires -format end > $file
-  report_checks -to [dict get $unit_ends $name] > $out_dir/worst_path_$name.txt
+proc read_text {file} {
   set fh [open $file]
   set text [read $fh]
   close $fh
-  if {![regexp -line {^Endpoint .*, slack (-?[0-9.]+)} $text -> slack]} {
+  return $text
+}
+
+set cells_slack [dict create]
+set unit_path [dict create]
+foreach name [dict keys $unit_ends] {
+  set file $out_dir/cells_only_$name.txt
+  report_checks -to [dict get $unit_ends $name] -no_wires -format end > $file
+  if {![regexp -line {^Endpoint .*, slack (-?[0-9.]+)} [read_text $file] -> slack]} {
     error "$file: no endpoint with a slack"
   }
   dict set cells_slack $name $slack
+
+  # Start and end of the path behind the slack column
+  set file $out_dir/worst_path_$name.txt
+  report_checks -to [dict get $unit_ends $name] > $file
+  set text [read_text $file]
+  if {![regexp -line {^Endpoint (.+?), slack (-?[0-9.]+)$} $text -> end_point path_slack]
+      || ![regexp -line {^Startpoint (.+?),} $text -> start_point]} {
+    error "$file: no start point, end point and slack"
+  }
+  if {abs($path_slack - [dict get $unit_slack $name]) > 0.5} {
+    error "$file: slack $path_slack, not that of the unit's worst end ([dict get $unit_slack $name])"
+  }
+  dict set unit_path $name [list $start_point $end_point]
 }
 
 # AREA
@@ -257,6 +279,21 @@ if {$macro_bits == 0} {
   error "no SRAM macros in the netlist"
 }
 
+# KEPT FOR PROOF
+# Each proof line needs a kept instance, or equivalence would find nothing to prove.
+foreach entry $proofs {
+  lassign $entry name pattern module
+  set count 0
+  foreach place [dict keys $places] {
+    if {[string match $pattern $place]} {
+      incr count
+    }
+  }
+  if {$count == 0} {
+    error "no kept instance of $module ($name) matches $pattern"
+  }
+}
+
 set flop_bits [dict create]
 set registers [all_registers -cells]
 foreach entry $srams {
@@ -315,6 +352,13 @@ foreach name [concat [lmap entry $units {lindex $entry 0}] top_level] {
   lappend lines [format "%-27s %12s %12s %14.1f" $name $shown $cells [dict get $unit_area $name]]
 }
 lappend lines [format "%-27s %12.0f" "whole design, estimate" $estimate_slack]
+lappend lines ""
+lappend lines [format "%-27s %s" unit "worst path with wire loads, start and end"]
+foreach name [concat [lmap entry $units {lindex $entry 0}] top_level] {
+  lassign [dict get $unit_path $name] start_point end_point
+  lappend lines [format "%-27s from %s" $name $start_point]
+  lappend lines [format "%-27s to   %s" "" $end_point]
+}
 lappend lines ""
 lappend lines [format "%-27s %.1f um2" "logic area without macros" $logic_area]
 lappend lines [format "%-27s %.1f um2" "macro area" $macro_area]
