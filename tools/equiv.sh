@@ -1,7 +1,8 @@
 #!/bin/bash
 # Usage: equiv.sh BUILD_DIR TOP PARAMETERS FILELIST UNITS_FILE
 # Settings from tools.mk: EQUIV_LIBS, EQUIV_MACROS (macro models), EQUIV_WALL (seconds per job),
-# EQUIV_JOBS (jobs at a time)
+# EQUIV_JOBS (jobs at a time), EQUIV_MODE (replace or reset), EQUIV_ONLY (modules to prove, all
+# if empty)
 set -u
 
 build=$(readlink -f "$1")
@@ -10,19 +11,32 @@ parameters=$3
 filelist=$4
 units_file=$5
 netlist=$build/synth/$top.v
+mode=${EQUIV_MODE:-replace}
 out=equiv
+if [ "$mode" != replace ]; then
+  out=equiv_$mode
+fi
 report=$build/$out/equiv_report.txt
 
 if [ ! -s "$netlist" ]; then
   echo "FAIL equivalence: no netlist $netlist, run the synthesis first"
   exit 1
 fi
+case $mode in
+  replace | reset) ;;
+  *)
+    echo "FAIL equivalence: EQUIV_MODE is replace or reset, not $mode"
+    exit 1
+    ;;
+esac
 rm -rf "${build:?}/$out"
 mkdir -p "$build/$out"
 
-# Synthesis keeps these modules with the ports of their text. Each is proved alone, with the
-# others as boxes, and the top last.
-modules=$(awk '$1 ~ /^(unit|share|repeated)$/ {print $4}' "$units_file" | sort -u)
+# KEPT MODULES
+# Synthesis keeps these with the ports of their text. Each is proved alone, with the others as
+# boxes, and the top last. Modules of proof lines are submodules of a unit.
+modules=$(awk '$1 ~ /^(unit|share|repeated|proof)$/ {print $4}' "$units_file" | sort -u)
+submodules=" $(awk '$1 == "proof" {print $4}' "$units_file" | sort -u | tr '\n' ' ') "
 if [ -z "$modules" ]; then
   echo "FAIL equivalence: $units_file names no kept module"
   exit 1
@@ -34,6 +48,34 @@ for model in $EQUIV_MACROS; do
 done
 libraries=$(printf "'%s', " $EQUIV_LIBS)
 
+# Every module of the netlist goes to a file of its own in one pass.
+awk -v dir="$build/$out" '
+  /^module / {name = $2; sub(/\(.*/, "", name); file = dir "/net_" name ".v"}
+  file != "" {print > file}
+  /^endmodule/ {if (file != "") close(file); file = ""}' "$netlist"
+
+# The proofs must cover the netlist: a module that is neither kept nor the top (a variant by
+# parameters, for example) has no proof here.
+unknown=""
+for file in "$build/$out"/net_*.v; do
+  name=$(basename "$file" .v)
+  name=${name#net_}
+  if [ "$name" != "$top" ] && ! echo "$modules" | grep -qxF "$name"; then
+    unknown="$unknown $name"
+  fi
+done
+if [ -n "$unknown" ]; then
+  echo "FAIL equivalence: the netlist has modules that no line of $units_file keeps:$unknown"
+  exit 1
+fi
+
+# $1 module; prints the kept modules that its netlist instantiates
+boxes_in() {
+  local others
+  others=$(echo "$modules" | grep -vxF "$1" | paste -sd '|')
+  awk -v names="^ *($others) " '$0 ~ names {print $1}' "$build/$out/net_$1.v" | sort -u | paste -sd ','
+}
+
 # $1 module, further words for the reference
 prove() {
   local module=$1
@@ -43,23 +85,39 @@ prove() {
   local candidate=$out/net_$module.v
   local start=$SECONDS
   local flags=""
+  local kind=whole
+  local inner
   for other in $modules ${macro_names//|/ }; do
     if [ "$other" != "$module" ] && [ "$other" != none ]; then
       flags="$flags --blackbox $other"
     fi
   done
 
-  awk -v name="^module $module\\\\(" '$0 ~ name {keep = 1} keep {print} keep && /^endmodule/ {keep = 0}' \
-    "$netlist" > "$build/$candidate"
   if [ ! -s "$build/$candidate" ]; then
-    echo "$module ERROR 0 not_in_netlist" >> "$report.tmp"
+    echo "$module - ERROR 0 0 not_in_netlist -" >> "$report.tmp"
+    echo "equiv: $module ERROR, not in the netlist"
     return
   fi
+  inner=$(boxes_in "$module")
+  if [[ $submodules == *" $module "* ]]; then
+    kind=submodule
+  elif [ -n "$inner" ]; then
+    kind=stitching
+  fi
+
+  # A proof line gives the parameters of its instance where they are not the defaults.
+  local assignment
+  local setting=""
+  for assignment in $(awk -v name="$module" '$1 == "proof" && $4 == name {$1 = $2 = $3 = $4 = ""; print}' "$units_file"); do
+    set -- "$@" -G "$assignment"
+    setting="$setting,$assignment"
+  done
 
   if ! gatesyn ref --top "$module" --ignore-assertions "$@" $flags -o "$build/$ref" \
       --findings "$build/$out/findings_$module.txt" $EQUIV_MACROS -f "$filelist" \
       > "$build/$out/ref_$module.log" 2>&1; then
-    echo "$module ERROR $((SECONDS - start)) reference" >> "$report.tmp"
+    echo "$module $kind ERROR $((SECONDS - start)) 0 reference ${inner:--}" >> "$report.tmp"
+    echo "equiv: $module $kind ERROR, no reference, $((SECONDS - start)) s"
     return
   fi
 
@@ -83,7 +141,7 @@ input_paths:
 verilog_design1_top: '$module'
 verilog_design2_top: '$module'
 liberty_files: [${libraries%, }]
-mode: replace
+mode: $mode
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
@@ -91,10 +149,15 @@ report_json: '$out/$module.json'
 log_file: '$out/$module.log'
 budget_wall_s: $EQUIV_WALL
 EOF
+  # Both designs start after rst_n has been held low for 4 clocks.
+  if [ "$mode" = reset ]; then
+    printf 'reset: {rst_n: 0}\nreset_cycles: 4\n' >> "$build/$out/$module.yaml"
+  fi
 
   # The checker refuses inputs in its working folder, so it runs in the build folder and reads
   # everything one level below.
-  (cd "$build" && eqcheck --config "$out/$module.yaml" > "$out/$module.out" 2>&1)
+  (cd "$build" && /usr/bin/time -f %M -o "$out/$module.rss" \
+    eqcheck --config "$out/$module.yaml" > "$out/$module.out" 2>&1)
   local status=$?
   local verdict
   case $status in
@@ -103,17 +166,42 @@ EOF
     2) verdict=UNDECIDED ;;
     *) verdict="ERROR_$status" ;;
   esac
-  echo "$module $verdict $((SECONDS - start)) golden_x:$golden_x" >> "$report.tmp"
+  local seconds=$((SECONDS - start))
+  local megabytes
+  megabytes=$(($(tail -1 "$build/$out/$module.rss" 2>/dev/null | grep -E '^[0-9]+$' || echo 0) / 1024))
+  echo "$module $kind $verdict $seconds $megabytes golden_x:$golden_x$setting ${inner:--}" >> "$report.tmp"
+  echo "equiv: $module $kind $verdict, $seconds s, $megabytes MB"
 }
 
-# EQUIV_JOBS modules are proved at a time.
+# PROOFS
+# EQUIV_JOBS modules are proved at a time, the largest first.
+selected=$modules
+if [ -n "${EQUIV_ONLY:-}" ]; then
+  selected=""
+  for module in $EQUIV_ONLY; do
+    if [ "$module" != "$top" ] && ! echo "$modules" | grep -qxF "$module"; then
+      echo "FAIL equivalence: $module of EQUIV_ONLY is not kept"
+      exit 1
+    fi
+    selected="$selected $module"
+  done
+fi
+order=$(for module in $selected; do
+  if [ "$module" != "$top" ]; then
+    echo "$(stat -c %s "$build/$out/net_$module.v" 2>/dev/null || echo 0) $module"
+  fi
+done | sort -rn | awk '{print $2}')
+if [ -z "${EQUIV_ONLY:-}" ] || [[ " $EQUIV_ONLY " == *" $top "* ]]; then
+  order="$order $top"
+fi
+
 : > "$report.tmp"
 parameter_flags=""
 for assignment in $parameters; do
   parameter_flags="$parameter_flags -G $assignment"
 done
 running=0
-for module in $modules $top; do
+for module in $order; do
   if [ "$module" = "$top" ]; then
     prove "$module" $parameter_flags &
   else
@@ -129,17 +217,23 @@ wait
 
 # REPORT
 {
-  printf "%-16s %-12s %9s  %s\n" module verdict "wall (s)" setting
-  while read -r name verdict seconds setting; do
-    printf "%-16s %-12s %9s  %s\n" "$name" "$verdict" "$seconds" "$setting"
+  echo "mode $mode, at most $EQUIV_WALL s and $EQUIV_JOBS jobs at a time"
+  echo
+  printf "%-20s %-10s %-12s %9s %9s  %-18s %s\n" module kind verdict "wall (s)" "peak (MB)" setting "kept modules as boxes"
+  while read -r name kind verdict seconds megabytes setting inner; do
+    printf "%-20s %-10s %-12s %9s %9s  %-18s %s\n" "$name" "$kind" "$verdict" "$seconds" \
+      "$megabytes" "$setting" "${inner//,/ }"
   done < "$report.tmp"
 } > "$report"
 rm -f "$report.tmp"
 cat "$report"
 
-expected=$(($(echo $modules | wc -w) + 1))
+expected=$(echo $order | wc -w)
 passed=$(grep -c ' EQUIVALENT ' "$report")
 if [ "$passed" -ne "$expected" ]; then
   echo "FAIL equivalence: $passed of $expected modules proved, logs in $build/$out"
   exit 1
+fi
+if [ -n "${EQUIV_ONLY:-}" ]; then
+  echo "equivalence: only $expected modules were selected by EQUIV_ONLY"
 fi

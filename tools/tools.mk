@@ -33,9 +33,13 @@ synth_run       = mkdir -p $(3) && \
                   || { tail -30 $(3)/synth.log; echo "FAIL synthesis, log in $(3)/synth.log"; exit 1; }
 
 # $(call equiv_run,FILELIST,TOP,BUILD,PARAMETERS): the netlist of synthesis proved against the
-# RTL, the repeated modules alone and the top with them as boxes
+# RTL, every kept module alone with the others as boxes, and the top last. EQUIV_MODE=reset
+# compares both designs after rst_n is held low for 4 clocks, EQUIV_ONLY proves the modules named.
 EQUIV_WALL     ?= 3000
-EQUIV_JOBS     ?= 3
+EQUIV_JOBS     ?= 2
+EQUIV_MODE     ?= replace
+EQUIV_ONLY     ?=
 equiv_run       = EQUIV_LIBS='$(WC_LIB_FILES) $(MACRO_LIBS)' EQUIV_MACROS='$(MACROS)' \
-                  EQUIV_WALL='$(EQUIV_WALL)' EQUIV_JOBS='$(EQUIV_JOBS)' TMPDIR=/tmp \
+                  EQUIV_WALL='$(EQUIV_WALL)' EQUIV_JOBS='$(EQUIV_JOBS)' \
+                  EQUIV_MODE='$(EQUIV_MODE)' EQUIV_ONLY='$(EQUIV_ONLY)' TMPDIR=/tmp \
                   tools/equiv.sh $(3) $(2) '$(4)' $(1) $(SYNTH_UNITS)
