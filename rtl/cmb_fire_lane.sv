@@ -186,17 +186,11 @@ module cmb_fire_lane #(
 
   // BIAS AND MAX POOLING
   // Max pooling compares the biased sums, because requantization with a positive multiplier keeps
-  // their order. Only the window's last read enters the queue. Every read of a window has the
-  // same bias, so the raw sum is compared with the raw largest one, in parallel with the bias add
-  // rather than behind it.
+  // their order. Only the window's last read enters the queue.
   logic                        skip_nonpositive;
   logic [LANES-1:0]            sum_requant;
   logic [LANES-1:0][SUM_W-1:0] sum_biased;
-  logic [LANES-1:0][SUM_W-1:0] sum_raw;
-  logic [LANES-1:0]            sum_positive;
-  logic [LANES-1:0][SUM_W-1:0] largest_q;  // biased
-  logic [LANES-1:0][SUM_W-1:0] largest_raw_q;
-  logic [LANES-1:0]            largest_positive_q;
+  logic [LANES-1:0][SUM_W-1:0] largest_q;
   logic                        queue_push;
   // verilator lint_off UNUSEDSIGNAL
   logic                        queue_in_ready;  // for the bound checker
@@ -207,22 +201,19 @@ module cmb_fire_lane #(
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
-      logic signed [SUM_W-1:0] biased;
-      logic                    keep;
-      biased = sum_data[k] + bias_rdata[BIAS_W*k+:SUM_W];
-      keep   = pool_max && !sum_first && ($signed(largest_raw_q[k]) > $signed(sum_data[k]));
-      sum_biased[k]   = keep ? largest_q[k] : biased;
-      sum_raw[k]      = keep ? largest_raw_q[k] : sum_data[k];
-      sum_positive[k] = keep ? largest_positive_q[k] : (biased > 0);
-      sum_requant[k]  = bias_rdata[BIAS_W*k+SUM_W] && (!skip_nonpositive || sum_positive[k]);
+      logic signed [SUM_W-1:0] x;
+      x = sum_data[k] + bias_rdata[BIAS_W*k+:SUM_W];
+      if (pool_max && !sum_first && ($signed(largest_q[k]) > x)) begin
+        x = largest_q[k];
+      end
+      sum_biased[k]  = x;
+      sum_requant[k] = bias_rdata[BIAS_W*k+SUM_W] && (!skip_nonpositive || (x > 0));
     end
   end
 
   always_ff @(posedge clk) begin
     if (sum_valid) begin
-      largest_q          <= sum_biased;
-      largest_raw_q      <= sum_raw;
-      largest_positive_q <= sum_positive;
+      largest_q <= sum_biased;
     end
   end
 
