@@ -943,7 +943,7 @@ A merge writes its storage tiles to its output region in table order (strip, sli
 Errors
 ------
 
-An error stops the command that met it. The DMA stops issuing, still takes every outstanding read beat and write response and sends the write data of every write address already issued. Then the block sets ``STATUS.HALTED``, ``ERR_CAUSE`` and ``ERR_ADDR`` and ``IRQ_STATUS.ERROR``. The failing command does not complete and the tail stays on it. What it had written to DRAM is undefined, and no later command runs.
+An error stops the command that met it. The DMA stops issuing, still takes every outstanding read beat and write response and sends the write data of every write address already issued. A beat whose data the producing unit no longer supplies is sent with ``WSTRB`` all low, so it writes nothing. Then the block sets ``STATUS.HALTED``, ``ERR_CAUSE`` and ``ERR_ADDR`` and ``IRQ_STATUS.ERROR``. The failing command does not complete and the tail stays on it. What it had written to DRAM is undefined, and no later command runs.
 
 Software recovers by writing ``CTRL.CLEAR``. The failing command is then counted as completed (the tail moves past it), ``HALTED`` and ``ERR_*`` are cleared, and the ring resumes with the next command. ``LAST_TAG`` and the counters keep their values. The scratchpad and accumulators hold nothing that affects the next command.
 

@@ -138,17 +138,27 @@ module cmb_dma_dense_wr
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign wvalid   = len_valid && in_valid;
-  assign wdata    = in_data;
-  assign wstrb    = in_strb;
+  // After a halt the producer may never send the rest, so the bursts whose address is out are
+  // finished here with WSTRB low. Once one such beat is offered every later beat of the job is
+  // empty too, which keeps an offered beat stable and no data lands at a later beat's address.
+  logic empty_q;
+  logic has_data;
+
+  assign has_data = in_valid && !empty_q;
+  assign wvalid   = len_valid && (has_data || failed_q);
+  assign wdata    = has_data ? in_data : '0;
+  assign wstrb    = has_data ? in_strb : '0;
   assign wlast    = (beat_q == len_head);
-  assign in_ready = len_valid && wready;
+  assign in_ready = len_valid && wready && !empty_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      beat_q <= '0;
-    end else if (wvalid && wready) begin
-      beat_q <= wlast ? '0 : beat_q + 1'b1;
+      beat_q  <= '0;
+      empty_q <= 1'b0;
+    end else begin
+      if (wvalid && wready) beat_q <= wlast ? '0 : beat_q + 1'b1;
+      if (start) empty_q <= 1'b0;
+      else if (wvalid && !has_data) empty_q <= 1'b1;
     end
   end
 

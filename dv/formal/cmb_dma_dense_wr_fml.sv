@@ -179,6 +179,11 @@ module cmb_dma_dense_wr_fml
       assert (u_dut.u_lens.write_ptr_q == u_dut.u_lens.read_ptr_q + 4'(u_dut.u_lens.count_q));
       assert (u_dut.u_addrs.write_ptr_q == u_dut.u_addrs.read_ptr_q + 4'(u_dut.u_addrs.count_q));
       assert (u_dut.beat_q == beat_q);
+      if (u_dut.state_q != 2'd1) begin  // not running
+        assert ((aw_open_q == '0) && (w_open == '0) && !u_dut.aw_waiting_q);
+        assert (u_dut.failed_q || !u_dut.u_burst.active_q);
+      end
+      if (u_dut.empty_q) assert (u_dut.failed_q);
       assert (u_dut.u_burst.active_q == (u_dut.u_burst.left_q != '0));
       if (w_open == '0)
         assert (beat_q == '0);
@@ -225,6 +230,7 @@ module cmb_dma_dense_wr_fml
         assert ((9'(awaddr[11:4]) + 9'(awlen)) <= 9'd255);
       end
       if (wvalid) assert (w_open != '0);
+      if (u_dut.failed_q && (w_open != '0)) assert (wvalid);
       if (wvalid && (w_seen_q == chosen))
         assert (chosen_open_q && (wlast == (beat_q == chosen_len_q)));
     end

@@ -39,6 +39,7 @@ module cmb_dma_chk
     input logic [      95:0] dload_fields, // row stride, pixel bytes and channels of the layer
     input logic              store_idle,
     input logic              dense_idle,   // dense store quiet on AXI
+    input logic              dense_halt,   // stop or error seen by the dense store
     input logic              dense_valid,  // beats to ingest
     input logic              dense_ready,
     input logic              dense_last,
@@ -212,6 +213,17 @@ module cmb_dma_chk
   a_dense_idle :
   assert property (dense_busy && dense_idle |-> !awvalid && (dense_owed_q == '0));
 
+  // Once halted, the dense store sends the beats it owes without waiting for the merge.
+  logic dense_halted_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) dense_halted_q <= 1'b0;
+    else dense_halted_q <= dense_busy && (dense_halted_q || dense_halt);
+  end
+
+  a_dense_drain :
+  assert property (dense_halted_q && (dense_owed_q != '0) |-> wvalid);
+
   // DENSE INGEST BEATS
   a_dense_held :
   assert property (dense_valid && !dense_ready && !dense_stop && !flush |=> dense_stop || dense_valid);
@@ -309,6 +321,7 @@ bind cmb_dma cmb_dma_chk #(
     .dload_fields({desc.dense_row_stride, desc.dense_pixel_bytes, 32'(desc.in_c)}),
     .store_idle (store_idle),
     .dense_idle (dstore_idle),
+    .dense_halt (halt || rd_error || eload_error || dload_error || store_error || dstore_error),
     .dense_valid(dense.valid),
     .dense_ready(dense.ready),
     .dense_last (dense.last),
