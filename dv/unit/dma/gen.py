@@ -705,6 +705,45 @@ def test_dense_store_stop(t):
     t.say("expect_no_error")
 
 
+def test_dense_store_starved(t):
+    t.say("latency", 20, 60)
+    addr = 0x100000
+    t.mem.write(addr, t.rng.integers(0, 256, size=1280, dtype=np.uint8).tobytes())
+    image = Memory()
+    image.lines = {k: bytearray(v) for k, v in t.mem.lines.items()}
+    data = t.rng.integers(1, 128, size=1280).astype(np.int8).tobytes()
+    # The producer stops after three beats while the addresses of later bursts are out, so the
+    # store ends those bursts itself and nothing past the third beat changes in memory.
+    sent = 3
+    beats = vector_beats(data)[:sent]
+    t.say("w_stall", 50)
+    t.say("count_writes")
+    t.say("vector", len(beats))
+    for value, strb in beats:
+        t.say(f"{value:x}", f"{strb:x}")
+    t.say("dstore", 1, addr, len(data))
+    image.write(addr, data[:sent * BEAT])
+    t.say("hold", 200)
+    t.say("stop", 1)
+    t.say("wait")
+    t.say("bwait")
+    t.say("expect_done", 1, "x", 1)
+    t.say("expect_writes_whole")
+    t.say("expect_drained")
+    t.say("stop", 0)
+    t.say("flush")
+    expect_lines(t, addr, addr + len(data), image)
+    t.say("w_stall", 30)
+    second = t.rng.integers(-128, 128, size=300).astype(np.int8).tobytes()
+    dstore(t, 2, 0x400000, second)
+    image.write(0x400000, second)
+    t.say("wait")
+    t.say("bwait")
+    t.say("expect_done", 2, 0, 0)
+    expect_lines(t, 0x400000, 0x400000 + 300, image)
+    t.say("expect_no_error")
+
+
 # DEPTHWISE LOADS
 DW_BANKS = 16
 DW_HALF_WORDS = EVT_DEPTH // 2
@@ -1059,6 +1098,7 @@ TESTS = {
     "dense_store": test_dense_store,
     "dense_store_error": test_dense_store_error,
     "dense_store_stop": test_dense_store_stop,
+    "dense_store_starved": test_dense_store_starved,
     "dw_channels": test_dw_channels,
     "dw_skew": test_dw_skew,
     "dw_overflow": test_dw_overflow,

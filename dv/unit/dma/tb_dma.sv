@@ -116,9 +116,13 @@ module tb_dma
   int unsigned aw_count;
   int unsigned w_count;
   int unsigned wlast_count;
+  int unsigned aw_beats;  // beats that the accepted addresses announce
 
   always @(posedge clk) begin
-    if (rst_n && axi.awvalid && axi.awready) aw_count++;
+    if (rst_n && axi.awvalid && axi.awready) begin
+      aw_count++;
+      aw_beats += int'(axi.awlen) + 1;
+    end
     if (rst_n && axi.wvalid && axi.wready) begin
       w_count++;
       if (axi.wlast) wlast_count++;
@@ -635,10 +639,22 @@ module tb_dma
             if (axi.wvalid) fail("a W beat ahead of its address");
           end
         end
+        "w_stall": begin
+          void'($fscanf(script, "%h", v[0]));
+          mem.set_backpressure(0, 0, int'(v[0]));
+        end
         "count_writes": begin
           aw_count    = 0;
+          aw_beats    = 0;
           w_count     = 0;
           wlast_count = 0;
+        end
+        // Every burst whose address went out is finished, whatever its beats carry.
+        "expect_writes_whole": begin
+          if (aw_count == 0 || w_count != aw_beats || wlast_count != aw_count)
+            fail($sformatf("%0d addresses of %0d beats, %0d beats and %0d last beats written",
+                           aw_count, aw_beats, w_count, wlast_count));
+          else $display("%0d addresses and their %0d beats written", aw_count, w_count);
         end
         "expect_writes": begin
           void'($fscanf(script, "%h %h %h", v[0], v[1], v[2]));
