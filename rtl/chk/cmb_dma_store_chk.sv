@@ -288,6 +288,11 @@ module cmb_dma_store_chk
   a_w_after_aw :
   assert property (wvalid |-> (w_bursts_q != '0));
 
+  // A packet burst's address goes out only once all its beats are held, so W never waits on the
+  // packer and a stop cannot leave an accepted burst short of beats.
+  a_w_not_starved :
+  assert property ((w_bursts_q != '0) |-> wvalid);
+
   a_w_last :
   assert property ((wvalid && (w_bursts_q != '0)) |-> (wlast == ((w_beat_q + 5'd1) == w_len_head)));
 

@@ -288,6 +288,11 @@ def cases():
                       density=0.5, ring_log2=2, expect=EXPECT_STOP, stop_after=60, **base),
             LayerSpec(width=16, rows=4, strip_w=16, channels=64, slice_ch=64, tile_h=2, band=1,
                       density=0.4, out_region=0x0020_0000, out_ptab=0x0090_0000)]),
+        "stop_starved": ("+AXI_WLAT_MIN=300 +AXI_WLAT_MAX=400 +AXI_W_STALL=85 +RING_READY=15", [
+            LayerSpec(width=32, rows=4, strip_w=32, channels=128, slice_ch=128, tile_h=4, band=1,
+                      density=0.5, ring_log2=2, expect=EXPECT_STOP, stop_after=40, **base),
+            LayerSpec(width=16, rows=4, strip_w=16, channels=64, slice_ch=64, tile_h=2, band=1,
+                      density=0.4, out_region=0x0020_0000, out_ptab=0x0090_0000)]),
         "reset": ("+AXI_WLAT_MIN=100 +AXI_WLAT_MAX=200 +AXI_W_STALL=30", [
             LayerSpec(width=32, rows=4, strip_w=32, channels=128, slice_ch=128, tile_h=2, band=1,
                       density=0.5, ring_log2=2, expect=EXPECT_RESET, stop_after=90, **base),
