@@ -58,6 +58,7 @@ module cmb_dma_store_wr
   localparam int BEAT_DEPTH = 2 * MAX_BURST;
   localparam int PTRW_DEPTH = 4;  // entries between their AW and W
   localparam int AVAIL_W = $clog2(BEAT_DEPTH + 1);
+  localparam int BURST_W = $clog2(MAX_BURST + 1);
   localparam int OUT_W = $clog2(MAX_OUTSTANDING + 1);
   localparam int REGION_W = 28;  // region size in beats
   localparam int BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
@@ -84,17 +85,38 @@ module cmb_dma_store_wr
   logic                                            started_q;
   logic      [         JOB_BEATS_W-1:0]            job_issued_q;
   logic      [             AVAIL_W-1:0]            avail_q;
+  logic                                            known_q;  // the job's beat count is in rem_q
+  logic      [         JOB_BEATS_W-1:0]            rem_q;
 
   logic                                            layer_restart;
   logic      [              AXI_AW-1:0]            base_addr;
   logic      [            REGION_W-1:0]            base_left;
-  logic      [                     8:0]            page_beats;
-  logic      [                     4:0]            max_len;
-  logic      [         JOB_BEATS_W-1:0]            remaining;
-  logic      [                     4:0]            data_len;
+  logic      [               BURST_W-1:0]            max_len;
+  logic      [               BURST_W-1:0]            data_len;
   logic                                            overflow;
-  logic                                            data_cand;
+  logic                                            form_cand;
+  logic                                            form;
+  logic                                            bound_seen;
   logic                                            job_close;
+
+  logic      [                     8:0]            addr_low_sum;
+  logic      [           AXI_AW-13:0]            addr_high;
+  logic      [           AXI_AW-13:0]            addr_high_step;
+  logic      [               BURST_W:0]            left_low_diff;
+  logic      [      REGION_W-BURST_W-1:0]            left_high;
+  logic      [      REGION_W-BURST_W-1:0]            left_high_step;
+  logic      [               BURST_W:0]            rem_low_diff;
+  logic      [   JOB_BEATS_W-BURST_W-1:0]            rem_high;
+  logic      [   JOB_BEATS_W-BURST_W-1:0]            rem_high_step;
+
+  // BURST CANDIDATE
+  logic                                            cand_valid_q;
+  logic      [              AXI_AW-1:0]            cand_addr_q;
+  logic      [               BURST_W-1:0]            cand_len_q;
+  logic                                            cand_slot_q;
+  logic                                            cand_over_q;  // the burst passes the region end
+  logic      [                     3:0]            cand_left_q;  // beats left in the region
+  logic                                            data_cand;
 
   logic                                            bound_head_valid;
   logic      [         JOB_BEATS_W-1:0]            bound_head;
@@ -189,27 +211,47 @@ module cmb_dma_store_wr
   );
 
   // BURST FORMER
+  // The former works one cycle ahead of the address register and leaves each burst in the
+  // candidate register. Its loop holds one short add and one compare: the page end, the region
+  // end and the job's remaining beats are found from the low bits, and the high bits take a
+  // step that is formed beside them.
   // A job that starts a layer restarts the running address, and the restart also applies to a
   // job that ends without a beat, so that the next job continues from the right place.
   assign layer_restart = !started_q && slot_first[cur_slot_q];
   assign base_addr     = layer_restart ? out_region : next_addr_q;
   assign base_left     = layer_restart ? region_beats : region_left_q;
-  assign page_beats    = 9'd256 - 9'(base_addr[11:4]);
-  assign max_len       = (page_beats < 9'(MAX_BURST)) ? 5'(page_beats) : 5'(MAX_BURST);
-  assign remaining     = bound_head - job_issued_q;
+  assign max_len       = (base_addr[11:8] == 4'hf) ? BURST_W'(MAX_BURST) - BURST_W'(base_addr[7:4])
+                                                   : BURST_W'(MAX_BURST);
 
-  // Without the job's end in sight only full bursts go out, so no burst is cut short.
+  // Without the job's end in sight only full bursts go out, so no burst is cut short. The cycle
+  // in which the end shows up forms nothing and turns it into the remaining beats.
+  assign bound_seen    = bound_head_valid && !known_q;
+
   always_comb begin
-    if (bound_head_valid) begin
-      data_len = (remaining < JOB_BEATS_W'(max_len)) ? 5'(remaining) : max_len;
+    if (known_q) begin
+      data_len = ((rem_q[JOB_BEATS_W-1:BURST_W] == '0) && (rem_q[BURST_W-1:0] < max_len))
+                 ? rem_q[BURST_W-1:0] : max_len;
+    end else if (bound_head_valid) begin
+      data_len = '0;
     end else begin
       data_len = (avail_q >= AVAIL_W'(max_len)) ? max_len : '0;
     end
   end
 
-  assign overflow  = (data_len != '0) && (REGION_W'(data_len) > base_left);
-  assign data_cand = (data_len != '0) && !overflow;
-  assign job_close = bound_head_valid && (remaining == '0);
+  assign overflow  = (base_left[REGION_W-1:BURST_W] == '0) && (data_len > base_left[BURST_W-1:0]);
+  assign form_cand = (data_len != '0);
+  assign form      = form_cand && (!cand_valid_q || load_data);
+  assign job_close = known_q && (rem_q == '0);
+
+  assign addr_low_sum   = {1'b0, base_addr[11:4]} + 9'(data_len);
+  assign addr_high      = base_addr[AXI_AW-1:12];
+  assign addr_high_step = addr_high + 1'b1;
+  assign left_low_diff  = {1'b0, base_left[BURST_W-1:0]} - {1'b0, data_len};
+  assign left_high      = base_left[REGION_W-1:BURST_W];
+  assign left_high_step = left_high - 1'b1;
+  assign rem_low_diff   = {1'b0, rem_q[BURST_W-1:0]} - {1'b0, data_len};
+  assign rem_high       = rem_q[JOB_BEATS_W-1:BURST_W];
+  assign rem_high_step  = rem_high - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -219,37 +261,70 @@ module cmb_dma_store_wr
       started_q     <= 1'b0;
       job_issued_q  <= '0;
       avail_q       <= '0;
+      known_q       <= 1'b0;
+      rem_q         <= '0;
     end else begin
-      avail_q <= avail_q + AVAIL_W'(beat_valid && beat_ready)
-                 - (load_data ? AVAIL_W'(data_len) : '0);
-      if (load_data) begin
-        next_addr_q   <= base_addr + AXI_AW'({data_len, 4'd0});
-        region_left_q <= base_left - REGION_W'(data_len);
+      avail_q <= avail_q + AVAIL_W'(beat_valid && beat_ready) - (form ? AVAIL_W'(data_len) : '0);
+      if (form) begin
+        next_addr_q   <= {addr_low_sum[8] ? addr_high_step : addr_high, addr_low_sum[7:0],
+                          base_addr[3:0]};
+        region_left_q <= {left_low_diff[BURST_W] ? left_high_step : left_high,
+                          left_low_diff[BURST_W-1:0]};
         job_issued_q  <= job_issued_q + JOB_BEATS_W'(data_len);
+        rem_q         <= {rem_low_diff[BURST_W] ? rem_high_step : rem_high, rem_low_diff[BURST_W-1:0]};
         started_q     <= 1'b1;
       end else if (job_close) begin
         next_addr_q   <= base_addr;
         region_left_q <= base_left;
         job_issued_q  <= '0;
+        known_q       <= 1'b0;
         started_q     <= 1'b0;
         cur_slot_q    <= !cur_slot_q;
+      end else if (bound_seen) begin
+        known_q <= 1'b1;
+        rem_q   <= bound_head - job_issued_q;
       end
     end
   end
 
   assign data_done_valid = job_close;
-  assign data_done_slot = cur_slot_q;
+  assign data_done_slot  = cur_slot_q;
+
+  // An overflowing burst stays in the candidate register and halts the engine from there.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cand_valid_q <= 1'b0;
+      cand_addr_q  <= '0;
+      cand_len_q   <= '0;
+      cand_slot_q  <= 1'b0;
+      cand_over_q  <= 1'b0;
+      cand_left_q  <= '0;
+    end else begin
+      if (load_data) begin
+        cand_valid_q <= 1'b0;
+      end
+      if (form) begin
+        cand_valid_q <= 1'b1;
+        cand_addr_q  <= base_addr;
+        cand_len_q   <= data_len;
+        cand_slot_q  <= cur_slot_q;
+        cand_over_q  <= overflow;
+        cand_left_q  <= base_left[3:0];
+      end
+    end
+  end
 
   // AW ARBITRATION
   assign marker = ptr_valid && !ptr.write;
   assign ptr_cand = ptr_valid && ptr.write;
+  assign data_cand = cand_valid_q && !cand_over_q;
   assign out_total = (OUT_W + 1)'(out_count_q[0]) + (OUT_W + 1)'(out_count_q[1]);
   assign can_load  = (!awvalid_q || awready) && (out_total < (OUT_W + 1)'(MAX_OUTSTANDING))
                      && !halt_now;
   assign load_ptr = can_load && ptr_cand && ptrw_in_ready && (!data_cand || prefer_ptr_q);
   assign load_data = can_load && data_cand && !load_ptr;
   assign aw_fire = awvalid_q && awready;
-  assign load_slot = load_ptr ? ptr.slot : cur_slot_q;
+  assign load_slot = load_ptr ? ptr.slot : cand_slot_q;
   assign ptr_ready = marker || load_ptr;
 
   assign ptr_done_valid = ptr_valid && ptr_ready && ptr.job_last;
@@ -279,10 +354,10 @@ module cmb_dma_store_wr
       end else if (load_data) begin
         awvalid_q    <= 1'b1;
         awid_q       <= AXI_IDW'(CHAN_EVT_WR);
-        awaddr_q     <= base_addr;
-        awlen_q      <= 4'(data_len - 5'd1);
+        awaddr_q     <= cand_addr_q;
+        awlen_q      <= 4'(cand_len_q - 1'b1);
         aw_ptr_q     <= 1'b0;
-        aw_slot_q    <= cur_slot_q;
+        aw_slot_q    <= cand_slot_q;
         prefer_ptr_q <= 1'b1;
       end
     end
@@ -307,7 +382,7 @@ module cmb_dma_store_wr
   end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_quiet
-    assign slot_quiet[s] = (out_count_q[s] == '0);
+    assign slot_quiet[s] = (out_count_q[s] == '0) && !(cand_valid_q && (cand_slot_q == 1'(s)));
   end
 
   assign writes_idle = !awvalid_q && (out_total == '0) && !order_valid;
@@ -397,7 +472,7 @@ module cmb_dma_store_wr
   // ERRORS
   // The first error is kept. A response error and a new AW in the same cycle cannot meet,
   // because the response itself already blocks the load.
-  assign halt_now = stop || stop_q || error_q || b_error || overflow;
+  assign halt_now = stop || stop_q || error_q || b_error || (cand_valid_q && cand_over_q);
   assign halt     = stop_q || error_q;
 
   always_ff @(posedge clk) begin
@@ -416,11 +491,11 @@ module cmb_dma_store_wr
         error_cause_q <= (bresp == RESP_SLVERR) ? ERR_AXI_SLVERR : ERR_AXI_DECERR;
         error_chan_q  <= b_is_ptr ? CHAN_PTR_WR : CHAN_EVT_WR;
         error_addr_q  <= b_head.addr;
-      end else if (!error_q && !stop_q && overflow) begin
+      end else if (!error_q && !stop_q && cand_valid_q && cand_over_q) begin
         error_q       <= 1'b1;
         error_cause_q <= ERR_OUT_OVERFLOW;
         error_chan_q  <= CHAN_EVT_WR;
-        error_addr_q  <= base_addr + AXI_AW'({base_left[3:0], 4'd0});
+        error_addr_q  <= cand_addr_q + AXI_AW'({cand_left_q, 4'd0});
       end
     end
   end
