@@ -256,6 +256,9 @@ module cmb_dma_store_pack
 
   logic                                      chunk_valid_q;
   store_chunk_t                              chunk_q;
+  store_tile_t                               tile_next;
+  logic                                      tile_valid_q;
+  store_tile_t                               tile_q;
 
   always_comb begin
     runs_left  = run_starts_q - {pair_q, 1'b0};
@@ -337,7 +340,7 @@ module cmb_dma_store_pack
 
   assign need_out = close_open || close_x || tile_end;
   assign step     = run_valid_q && rec_valid && (!need_out || !chunk_valid_q || chunk_ready)
-                    && (!tile_end || tile_ready);
+                    && (!tile_end || !tile_valid_q || tile_ready);
   assign run_advance = step && consume;
 
   // Open packet
@@ -385,31 +388,50 @@ module cmb_dma_store_pack
       if (tile_end) begin
         seg_len_q <= '0;
       end else begin
-        seg_len_q <= {tile.right_words, tile.body_words, tile.left_words};
+        seg_len_q <= {tile_next.right_words, tile_next.body_words, tile_next.left_words};
       end
     end
   end
 
   always_comb begin
-    tile.slot        = rec.slot;
-    tile.layer_first = rec.layer_first;
-    tile.job_last    = rec.job_last;
-    tile.has_tile    = rec.has_tile;
-    tile.row         = rec.row;
-    tile.strip       = rec.strip;
-    tile.slice       = rec.slice;
-    tile.left_words  = seg_len_q[SEG_LEFT];
-    tile.body_words  = seg_len_q[SEG_BODY];
-    tile.right_words = seg_len_q[SEG_RIGHT];
+    tile_next.slot        = rec.slot;
+    tile_next.layer_first = rec.layer_first;
+    tile_next.job_last    = rec.job_last;
+    tile_next.has_tile    = rec.has_tile;
+    tile_next.row         = rec.row;
+    tile_next.strip       = rec.strip;
+    tile_next.slice       = rec.slice;
+    tile_next.left_words  = seg_len_q[SEG_LEFT];
+    tile_next.body_words  = seg_len_q[SEG_BODY];
+    tile_next.right_words = seg_len_q[SEG_RIGHT];
     unique case (run_tag_q.seg)
-      SEG_LEFT: tile.left_words = seg_len_q[SEG_LEFT] + step_words;
-      SEG_BODY: tile.body_words = seg_len_q[SEG_BODY] + step_words;
-      default:  tile.right_words = seg_len_q[SEG_RIGHT] + step_words;
+      SEG_LEFT: tile_next.left_words = seg_len_q[SEG_LEFT] + step_words;
+      SEG_BODY: tile_next.body_words = seg_len_q[SEG_BODY] + step_words;
+      default:  tile_next.right_words = seg_len_q[SEG_RIGHT] + step_words;
     endcase
   end
 
-  assign tile_valid = step && tile_end;
-  assign rec_ready  = step && tile_end;
+  assign rec_ready = step && tile_end;
+
+  // The finished tile leaves through a register, which keeps the segment sums off the pointer
+  // stage's input queue.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tile_valid_q <= 1'b0;
+      tile_q       <= '0;
+    end else begin
+      if (tile_valid_q && tile_ready) begin
+        tile_valid_q <= 1'b0;
+      end
+      if (step && tile_end) begin
+        tile_valid_q <= 1'b1;
+        tile_q       <= tile_next;
+      end
+    end
+  end
+
+  assign tile_valid = tile_valid_q;
+  assign tile       = tile_q;
 
   // Output register
   always_ff @(posedge clk) begin
