@@ -2,7 +2,9 @@
 module cmb_dma_store_wr
   import cmb_pkg::*;
   import cmb_dma_store_pkg::*;
-(
+#(
+    parameter int OUTSTANDING = MAX_OUTSTANDING  // write bursts in flight
+) (
     input logic              clk,
     input logic              rst_n,
     input logic [AXI_AW-1:0] out_region,
@@ -59,10 +61,10 @@ module cmb_dma_store_wr
   localparam int PTRW_DEPTH = 4;  // entries between their AW and W
   localparam int AVAIL_W = $clog2(BEAT_DEPTH + 1);
   localparam int BURST_W = $clog2(MAX_BURST + 1);
-  localparam int OUT_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam int OUT_W = $clog2(OUTSTANDING + 1);
   localparam int REGION_W = 28;  // region size in beats
   localparam int BEAT_COUNT_W = $clog2(BEAT_DEPTH + 1);
-  localparam int ORDER_COUNT_W = $clog2(MAX_OUTSTANDING + 1);
+  localparam int ORDER_COUNT_W = $clog2(OUTSTANDING + 1);
   localparam int BOUND_COUNT_W = $clog2(SLOTS + 1);
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -319,7 +321,7 @@ module cmb_dma_store_wr
   assign ptr_cand = ptr_valid && ptr.write;
   assign data_cand = cand_valid_q && !cand_over_q;
   assign out_total = (OUT_W + 1)'(out_count_q[0]) + (OUT_W + 1)'(out_count_q[1]);
-  assign can_load  = (!awvalid_q || awready) && (out_total < (OUT_W + 1)'(MAX_OUTSTANDING))
+  assign can_load  = (!awvalid_q || awready) && (out_total < (OUT_W + 1)'(OUTSTANDING))
                      && !halt_now;
   assign load_ptr = can_load && ptr_cand && ptrw_in_ready && (!data_cand || prefer_ptr_q);
   assign load_data = can_load && data_cand && !load_ptr;
@@ -390,7 +392,7 @@ module cmb_dma_store_wr
   // W ORDER
   cmb_fifo #(
       .WIDTH($bits(order_t)),
-      .DEPTH(MAX_OUTSTANDING)
+      .DEPTH(OUTSTANDING)
   ) u_order_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -436,7 +438,7 @@ module cmb_dma_store_wr
   // RESPONSES
   cmb_fifo #(
       .WIDTH($bits(issued_t)),
-      .DEPTH(MAX_OUTSTANDING)
+      .DEPTH(OUTSTANDING)
   ) u_evt_b_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -451,7 +453,7 @@ module cmb_dma_store_wr
 
   cmb_fifo #(
       .WIDTH($bits(issued_t)),
-      .DEPTH(MAX_OUTSTANDING)
+      .DEPTH(OUTSTANDING)
   ) u_ptr_b_fifo (
       .clk      (clk),
       .rst_n    (rst_n),

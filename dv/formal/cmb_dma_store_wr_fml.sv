@@ -2,7 +2,9 @@
 module cmb_dma_store_wr_fml
   import cmb_pkg::*;
   import cmb_dma_store_pkg::*;
-(
+#(
+    parameter int LIMIT = 4  // write bursts in flight, small enough for the bound to reach
+) (
     input logic                         clk,
     input logic                         rst_n,
     input logic       [     AXI_AW-1:0] out_region,
@@ -24,6 +26,7 @@ module cmb_dma_store_wr_fml
 );
 
   localparam int COUNT_W = 6;
+  localparam int PTR_W = $clog2(LIMIT);
 
   logic                      beat_ready;
   logic                      bound_ready;
@@ -48,7 +51,9 @@ module cmb_dma_store_wr_fml
   logic      [   AXI_AW-1:0] error_addr;
   logic                      writes_idle;
 
-  cmb_dma_store_wr u_dut (
+  cmb_dma_store_wr #(
+      .OUTSTANDING(LIMIT)
+  ) u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
       .out_region      (out_region),
@@ -161,7 +166,7 @@ module cmb_dma_store_wr_fml
   // SUBORDINATE
   // It answers an ID only for a burst of that ID whose last beat is out. The IDs of the bursts
   // whose beats are still due are kept in address order, with the head at place zero.
-  logic [MAX_OUTSTANDING-1:0] due_ptr_q;
+  logic [          LIMIT-1:0] due_ptr_q;
   logic [        COUNT_W-1:0] evt_written_q;  // last beat out, response not back, per ID
   logic [        COUNT_W-1:0] ptr_written_q;
   logic                       w_done;
@@ -175,8 +180,8 @@ module cmb_dma_store_wr_fml
       evt_written_q <= '0;
       ptr_written_q <= '0;
     end else begin
-      for (int k = 0; k < MAX_OUTSTANDING; k++) begin
-        if (w_done) due_ptr_q[k] <= (k + 1 < MAX_OUTSTANDING) ? due_ptr_q[k+1] : 1'b0;
+      for (int k = 0; k < LIMIT; k++) begin
+        if (w_done) due_ptr_q[k] <= (k + 1 < LIMIT) ? due_ptr_q[k+1] : 1'b0;
         if (aw_fire && (COUNT_W'(k) == w_open - COUNT_W'(w_done))) begin
           due_ptr_q[k] <= (awid == AXI_IDW'(CHAN_PTR_WR));
         end
@@ -196,28 +201,43 @@ module cmb_dma_store_wr_fml
 
   // STATE INVARIANTS
   // Every FIFO keeps its write pointer its count ahead of the read pointer, and every burst
-  // counted by a slot waits in the address register or in a response queue. An induction over
-  // these did not finish within the time limit, so this proof is bounded.
-  localparam int OUT_W = $clog2(MAX_OUTSTANDING + 1);
+  // counted by a slot waits in the address register or in a response queue. The bursts whose
+  // beats are due match the W order queue, and each ID's open count splits into those and the
+  // bursts that wait for their response.
+  localparam int OUT_W = $clog2(LIMIT + 1);
 
   logic [  SLOTS-1:0][OUT_W:0] queued;
   logic [COUNT_W-1:0]          chosen_place;
-  logic [        3:0]          chosen_slot;
+  logic [  PTR_W-1:0]          chosen_slot;
 
   assign chosen_place = chosen - w_seen_q;
-  assign chosen_slot  = u_dut.u_order_fifo.read_ptr_q + 4'(chosen_place);
+  assign chosen_slot  = u_dut.u_order_fifo.read_ptr_q + PTR_W'(chosen_place);
+
+  logic [COUNT_W-1:0] due_evt;  // bursts of each ID whose beats are still due
+  logic [COUNT_W-1:0] due_ptr;
+
+  always_comb begin
+    due_evt = '0;
+    due_ptr = '0;
+    for (int k = 0; k < LIMIT; k++) begin
+      if (k < int'(w_open)) begin
+        due_evt = due_evt + COUNT_W'(!due_ptr_q[k]);
+        due_ptr = due_ptr + COUNT_W'(due_ptr_q[k]);
+      end
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       queued[s] = (OUT_W + 1)'(u_dut.awvalid_q && (u_dut.aw_slot_q == 1'(s)));
-      for (int k = 0; k < MAX_OUTSTANDING; k++) begin
+      for (int k = 0; k < LIMIT; k++) begin
         if (k < int'(u_dut.u_evt_b_fifo.count_q)) begin
-          queued[s] = queued[s] + (OUT_W + 1)'(
-            u_dut.u_evt_b_fifo.u_ram.mem[4'(u_dut.u_evt_b_fifo.read_ptr_q + 4'(k))][AXI_AW] == 1'(s));
+          queued[s] = queued[s] + (OUT_W + 1)'(u_dut.u_evt_b_fifo.u_ram.mem[PTR_W'(
+            u_dut.u_evt_b_fifo.read_ptr_q + PTR_W'(k))][AXI_AW] == 1'(s));
         end
         if (k < int'(u_dut.u_ptr_b_fifo.count_q)) begin
-          queued[s] = queued[s] + (OUT_W + 1)'(
-            u_dut.u_ptr_b_fifo.u_ram.mem[4'(u_dut.u_ptr_b_fifo.read_ptr_q + 4'(k))][AXI_AW] == 1'(s));
+          queued[s] = queued[s] + (OUT_W + 1)'(u_dut.u_ptr_b_fifo.u_ram.mem[PTR_W'(
+            u_dut.u_ptr_b_fifo.read_ptr_q + PTR_W'(k))][AXI_AW] == 1'(s));
         end
       end
     end
@@ -226,25 +246,41 @@ module cmb_dma_store_wr_fml
   always_comb begin
     if (rst_n && started_q) begin
       assert (u_dut.u_order_fifo.write_ptr_q
-              == 4'(u_dut.u_order_fifo.read_ptr_q + 4'(u_dut.u_order_fifo.count_q)));
+              == PTR_W'(u_dut.u_order_fifo.read_ptr_q + PTR_W'(u_dut.u_order_fifo.count_q)));
       assert (u_dut.u_evt_b_fifo.write_ptr_q
-              == 4'(u_dut.u_evt_b_fifo.read_ptr_q + 4'(u_dut.u_evt_b_fifo.count_q)));
+              == PTR_W'(u_dut.u_evt_b_fifo.read_ptr_q + PTR_W'(u_dut.u_evt_b_fifo.count_q)));
       assert (u_dut.u_ptr_b_fifo.write_ptr_q
-              == 4'(u_dut.u_ptr_b_fifo.read_ptr_q + 4'(u_dut.u_ptr_b_fifo.count_q)));
+              == PTR_W'(u_dut.u_ptr_b_fifo.read_ptr_q + PTR_W'(u_dut.u_ptr_b_fifo.count_q)));
       assert (u_dut.u_beat_fifo.write_ptr_q
               == 5'(u_dut.u_beat_fifo.read_ptr_q + 5'(u_dut.u_beat_fifo.count_q)));
       assert (u_dut.u_ptrw_fifo.write_ptr_q
               == 2'(u_dut.u_ptrw_fifo.read_ptr_q + 2'(u_dut.u_ptrw_fifo.count_q)));
       if (awvalid) assert (u_dut.aw_ptr_q == (awid == AXI_IDW'(CHAN_PTR_WR)));
-      assert (u_dut.out_total <= (OUT_W + 1)'(MAX_OUTSTANDING));
+      assert (u_dut.out_total <= (OUT_W + 1)'(LIMIT));
       assert (u_dut.u_beat_fifo.count_q <= 6'd32);
+      assert (u_dut.u_order_fifo.count_q <= (OUT_W)'(LIMIT));
+      assert (u_dut.u_evt_b_fifo.count_q <= (OUT_W)'(LIMIT));
+      assert (u_dut.u_ptr_b_fifo.count_q <= (OUT_W)'(LIMIT));
       assert (u_dut.u_ptrw_fifo.count_q <= 3'd4);
       assert (COUNT_W'(u_dut.u_evt_b_fifo.count_q) == evt_open_q);
       assert (COUNT_W'(u_dut.u_ptr_b_fifo.count_q) == ptr_open_q);
       assert (COUNT_W'(u_dut.u_order_fifo.count_q) == w_open);
       assert (w_open <= evt_open_q + ptr_open_q);
+      assert ((evt_written_q <= evt_open_q) && (ptr_written_q <= ptr_open_q));
+      assert (evt_written_q + due_evt == evt_open_q);
+      assert (ptr_written_q + due_ptr == ptr_open_q);
+      for (int k = 0; k < LIMIT; k++) begin
+        if (k < int'(w_open)) begin
+          assert (u_dut.u_order_fifo.u_ram.mem[PTR_W'(u_dut.u_order_fifo.read_ptr_q
+                                                      + PTR_W'(k))][4] == due_ptr_q[k]);
+        end
+      end
       for (int s = 0; s < SLOTS; s++) assert (queued[s] == (OUT_W + 1)'(u_dut.out_count_q[s]));
       assert (u_dut.w_beat_q == 4'(beat_q));
+      if (u_dut.cand_valid_q) begin
+        assert ((u_dut.cand_len_q != '0) && (u_dut.cand_len_q <= 5'(MAX_BURST)));
+        assert ((9'(u_dut.cand_addr_q[11:4]) + 9'(u_dut.cand_len_q)) <= 9'd256);
+      end
       if (w_open == '0)
         assert (beat_q == '0);
         else assert (beat_q <= 8'(u_dut.order_head.len));
@@ -252,6 +288,11 @@ module cmb_dma_store_wr_fml
       if (chosen_open_q)
         assert (8'(u_dut.u_order_fifo.u_ram.mem[chosen_slot][3:0]) == chosen_len_q);
     end
+  end
+
+  // A cover run of this harness reaches the limit in step 5, inside the base case of the proof.
+  always_comb begin
+    if (rst_n && started_q) cover (u_dut.out_total == (OUT_W + 1)'(LIMIT));
   end
 
   // HANDSHAKES
@@ -289,7 +330,7 @@ module cmb_dma_store_wr_fml
       if (w_waiting_q) begin
         assert (wvalid && (wdata == wdata_q) && (wstrb == wstrb_q) && (wlast == wlast_q));
       end
-      assert ((evt_open_q + ptr_open_q) <= COUNT_W'(MAX_OUTSTANDING));
+      assert ((evt_open_q + ptr_open_q) <= COUNT_W'(LIMIT));
       if (awvalid) begin
         assert ((awid == AXI_IDW'(CHAN_EVT_WR)) || (awid == AXI_IDW'(CHAN_PTR_WR)));
         assert (awlen < 8'(MAX_BURST));

@@ -21,7 +21,7 @@ FORMAL_SIZE_dma_rd := 5 read channels, 16 bursts
 FORMAL_SIZE_dma_burst := RUN_W 6
 FORMAL_SIZE_dma_burst_run32 := RUN_W 32
 FORMAL_SIZE_dma_dense_wr := 16 bursts
-FORMAL_SIZE_dma_store_wr := 16 bursts, 2 job slots
+FORMAL_SIZE_dma_store_wr := 4 bursts, 2 job slots
 FORMAL_SIZE_dma_dense_wr_aw_held := 16 bursts
 
 .PHONY: formal formal-all $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_KNOWN))
