@@ -220,6 +220,7 @@ module cmb_dma_dense_wr_fml
   // PORT RULES
   always_comb begin
     if (rst_n && started_q) begin
+      assert (u_dut.aw_waiting_q == aw_waiting_q);
       if (AW_HELD && aw_waiting_q) assert (awvalid && (awaddr == awaddr_q) && (awlen == awlen_q));
       if (w_waiting_q)
         assert (wvalid && (wdata == wdata_q) && (wstrb == wstrb_q) && (wlast == wlast_q));
