@@ -58,6 +58,7 @@ module cmb_dma_store_ptr
   logic                           issue;
   logic        [            17:0] tile_words;
   logic        [            15:0] tile_beats;
+  logic        [            15:0] head_beats;
   logic        [      AXI_AW-1:0] tile_bytes;
 
   logic        [      STAGES-1:0] stage_valid_q;
@@ -82,18 +83,23 @@ module cmb_dma_store_ptr
   store_ptr_t                     req_in;
 
   // INPUT
+  // A tile's size in beats is found on the way in, which keeps the sum of its segments off the
+  // running address.
+  assign tile_words = 18'(tile.left_words) + 18'(tile.body_words) + 18'(tile.right_words);
+  assign tile_beats = 16'((tile_words + 18'd3) >> 2);
+
   cmb_fifo #(
-      .WIDTH($bits(store_tile_t)),
+      .WIDTH($bits(store_tile_t) + 16),
       .DEPTH(TILE_DEPTH)
   ) u_tile_fifo (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (tile_valid),
       .in_ready (tile_ready),
-      .in_data  (tile),
+      .in_data  ({tile_beats, tile}),
       .out_valid(head_valid),
       .out_ready(head_ready),
-      .out_data (head),
+      .out_data ({head_beats, head}),
       .count    (tile_count)
   );
 
@@ -114,9 +120,7 @@ module cmb_dma_store_ptr
   assign issue = head_valid && ((int'(req_count) + $countones(stage_valid_q)) < REQ_DEPTH);
   assign head_ready = issue && ((kind == ENTRY_TILE) || (kind == ENTRY_MARKER));
 
-  assign tile_words = 18'(head.left_words) + 18'(head.body_words) + 18'(head.right_words);
-  assign tile_beats = 16'((tile_words + 18'd3) >> 2);
-  assign tile_bytes = AXI_AW'({tile_beats, 4'd0});
+  assign tile_bytes = AXI_AW'({head_beats, 4'd0});
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
