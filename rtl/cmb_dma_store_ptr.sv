@@ -22,8 +22,10 @@ module cmb_dma_store_ptr
 
   localparam int TILE_DEPTH = 4;
   localparam int REQ_DEPTH = 8;
-  localparam int STAGES = 5;
+  localparam int STAGES = 9;
   localparam int INDEX_W = AXI_AW - 4;
+  localparam int HALF_W = INDEX_W / 2;  // index bits added in the first carry stage
+  localparam int ADDR_LOW_W = 24;  // address bits added in the first carry stage
   localparam int REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
   localparam int TILE_COUNT_W = $clog2(TILE_DEPTH + 1);
 
@@ -63,20 +65,39 @@ module cmb_dma_store_ptr
 
   logic        [      STAGES-1:0] stage_valid_q;
   entry_t      [      STAGES-1:0] stage_entry_q;
-  logic        [            15:0] s0_strip_q;
-  logic        [             7:0] s0_slice_q;
-  logic        [            15:0] s0_row_q;
-  logic        [             7:0] s0_slices_q;
-  logic        [            15:0] s0_rows_q;
-  logic        [            23:0] s1_group_q;  // strip * slices + slice
-  logic        [            15:0] s1_row_q;
-  logic        [            15:0] s1_rows_q;
-  logic        [            31:0] s2_low_q;
-  logic        [            31:0] s2_high_q;
-  logic        [            15:0] s2_row_q;
-  logic        [     INDEX_W-1:0] s3_index_q;
-  logic        [      AXI_AW-1:0] s3_ptab_q;
-  logic        [      AXI_AW-1:0] s4_addr_q;
+  logic        [                     15:0] s0_strip_q;
+  logic        [                      7:0] s0_slice_q;
+  logic        [                     15:0] s0_row_q;
+  logic        [                      7:0] s0_slices_q;
+  logic        [                     15:0] s0_rows_q;
+  logic        [                1:0][19:0] s1_part_q;  // strip by each nibble of the slice count
+  logic        [                      7:0] s1_slice_q;
+  logic        [                     15:0] s1_row_q;
+  logic        [                     15:0] s1_rows_q;
+  logic        [                     23:0] s2_group_q;  // strip * slices + slice
+  logic        [                     15:0] s2_row_q;
+  logic        [                     15:0] s2_rows_q;
+  logic        [           3:0][1:0][15:0] s3_product_q;  // group halves by row count nibbles
+  logic        [                     15:0] s3_row_q;
+  logic        [              INDEX_W-1:0] s4_sum_q;  // the index in carry-save form
+  logic        [              INDEX_W-1:0] s4_carry_q;
+  logic        [               HALF_W-1:0] s5_low_q;
+  logic                                    s5_low_carry_q;
+  logic        [       INDEX_W-HALF_W-1:0] s5_sum_high_q;
+  logic        [       INDEX_W-HALF_W-1:0] s5_carry_high_q;
+  logic        [              INDEX_W-1:0] s6_index_q;
+  logic        [               AXI_AW-1:0] s6_ptab_q;
+  logic        [           ADDR_LOW_W-1:0] s7_addr_low_q;
+  logic                                    s7_addr_carry_q;
+  logic        [ INDEX_W-ADDR_LOW_W+3:0] s7_index_high_q;
+  logic        [    AXI_AW-ADDR_LOW_W-1:0] s7_ptab_high_q;
+  logic        [               AXI_AW-1:0] s8_addr_q;
+
+  logic        [        9:0][INDEX_W-1:0] terms;
+  logic        [              INDEX_W-1:0] index_sum;
+  logic        [              INDEX_W-1:0] index_carry;
+  logic        [                 HALF_W:0] low_sum;
+  logic        [             ADDR_LOW_W:0] addr_low_sum;
 
   logic        [ REQ_COUNT_W-1:0] req_count;
   logic                           req_in_ready;
@@ -150,28 +171,73 @@ module cmb_dma_store_ptr
   end
 
   // ADDRESS PIPELINE
-  // index = 1 + (strip * slices + slice) * rows + row, over four stages for the multiplies.
-  // The geometry rides along from the issue, and the table base is taken a stage early, so that
-  // the multiplies and the last add start from registers and not from the merge select in front
-  // of the ports.
+  // index = 1 + (strip * slices + slice) * rows + row. The multiplies are cut into products of
+  // a nibble, their sum is kept in carry-save form, and the index and the table address are each
+  // added in two halves with the carry registered between them, so that no carry chain in a
+  // stage is longer than about 20 bits. The geometry rides along from the issue, and the table
+  // base is taken a stage early, so that the adds start from registers and not from the merge
+  // select in front of the ports.
+  function automatic logic [1:0][INDEX_W-1:0] compress(logic [INDEX_W-1:0] a, logic [INDEX_W-1:0] b,
+                                                      logic [INDEX_W-1:0] c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+  endfunction
+
+  always_comb begin
+    logic [1:0][INDEX_W-1:0] l1_0, l1_1, l1_2, l2_0, l2_1, l3_0, l4_0, l5_0;
+    for (int k = 0; k < 4; k++) begin
+      for (int h = 0; h < 2; h++) begin
+        terms[2*k+h] = INDEX_W'(s3_product_q[k][h]) << (4 * k + 12 * h);
+      end
+    end
+    terms[8] = INDEX_W'(s3_row_q);
+    terms[9] = INDEX_W'(1);
+    l1_0 = compress(terms[0], terms[1], terms[2]);
+    l1_1 = compress(terms[3], terms[4], terms[5]);
+    l1_2 = compress(terms[6], terms[7], terms[8]);
+    l2_0 = compress(l1_0[0], l1_0[1], l1_1[0]);
+    l2_1 = compress(l1_1[1], l1_2[0], l1_2[1]);
+    l3_0 = compress(l2_0[0], l2_0[1], l2_1[0]);
+    l4_0 = compress(l3_0[0], l3_0[1], l2_1[1]);
+    l5_0 = compress(l4_0[0], l4_0[1], terms[9]);
+    index_sum   = l5_0[0];
+    index_carry = l5_0[1];
+  end
+
+  assign low_sum      = (HALF_W + 1)'(s4_sum_q[HALF_W-1:0]) + (HALF_W + 1)'(s4_carry_q[HALF_W-1:0]);
+  assign addr_low_sum = (ADDR_LOW_W + 1)'(s6_ptab_q[ADDR_LOW_W-1:0])
+                        + (ADDR_LOW_W + 1)'({s6_index_q[ADDR_LOW_W-5:0], 4'd0});
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stage_valid_q <= '0;
-      stage_entry_q <= '0;
-      s0_strip_q    <= '0;
-      s0_slice_q    <= '0;
-      s0_row_q      <= '0;
-      s0_slices_q   <= '0;
-      s0_rows_q     <= '0;
-      s1_group_q    <= '0;
-      s1_row_q      <= '0;
-      s1_rows_q     <= '0;
-      s2_low_q      <= '0;
-      s2_high_q     <= '0;
-      s2_row_q      <= '0;
-      s3_index_q    <= '0;
-      s3_ptab_q     <= '0;
-      s4_addr_q     <= '0;
+      stage_valid_q   <= '0;
+      stage_entry_q   <= '0;
+      s0_strip_q      <= '0;
+      s0_slice_q      <= '0;
+      s0_row_q        <= '0;
+      s0_slices_q     <= '0;
+      s0_rows_q       <= '0;
+      s1_part_q       <= '0;
+      s1_slice_q      <= '0;
+      s1_row_q        <= '0;
+      s1_rows_q       <= '0;
+      s2_group_q      <= '0;
+      s2_row_q        <= '0;
+      s2_rows_q       <= '0;
+      s3_product_q    <= '0;
+      s3_row_q        <= '0;
+      s4_sum_q        <= '0;
+      s4_carry_q      <= '0;
+      s5_low_q        <= '0;
+      s5_low_carry_q  <= 1'b0;
+      s5_sum_high_q   <= '0;
+      s5_carry_high_q <= '0;
+      s6_index_q      <= '0;
+      s6_ptab_q       <= '0;
+      s7_addr_low_q   <= '0;
+      s7_addr_carry_q <= 1'b0;
+      s7_index_high_q <= '0;
+      s7_ptab_high_q  <= '0;
+      s8_addr_q       <= '0;
     end else begin
       stage_valid_q <= {stage_valid_q[STAGES-2:0], issue};
       for (int s = 1; s < STAGES; s++) begin
@@ -194,17 +260,41 @@ module cmb_dma_store_ptr
         s0_rows_q <= rows;
       end
 
-      s1_group_q <= 24'(s0_strip_q) * 24'(s0_slices_q) + 24'(s0_slice_q);
-      s1_row_q <= s0_row_q;
-      s1_rows_q <= s0_rows_q;
-      s2_low_q <= 32'(s1_group_q) * 32'(s1_rows_q[7:0]);
-      s2_high_q <= 32'(s1_group_q) * 32'(s1_rows_q[15:8]);
-      s2_row_q <= s1_row_q;
-      s3_index_q <= stage_entry_q[2].index_zero ? '0
-                    : INDEX_W'(s2_low_q) + (INDEX_W'(s2_high_q) << 8) + INDEX_W'(s2_row_q)
-                      + INDEX_W'(1);
-      s3_ptab_q <= out_ptab;
-      s4_addr_q <= s3_ptab_q + {s3_index_q, 4'd0};
+      // Products
+      for (int k = 0; k < 2; k++) begin
+        s1_part_q[k] <= 20'(s0_strip_q) * 20'(s0_slices_q[4*k+:4]);
+      end
+      s1_slice_q <= s0_slice_q;
+      s1_row_q   <= s0_row_q;
+      s1_rows_q  <= s0_rows_q;
+      s2_group_q <= 24'(s1_part_q[0]) + (24'(s1_part_q[1]) << 4) + 24'(s1_slice_q);
+      s2_row_q   <= s1_row_q;
+      s2_rows_q  <= s1_rows_q;
+      for (int k = 0; k < 4; k++) begin
+        for (int h = 0; h < 2; h++) begin
+          s3_product_q[k][h] <= 16'(s2_group_q[12*h+:12]) * 16'(s2_rows_q[4*k+:4]);
+        end
+      end
+      s3_row_q <= s2_row_q;
+
+      // Index
+      s4_sum_q        <= stage_entry_q[3].index_zero ? '0 : index_sum;
+      s4_carry_q      <= stage_entry_q[3].index_zero ? '0 : index_carry;
+      s5_low_q        <= low_sum[HALF_W-1:0];
+      s5_low_carry_q  <= low_sum[HALF_W];
+      s5_sum_high_q   <= s4_sum_q[INDEX_W-1:HALF_W];
+      s5_carry_high_q <= s4_carry_q[INDEX_W-1:HALF_W];
+      s6_index_q      <= {s5_sum_high_q + s5_carry_high_q + (INDEX_W - HALF_W)'(s5_low_carry_q),
+                          s5_low_q};
+      s6_ptab_q       <= out_ptab;
+
+      // Address
+      s7_addr_low_q   <= addr_low_sum[ADDR_LOW_W-1:0];
+      s7_addr_carry_q <= addr_low_sum[ADDR_LOW_W];
+      s7_index_high_q <= s6_index_q[INDEX_W-1:ADDR_LOW_W-4];
+      s7_ptab_high_q  <= s6_ptab_q[AXI_AW-1:ADDR_LOW_W];
+      s8_addr_q       <= {s7_ptab_high_q + (AXI_AW - ADDR_LOW_W)'(s7_index_high_q)
+                          + (AXI_AW - ADDR_LOW_W)'(s7_addr_carry_q), s7_addr_low_q};
     end
   end
 
@@ -213,7 +303,7 @@ module cmb_dma_store_ptr
     req_in.write = stage_entry_q[STAGES-1].write;
     req_in.job_last = stage_entry_q[STAGES-1].job_last;
     req_in.slot = stage_entry_q[STAGES-1].slot;
-    req_in.addr = s4_addr_q;
+    req_in.addr = s8_addr_q;
     req_in.data = {
       stage_entry_q[STAGES-1].right_words,
       16'd0,
