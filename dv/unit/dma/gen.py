@@ -1038,6 +1038,45 @@ def test_dw_two_reset(t):
     t.say("expect_no_error")
 
 
+def test_dw_stop_plain(t):
+    # A depthwise tile is stopped while every per-PE bank is held, so words stay in the scatter's staging
+    # when it completes, and they reach its output registers once stop is released. A plain tile taken
+    # then and stopped in turn must end at once, because it writes none of those words.
+    t.say("dw", 1)
+    t.say("latency", 10, 40)
+    t.say("pe_stall", 100)
+    lst = dw_list(t, 64, 0.5, rows=8, width=32)
+    lst.place(t.mem, 0x600000, 0x5FF000)
+    dw_load(t, 1, lst, 0, row_first=0, row_last=7, strip_first=0, join=1, left=0, right=0,
+            frame_row=0, frame_col=0)
+    t.say("hold", 1000)
+    t.say("stop", 1)
+    t.say("pe_stall", 0)
+    t.say("wait")
+    t.say("expect_done", 1, "x", 1)
+    t.say("pe_stall", 100)
+    t.say("hold", 4)
+    t.say("stop", 0)
+    t.say("dw", 0)
+    t.eload(2, lst, row_first=0, row_last=7, strip_first=0, join=1, left=0, right=0, frame_row=0,
+            frame_col=0, buf_bank=0, buf_log2=2)
+    t.say("hold", 20)
+    t.say("expect_queued", 0)
+    t.say("stop", 1)
+    t.say("hold", 20)
+    t.say("expect_done", 2, "x", 1)
+    t.say("pe_stall", 0)
+    t.say("wait")
+    # the command processor keeps stop asserted into its flush
+    t.say("flush")
+    t.say("stop", 0)
+    t.say("clear")
+    t.say("dw", 1)
+    check_dw(t, 3, lst, 1, row_first=2, row_last=5, strip_first=0, join=1, left=0, right=0,
+             frame_row=2, frame_col=0)
+    t.say("expect_no_error")
+
+
 def test_ahead(t):
     # Four tiles of one strip back to back, each in its own buffer banks. A tile taken behind another
     # reads the entries of the rows after its own, and the tiles after it take theirs from there, so no
@@ -1109,6 +1148,7 @@ TESTS = {
     "dw_two_error": test_dw_two_error,
     "dw_two_overflow": test_dw_two_overflow,
     "dw_two_reset": test_dw_two_reset,
+    "dw_stop_plain": test_dw_stop_plain,
     "ahead": test_ahead,
 }
 
