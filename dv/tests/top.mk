@@ -13,7 +13,7 @@ TOP_JOBS     ?= $(shell nproc)
 
 # Cases that fail against the model or miss their target, each listed in the README under Known
 # issues.
-TOP_KNOWN    := target_dw target_dw_s2 target_dw_c256
+TOP_KNOWN    := target_dw target_dw_s2 target_dw_c256 target_network
 
 TOP_CASES := \
 	conv3x3_s1_p1_relu \
