@@ -169,7 +169,7 @@ Found while building
    * - A halted dense store still waited for the merge's vector beats of every address it had issued, so an abort in the middle of a global average pooling to a dense vector could hold the store for good.
      - high
      - After a halt the dense store finishes every issued burst itself, with ``WSTRB`` low for the beats that have no data, and takes every response. The event store issues a packet burst only once all its beats are held, so its W never waits on the packer.
-     - ``formal-dma_dense_wr``, ``unit-dma`` (``dense_store_starved``), ``unit-store`` (``stop_starved``), the DMA checker (``a_dense_drain``) and the store checker (``a_w_not_starved``).
+     - ``top-abort_gap_dense_backpressure``, ``formal-dma_dense_wr``, ``unit-dma`` (``dense_store_starved``), ``unit-store`` (``stop_starved``), the DMA checker (``a_dense_drain``) and the store checker (``a_w_not_starved``).
    * - A fault that changes one weight by one LSB went unseen, because the top cases scale requantization to each layer's spread.
      - medium
      - Cases of unit scale whose generator shows, with the model, that a one-LSB change of every weight changes an output.
