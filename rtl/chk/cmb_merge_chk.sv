@@ -102,8 +102,10 @@ module cmb_merge_chk
   a_seg_held :
   assert property (seg_valid && !seg_ready |=> seg_valid && $stable(seg_rec));
 
+  // A flush empties the beat queue at the edge that samples it, so the beat it drops is not
+  // held into the next cycle. A halted dense store leaves its last beats queued until then.
   a_dense_held :
-  assert property (dense_valid && !dense_ready |=> dense_valid && $stable(
+  assert property (dense_valid && !dense_ready && !flush |=> dense_valid && $stable(
       {dense_data, dense_strb}
   ));
 
