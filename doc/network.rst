@@ -273,7 +273,7 @@ The full frame runs in about 12 minutes of wall time in the simulator, generatio
 Results
 -------
 
-``make top-target_network`` measured the frame at 63.7 % sustained utilization, below the 65 % target, in 1,208,607 cycles, within the 1,600,000-cycle limit. The layers' ``CNT_CYCLES`` add up to 1,109,210 cycles and the three merges' to 99,365, which leaves 32 cycles between commands. Every list, the residual sums and the FC vector match the model, and every command's ``CNT_EVENTS``, ``CNT_MACS``, ``CNT_LAYERS`` and ``CNT_CYCLES`` pass their checks. The case still fails on this RTL, because ``CNT_STALL_BLOCK`` is not yet implemented and every read of it is answered with PSLVERR.
+``make top-target_network`` measured the frame at 63.7 % sustained utilization, below the 65 % target, in 1,206,797 cycles, within the 1,600,000-cycle limit. The layers' ``CNT_CYCLES`` add up to 1,107,068 cycles, and the merges take most of the rest. Every list, the residual sums and the FC vector match the model, and every command's counters pass their checks.
 
 .. list-table::
    :header-rows: 1
@@ -284,100 +284,100 @@ Results
      - peak
      - stalls (hazard, input, output, weight, block)
    * - ``stem``
-     - 162,189
+     - 162,323
      - 4.7 %
      - 6.2 %
-     - 3,068, 820, 0, 0, 0
+     - 3,091, 820, 0, 0, 0
    * - ``dw1``
-     - 26,431
-     - 2.2 %
+     - 25,598
+     - 2.3 %
      - 6.2 %
-     - 0, 92, 0, 0, 0
+     - 0, 24,913, 0, 0, 0
    * - ``conv2``
-     - 40,805
-     - 86.4 %
+     - 40,587
+     - 86.9 %
      - 100 %
-     - 2,250, 160, 985, 0, 0
+     - 1,975, 160, 1,018, 0, 0
    * - ``conv3``
-     - 162,391
+     - 162,349
      - 94.2 %
      - 100 %
-     - 0, 160, 897, 0, 0
+     - 0, 160, 935, 0, 0
    * - ``conv4``
-     - 160,958
-     - 94.2 %
+     - 160,935
+     - 94.3 %
      - 100 %
-     - 0, 160, 961, 0, 0
+     - 0, 160, 1,047, 0, 0
    * - ``conv5``
-     - 158,900
+     - 158,928
      - 93.8 %
      - 100 %
      - 0, 80, 2, 0, 0
    * - ``conv6``
-     - 125,535
+     - 125,536
      - 89.1 %
      - 100 %
-     - 406, 80, 681, 0, 0
+     - 385, 80, 623, 0, 0
    * - ``conv7``
-     - 119,468
+     - 119,483
      - 89.8 %
      - 100 %
-     - 0, 80, 165, 0, 0
+     - 0, 80, 159, 0, 0
    * - ``add1``
-     - 26,951
-     -
-     -
-     - input 875, output 0
+     - 27,105
+     - 
+     - 
+     - input 993, output 0
    * - ``pw8``
-     - 29,947
-     - 56.4 %
+     - 29,922
+     - 56.5 %
      - 66.7 %
-     - 0, 96, 582, 127, 0
+     - 0, 96, 583, 126, 0
    * - ``dw9``
-     - 18,331
-     - 9.3 %
+     - 17,635
+     - 9.6 %
      - 25 %
-     - 5,489, 191, 1,311, 0, 0
+     - 6,115, 3,467, 1,356, 0, 0
    * - ``pw10``
-     - 47,023
+     - 47,065
      - 27.4 %
      - 44.4 %
-     - 0, 48, 14, 0, 0
+     - 0, 48, 13, 0, 0
    * - ``add2``
-     - 34,209
-     -
-     -
-     - input 355, output 0
+     - 34,325
+     - 
+     - 
+     - input 358, output 0
    * - ``pw11``
-     - 19,443
-     - 75.7 %
+     - 19,412
+     - 75.8 %
      - 88.9 %
      - 0, 48, 738, 77, 0
    * - ``dw12``
-     - 10,009
-     - 2.9 %
+     - 9,379
+     - 3.1 %
      - 6.2 %
-     - 0, 40, 190, 0, 0
+     - 0, 8,905, 202, 0, 0
    * - ``pw13``
-     - 19,949
-     - 32.1 %
+     - 20,056
+     - 32.0 %
      - 66.7 %
-     - 0, 48, 181, 0, 0
+     - 0, 48, 178, 0, 5,812
    * - ``gap``
-     - 38,205
-     -
-     -
-     - input 261, output 0
+     - 38,267
+     - 
+     - 
+     - input 274, output 0
    * - ``fc``
-     - 7,831
+     - 7,860
      - 0.1 %
      - not given
-     - 0, 4, 0, 26, 0
+     - 0, 4, 0, 25, 0
 
 The 3x3 layers run close to their peak. The frame loses most of its cycles in three places:
 
 - The stem takes 13 % of the frame for 1 % of the work. It issues about one event per cycle, and at stride 2 an event of the single input channel reaches 2.25 outputs of 16 filters on average.
-- The merges take 8 % of the frame. Global average pooling reads 0.75 events per cycle, slower than the residual adds at 2.9 and 2.6 input events per cycle over both lists.
-- The resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed ``pw13`` reaches 48 %.
+- The merges take 8 % of the frame. Global average pooling reads 0.75 events per cycle, slower than the residual adds at 2.8 and 2.6 input events per cycle over both lists.
+- The resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed ``pw13`` reaches 48 %, waiting 5,812 of its cycles for weight blocks.
 
-The streamed layer's ``CNT_STALL_BLOCK`` reads as zero, because on this RTL the register is not yet implemented and its read is answered with PSLVERR and zero data.
+The depthwise layers count the cycles in which their streams wait for the words of a tile that is still loading as input stalls.
