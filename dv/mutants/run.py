@@ -202,7 +202,7 @@ def main():
     parser.add_argument("--unit", action="append", default=[], help="run one unit's rows")
     parser.add_argument("--timeout", type=float,
                         help="seconds for one mutant (default: three times its target's "
-                             "unchanged run, at least 600)")
+                             "unchanged run, at least 1200)")
     parser.add_argument("--baseline-timeout", type=float, default=3600.0)
     parser.add_argument("--check", action="store_true",
                         help="only check that every row's line still reads its old text")
@@ -262,7 +262,7 @@ def main():
                 if seconds is None:
                     results.append(report(row, "baseline failed", 0.0, waivers))
                     continue
-                limit = args.timeout or max(600.0, 3.0 * seconds)
+                limit = args.timeout or max(1200.0, 3.0 * seconds)
                 jobs.append(pool.submit(mutant, files, row, make_args, limit))
             for job in concurrent.futures.as_completed(jobs):
                 row, result, seconds = job.result()
