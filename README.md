@@ -37,7 +37,7 @@ The interface specification (`doc/interface.rst`) defines the ports, registers, 
 - Every descriptor check of the specification, in table order.
 - CONV layers: 3x3, and 5x5 and 7x7 as 3x3 passes, stride 1 and 2, padding, carry and halo tiling, several column strips with halo bands and joined strips, filter groups and output-channel slices.
 - PW (1x1) layers, stride 1 and 2, with E groups of G PEs issuing up to four events per cycle, and several output-channel slices.
-- Depthwise 3x3 layers, stride 1 and 2, with one event stream per PE (16 events per cycle), the event loader's scatter into the per-PE event banks, carry and halo tiling and output-channel slices.
+- Depthwise 3x3 layers, stride 1 and 2, with one event stream per PE (16 events per cycle), the event loader's scatter into the per-PE event banks, carry and halo tiling and output-channel slices. A tile's streams start as soon as its load is taken and read only words already written, and each stream keeps only its own slice's events of a word.
 - Fully connected layers with index-tagged weights and per-neuron requantization.
 - INT4 weights in CONV, PW, depthwise (two filter groups of a slice share a word) and FC layers (27 ten-bit entries per word).
 - Requantization with round to nearest, ties upward, and ReLU, ReLU6 or no activation.
@@ -47,8 +47,9 @@ The interface specification (`doc/interface.rst`) defines the ports, registers, 
 - MERGE: residual add of two event lists and global average pooling to events or to a dense vector, with two sets of input buffers, so that one storage tile merges while the next loads.
 - Streamed weights in CONV and PW layers with halo tiling: weight blocks of a range of input channels alternate between the two sub-banks for every work unit, only events whose block is resident are issued, and each block loads while the block before it is dispatched.
 - Read-ahead of the next command while a layer runs: its slot, its descriptor and check, and, when the two layers use different weight sub-banks, its weights and parameters. Errors found while reading ahead are reported when that command starts, as if found then. A layer's input is never read before the commands ahead of it complete, as the specification requires, so the first input tile is loaded beside the weights within the layer only.
-- Per-layer cycle, event, MAC and stall counters in every mode.
-- Clean stop on SLVERR and DECERR, input-buffer overflow, output-region overflow and bad parameters, followed by a clean next job.
+- Per-layer cycle, event, MAC and stall counters in every mode, including the cycles a streamed layer waits for a weight block (`CNT_STALL_BLOCK`).
+- Clean stop on SLVERR and DECERR, input-buffer overflow, output-region overflow and bad parameters, followed by a clean next job. A stopped dense store finishes its issued bursts itself, with `WSTRB` low where its producer has stopped.
+- A benchmark scene network (`doc/network.rst`): one 640x480 camera frame through 18 commands in one ring, every list checked against the model.
 
 Depthwise layers on dense input are refused by the descriptor check with `ERR_DESC_MODE`, so they never run wrongly (see Known issues).
 
@@ -60,7 +61,7 @@ The test command is
 make lint elab test mutants
 ```
 
-`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. On an 8-core machine `.ci/run` takes about 20 minutes from a clean clone, most of it in the 257 top-level cases of `make top` and the mutants.
+`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. On an 8-core machine a clean-clone run of `.ci/run` took 53 minutes, most of it in the 280 top-level cases of `make top` (the benchmark network among them, which now stands in `TOP_KNOWN`) and the mutants.
 
 | target | what it runs |
 |---|---|
@@ -71,11 +72,11 @@ make lint elab test mutants
 | `make top` | top-level cases against the reference model (`top-regress`: every case of `dv/tests/top.mk` but the known failures) |
 | `make top-all` | every top-level case, the known failures included |
 | `make top-target_56x56` and the other `top-target_*` | the measured targets below, each failing when its figure misses the target |
-| `make formal` | 13 proofs in SymbiYosys at small sizes (accumulator slice, half interlocks, FIFO, arbiter, APB registers, the DMA's read port, burst former and both write ports), each also a simulator assertion in a bound checker. An undecided proof fails. Part of `make test`. |
+| `make formal` | 14 proofs in SymbiYosys at small sizes (accumulator slice, half interlocks, the issue pipelines into free halves, FIFO, arbiter, APB registers, the DMA's read port, burst former and both write ports), each also a simulator assertion in a bound checker. An undecided proof fails. Part of `make test`. |
 | `make mutants` | the 61 deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy against the test named in its row (`dv/mutants/draw.py` draws the rows) |
-| `make coverage` | line and branch coverage in Verilator over every top-level case and the unit testbenches, with per-unit thresholds, the exclusions of `dv/coverage/exclusions.txt` and a functional coverage report. It is not part of the test command (see Known issues). |
+| `make coverage` | line and branch coverage in Verilator over every top-level case and the unit testbenches, with per-unit thresholds, the exclusions of `dv/coverage/exclusions.txt` and a functional coverage report whose empty bins are listed with their reasons from `dv/coverage/bins.txt`. It is not part of the test command (see Known issues). |
 | `make synth` | hierarchical synthesis of the whole design at the slow corner with area and slack per unit, the PE and the accumulator slice built once (`make synth NUM_PE=2` for the reduced array) |
-| `make equiv` | the synthesized netlist proved equal to the RTL module by module, outside the test command |
+| `make equiv` | the synthesized netlist proved equal to the RTL module by module, the DMA, fire and dispatcher submodule by submodule with their parents' stitching, outside the test command |
 | `make top-verilator` | builds the top-level testbench in Verilator (`top-verilator-all` runs every case there) |
 
 ## Measured results
@@ -86,39 +87,58 @@ make lint elab test mutants
 | the same layer run after another layer, with its weights read ahead, from its own counters | at least 80 % | 93.4 % | `make top-pf_target_56x56_chain` |
 | multiplier utilization, 56x56 64-to-160 1x1, E = 3, G = 5, 50 % sparsity | at least 75 % | 75.2 % | `make top-target_pw_64x160` |
 | the same layer run after another layer, with its weights read ahead | at least 75 % | 75.9 % | `make top-pf_target_pw_64x160_chain` |
-| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 15,294, worst tile 724 against 703 (missed) | `make top-target_dw` |
-| the same at stride 2, tiles by the depthwise tiling rule | at most 13,624 | 15,637, worst tile 1,451 against 715 (missed) | `make top-target_dw_s2` |
-| the same with 16 channels | at most 7,568 | 7,376, worst tile 542 against 398 | `make top-target_dw_c16` |
-| the same, 28x28 with 256 channels | at most 14,088 | 18,281, worst tile 1,683 against 875 (missed) | `make top-target_dw_c256` |
-| depthwise 7x7 with 960 channels, cycles (a timing, not a target) | sum of tile bounds 10,349 | 16,710 | `make top-time_dw_c960` |
+| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 14,765, worst tile 727 against 702 (missed) | `make top-target_dw` |
+| the same at stride 2, tiles by the depthwise tiling rule | at most 13,624 | 15,093, worst tile 1,074 against 715 (missed) | `make top-target_dw_s2` |
+| the same with 16 channels | at most 7,568 | 7,244, worst tile 453 against 401 | `make top-target_dw_c16` |
+| the same, 28x28 with 256 channels | at most 14,088 | 16,621, worst tile 1,160 against 875 (missed) | `make top-target_dw_c256` |
+| depthwise 7x7 with 960 channels, cycles (a timing, not a target) | sum of tile bounds 10,349 | 14,989 | `make top-time_dw_c960` |
+| benchmark scene network, one 640x480 frame (`doc/network.rst`): sustained multiplier utilization from the first command fetch to the last write response | at least 65 % | 63.7 % (missed) | `make top-target_network` |
+| the same network, frame time | at most 1,600,000 cycles | 1,206,797 | `make top-target_network` |
 | dense ingest, cycles in which RREADY is held low while a dense tile's beats are offered, worst tile load | at most 16 | 0 in every tile load | `make top-target_ingest` |
 | merge, input events per cycle per stream, 56x56x64 residual add of two 50 % dense lists | at least 1.0 | 1.267 and 1.266 | `make top-target_merge` |
 | DRAM activation reads over input event bytes plus halo, 56x56 3x3 layer | at most 1.1 | 1.007 | `make top-target_56x56` |
 | the same, 56x56 1x1 layer | at most 1.1 | 1.018 | `make top-target_pw_64x160` |
 | the same, 3x3 layer of three column strips with halo bands | at most 1.1 | 1.063 | `make top-target_reads_strips` |
-| dispatcher with hazard logic plus fire compaction, share of logic area at 16 PEs | at most 15 % | 2.50 % (dispatcher 2.01 %, fire compaction 0.49 %) | `make synth` |
+| dispatcher with hazard logic plus fire compaction, share of logic area at 16 PEs | at most 15 % | 3.37 % (dispatcher 2.89 %, fire compaction 0.48 %) | `make synth` |
 | on-chip SRAM: 92 macros (512 KiB) and 1,032,192 accumulator flops (126 KiB) | 640 KiB | 638.0 KiB | `make synth` |
-| logic area without macros at 16 PEs | | 793,031 um2 (PE array 635,498 um2), macros 176,121 um2 | `make synth` |
-| worst setup slack at 384 MHz, slow corner, synthesis's layout estimate for the whole design | no negative slack | -99 ps (missed) | `make synth` |
-| formal proofs | every proof decided | 13 pass, 11 full and 2 bounded (event store port to depth 10, dense store address hold to depth 8) | `make formal` |
+| logic area without macros at 16 PEs | | 803,825 um2 (PE array 635,969 um2), macros 176,121 um2 | `make synth` |
+| worst setup slack at 384 MHz, slow corner, synthesis's layout estimate for the whole design | no negative slack | -67 ps (missed) | `make synth` |
+| formal proofs | every proof decided | 14 pass, all by induction or PDR; the event store port with its in-flight limit set to 4 bursts | `make formal` |
 | mutants killed | every row, at most two waived | 59 killed, 2 waived as equivalent (reset values that are never read) | `make mutants` |
-| line and branch coverage of the design | 95 % lines, 90 % branches, 90 % lines per unit | 99.5 % lines, 98.9 % branches, every unit at or above 98.8 % of lines, over the 338 of 342 runs that passed (see Known issues) | `make coverage` |
+| line and branch coverage of the design | 95 % lines, 90 % branches, 90 % lines per unit | not run to the end on this RTL (see Known issues) | `make coverage` |
 
-Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them. The layer passes when its cycles are at most the sum of the per-tile limits. The depthwise tiles follow the specification's depthwise tiling rule, which sizes a tile for a fully nonzero input, so the stride-2 target runs as 2 strips of 14 x 3 (20 tiles) where it ran as one strip before, and its bound rose from 10,492 to 13,624 cycles with the tile count. The activation read ratio is defined in the specification's section DRAM activation reads. The read bytes are counted by the testbench's memory, and the bound comes from the reference model.
+Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them. The layer passes when its cycles are at most the sum of the per-tile limits. The depthwise tiles follow the specification's depthwise tiling rule, which sizes a tile for a fully nonzero input. The activation read ratio is defined in the specification's section DRAM activation reads. The read bytes are counted by the testbench's memory, and the bound comes from the reference model. The network's layer table was fixed before its first run and has not been changed since.
 
-`make synth` synthesizes the 16-PE design hierarchically: every unit keeps its ports, and the PE (16 places) and the accumulator slice (576 places) are built once. It took 9 minutes and 6.0 GB at its peak. The slack per unit with synthesis's area-based wire loads is negative in merge (-280 ps), fire (-279 ps), DMA (-224 ps), PE array (-209 ps), ingest (-200 ps) and dispatcher (-73 ps), and the whole design's layout estimate is -99 ps. The "cells only" column of the report is negative in every unit because the reset net reaches about 1.4 million flops unbuffered before layout, which the layout's buffering removes. `make equiv` proved the top level and eight modules equal to their RTL (PE, PE array, accumulator slice, scratchpad, stager, ingest, merge, fire merger) and the command processor when run alone. It left the DMA, fire and dispatcher undecided. It ran on the netlist of the synthesis branch before the final merge and was not rerun on the final RTL.
+`make synth` synthesizes the 16-PE design hierarchically: every unit keeps its ports, the PE (16 places) and the accumulator slice (576 places) are built once, and the submodules of the DMA, fire and the dispatcher keep their ports too, so that equivalence can prove them one by one. The reset is cut from the timing before placement, because layout buffers and times it. On the final RTL the run took 11 minutes and 3.4 GB in synthesis. Slack per unit with synthesis's area-based wire loads, and the path behind it:
+
+| unit | slack (ps) | worst path, start and end |
+|---|---|---|
+| command processor | 101 | `u_cmdproc/desc_q[5]` to `u_cmdproc/u_seq.bottom_q[16]` |
+| DMA | -727 | `u_cmdproc/u_merge.active_q` to `u_dma/u_store/u_wr/job_issued_q[23]` |
+| scratchpad | 286 | `u_wstage/g_pe[13].u_pe.u_queue.read_ptr_q[0]` to a weight macro's address pin |
+| dispatcher | -28 | `u_dispatch/u_seq/pw_info[29]` to `u_dispatch/u_pw/s3_pos_q[48]` |
+| stager | 129 | `u_wstage/g_pe[9].u_pe.u_queue.read_ptr_q[0]` to `u_wstage/g_pe[9].u_pe.out_slot_q[27]` |
+| PE array | 270 | `u_slice/add_product_q[0]` to `u_slice/add_base_q[31]` of an accumulator slice |
+| fire | -351 | `u_cmdproc/desc_q[0]` to `u_fire/u_info.u_ram.mem[0][3]` |
+| ingest | 491 | `u_ingest/beat_offset_q[4]` to `u_ingest/lane_event_q[166]` |
+| merge | -336 | `u_cmdproc/u_merge.desc_q[4]` to `u_merge/u_stream_a.left_q[15]` |
+| top level | 384 | `u_dma/u_store/u_wr/u_order_fifo.read_ptr_q[2]` to `m_axi_wdata[81]` |
+| whole design, layout estimate | -67 | |
 
 ## Known issues
 
-- Negative setup slack at 384 MHz at 16 PEs (`make synth`): the whole design's layout estimate is -99 ps, and merge, fire, DMA, PE array, ingest and dispatcher are short with area-based wire loads (down to -280 ps). Two attempts were made on the DMA path (the store pointer multiplies, then the burst former loop is left) and on the merge path (the rescaler's rounding, then the stream's count path is left), one on the fire bias read. The remaining worst paths are the merge stream's count from the command processor's merge descriptor, the store engine's burst former loop, the requantizer's 16x16 multiply and the fire step address broadcast to the 16 accumulators.
-- `make equiv` leaves the DMA, fire and dispatcher undecided after 900 s (the DMA also after 1,800 s alone), and passes the command processor only when it runs alone. In a reset-mode probe it found output differences in fire and the dispatcher that trace to queue registers without reset, probably hidden by valid bits but not shown. It was not rerun on the final RTL.
-- The depthwise cycle targets at 64 and 256 channels are missed (`top-target_dw`, `top-target_dw_s2`, `top-target_dw_c256`, listed in `TOP_KNOWN`). The store engine now writes one beat per cycle, so tiles after the first run at about their bound at stride 1 (670 against 689 cycles on average), but the first tile with the start-up takes 3,224 cycles, bound by the read channel, and under carry tiling a tile's dispatch still waits for the previous tile's fire. Dispatch does not start on the first words of a load.
-- Events of other output-channel slices and dead events each take a depthwise stream cycle before they are dropped, so a depthwise layer with several slices re-reads every event per slice (`top-time_dw_c960`).
-- The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle, which sets about 420 cycles per PW work unit. A tile plan that ends on a third of a work unit (14 x 6 tiles) measured 72.9 %, below the 28 x 3 plan whose last tile of 2 rows already ends on a short work unit.
-- A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256`, a 256-to-256 3x3 layer, takes about 100,000 cycles). Nothing is read ahead while a streamed layer runs, and no stall counter shows the cycles spent waiting for blocks.
-- `make coverage` is not in the test command. It takes about an hour, and 4 of its 342 Verilator runs fail: the command processor testbench's read-ahead check with seed 1, the 2-PE stream testbench from a random start state, which counts MACs during reset, and the two 16-PE stream runs, which have not run to the end. Functional coverage of the full layer-setting crosses is low (26 of 360 bins for CONV, 20 of 120 for PW, 13 of 60 for DW), no case finds a descriptor error while reading ahead for nine of the ten layer checks, and no case aborts while halted, idle or during a merge.
-- The proofs cover units. The proof of the event store's write port is bounded to depth 10, so its 16-burst limit is not reached within the bound, and the dense store's address-hold proof is bounded to depth 8. The dispatcher's rule of taking no operations into a busy half is checked in simulation only.
-- After a halt, the dense store still waits for the merge's vector beats of every address it has issued, so a merge that stops producing beats after an abort would hold the store. The abort and error cases pass.
+- Negative setup slack at 384 MHz at 16 PEs (`make synth`): the layout estimate is -67 ps, and the DMA (-727 ps), fire (-351 ps), merge (-336 ps) and dispatcher (-28 ps) are short with area-based wire loads. This is the first attempt at the clock with changes of microarchitecture: the PE array (-389 to +270 ps, copies of the operation value per three multipliers), the stager, the ingest (staging select chosen a cycle ahead), the command processor, the requantizer (six stages), the merge rescaler (byte products in a stage of their own) and the store's burst former and pointer stage were cut. The DMA's worst path runs from the merge sequencer's `active` register across the borders that the equivalence proofs keep (the DMA's was -172 ps without those borders). Fire's and the merge's worst paths start at the command processor's descriptor registers. The "cells only" column of every unit is led by the synchronous flush register `u_cmdproc/flush_q`, whose single net reaches the flush of every unit.
+- `make equiv` was not rerun on the netlist of the final RTL. On the netlist of the RTL before this release's timing changes it proved the top, the stitching of the DMA, fire and dispatcher, 24 of their 28 submodules, the PE array, PE, accumulator slice, scratchpad and ingest. It left `cmb_dispatch_dw`, `cmb_wstage`, `cmb_dma_store_rd`, `cmb_fire_lane`, `cmb_merge` and `cmb_fire_merge` undecided within wall budgets of 200 to 1,200 s on a loaded machine, and did not run `cmb_cmdproc` or `cmb_dma_scatter` to the end. The reset-mode probe found the dispatcher's PW items and fire's record port equal, but with unknown reference values taken as don't-care, so it does not show that the valid bits hide the unreset registers. The PW group items and fire's new read-request copies now have a reset, and fire's record and ring ports show zero while their queues are empty. The CONV `s4_q` and FC `s5_q` items of the dispatcher still drive its issue port without a reset while not valid.
+- The depthwise cycle targets at 64 and 256 channels are missed after two attempts (`top-target_dw`, `top-target_dw_s2`, `top-target_dw_c256`, listed in `TOP_KNOWN`). A tile's streams now start as soon as its load is taken, which cut the first tile's start-up, and tiles after the first run at about their bound at stride 1. The rest is the first tile's load on the read channel (the weight image of a depthwise layer has 9 words per slice and PE, so a 64-channel layer reads some 288 beats of zero words), the first tile of each strip, and, under carry tiling, a tile's spill events waiting for the previous tile's fire.
+- A depthwise stream still reads every word of its bank, though it keeps only its own slice's events of each word, so a layer with several slices reads each word once per slice (`top-time_dw_c960`, 14,989 cycles against a sum of tile bounds of 10,349). Separate event regions per slice are not built.
+- The benchmark network misses its sustained utilization target (63.7 % against 65 %, `top-target_network`, in `TOP_KNOWN`) in a first attempt. Its frame time is met. The stem, a 3x3 stride-2 layer on one input channel, takes 13 % of the frame for 1 % of the work at about one event per cycle. The three merges take 8 %, and global average pooling reads only 0.75 events per cycle. The resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its 20,056 cycles for weight blocks.
+- The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
+- A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
+- `make coverage` is not in the test command, because it does not fit the time of a CI run: in a clean-clone run after the rest of the test command, its Verilator builds alone had taken more than 10 minutes at 8 jobs before the largest, the top-level testbench, was done. The four runs that failed in its earlier full run (the command processor's read-ahead check, the 2-PE stream testbench from a random start, and the two 16-PE stream runs) now pass in Verilator. Functional coverage of the full layer-setting crosses stays low. `make coverage` lists every empty bin with the reason given in `dv/coverage/bins.txt` (mostly combinations that no case draws), and the error-cause, stop and back-pressure bins that stay empty have no reason written yet.
+- The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves covers CONV, PW and FC, not depthwise.
+- After a stop is released without a flush, the event loader still writes a stopped depthwise tile's staged words into the per-PE banks after its failed completion. The command processor always flushes before it releases the stop, so no top-level case can see this, and the unit tests release the stop before the flush only to reach the case.
+- The ingest drops a word's valid when its stop rises, which its checker allows, while the scratchpad checker forbids it for a word that waits for its bank. `top-dense_ibuf_overflow` passes because the overflow is raised after the last words have left their queues, which holds only when the bank takes them at once.
+- The known-value checks of fire's and the dispatcher's unreset queue words act only in the unit testbenches, which run in four states. The top-level cases start from a random two-state value.
 - The testbench cannot see a command's completion at the ports, so the prefetch order checks compare against the last write response, and the CNT_CYCLES window of a command read ahead is loose (up to about 2,300 cycles wide).
 - The top-level cases other than the `lsb_` cases scale requantization to the spread of each layer's sums, so only the `lsb_` cases are shown to see a one-LSB change of every weight.
 - Depthwise layers on dense input are refused, because the dense path does not scatter.
