@@ -76,6 +76,15 @@ def line_range(text):
     return lines
 
 
+def table_lines(path):
+    """Numbered lines of a table file, split into three fields, without blank and comment lines."""
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if text and not text.startswith("#"):
+                yield number, text, text.split(None, 2)
+
+
 def read_exclusions(path):
     """Entries of the form 'file:line kind reason', kind being line, branch or branch:ARM.
 
@@ -83,21 +92,16 @@ def read_exclusions(path):
     """
     entries = []
     errors = []
-    with open(path, encoding="utf-8") as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.strip()
-            if not text or text.startswith("#"):
-                continue
-            parts = text.split(None, 2)
-            match = re.fullmatch(r"(rtl/[^:]+):(\d+)", parts[0])
-            if len(parts) < 3 or not match or not re.fullmatch(r"line|branch(:\w+)?", parts[1]):
-                errors.append(f"{path}:{number}: not 'file:line kind reason': {text}")
-                continue
-            if not parts[2].startswith(REASONS):
-                errors.append(f"{path}:{number}: the reason must begin with {' or '.join(REASONS)}")
-                continue
-            entries.append({"file": match.group(1), "line": int(match.group(2)), "kind": parts[1],
-                            "reason": parts[2], "used": False, "where": f"{path}:{number}"})
+    for number, text, parts in table_lines(path):
+        match = re.fullmatch(r"(rtl/[^:]+):(\d+)", parts[0])
+        if len(parts) < 3 or not match or not re.fullmatch(r"line|branch(:\w+)?", parts[1]):
+            errors.append(f"{path}:{number}: not 'file:line kind reason': {text}")
+            continue
+        if not parts[2].startswith(REASONS):
+            errors.append(f"{path}:{number}: the reason must begin with {' or '.join(REASONS)}")
+            continue
+        entries.append({"file": match.group(1), "line": int(match.group(2)), "kind": parts[1],
+                        "reason": parts[2], "used": False, "where": f"{path}:{number}"})
     return entries, errors
 
 
@@ -117,18 +121,13 @@ def read_reasons(path):
     point, separated by commas, each a bin name, several joined by '|', or '*' for any bin."""
     entries = []
     errors = []
-    with open(path, encoding="utf-8") as handle:
-        for number, text in enumerate(handle, 1):
-            text = text.strip()
-            if not text or text.startswith("#"):
-                continue
-            parts = text.split(None, 2)
-            if len(parts) < 3 or parts[0].count(".") != 1:
-                errors.append(f"{path}:{number}: not 'covergroup.point pattern reason': {text}")
-                continue
-            fields = [field.split("|") for field in parts[1].split(",")]
-            entries.append({"point": parts[0], "fields": fields, "text": parts[1], "reason": parts[2],
-                            "where": f"{path}:{number}"})
+    for number, text, parts in table_lines(path):
+        if len(parts) < 3 or parts[0].count(".") != 1:
+            errors.append(f"{path}:{number}: not 'covergroup.point pattern reason': {text}")
+            continue
+        fields = [field.split("|") for field in parts[1].split(",")]
+        entries.append({"point": parts[0], "fields": fields, "text": parts[1], "reason": parts[2],
+                        "where": f"{path}:{number}"})
     return entries, errors
 
 
