@@ -590,7 +590,7 @@ With pooling, ``tile_h`` and ``tile_w`` must be even. 2x2 pooling gives ``floor(
 Depthwise tiling
 ~~~~~~~~~~~~~~~~
 
-A driver chooses the tiles of a DW layer so that no input tile can overflow an event bank, whatever the density of its input. The fullest bank takes ``ceil(out_c / 16)`` channels, so an input tile may cover at most ``floor(1024 / ceil(out_c / 16))`` input positions. The positions of an input tile are its rows and columns (section Input tile) that lie inside the layer. The driver follows these steps for every DW layer:
+A driver chooses the tiles of a DW layer so that no input tile can overflow an event bank region (section Loading an input tile), whatever the density of its input. With one slice the fullest bank takes ``ceil(out_c / 16)`` channels, so an input tile may cover at most ``floor(1024 / ceil(out_c / 16))`` input positions. With S slices (S above 1) the fullest region takes 36 channels, so the limit is ``floor(8 floor(128 / S) / 36)`` positions. The positions of an input tile are its rows and columns (section Input tile) that lie inside the layer. The driver follows these steps for every DW layer:
 
 #. It uses carry tiling when the layer has one output-channel slice and no 3x3 pooling, and halo tiling otherwise. Under carry tiling ``tile_h`` is a multiple of 3, or of 6 with 2x2 pooling.
 #. Of the tile sizes whose sums fit the accumulator (section Accumulator capacity), whose input tiles have at most 32 rows and 128 columns and whose largest input tile stays within the position limit, it takes the one with the fewest strips, and of those the one with the fewest tiles.
@@ -623,8 +623,8 @@ Strips come first because every strip boundary loads band columns and pointer en
      - 2 x 10
    * - 7x7, 960 channels, stride 1
      - halo
-     - 4 x 1
-     - 2 x 7
+     - 2 x 1
+     - 4 x 7
 
 Events
 ------
@@ -722,7 +722,7 @@ A consumer strip j covers storage strips ``j J`` to ``j J + J - 1`` of the list 
 #. the storage tiles of strips ``j J`` to ``j J + J - 1`` whole,
 #. the left band of strip ``j J + J``, if it exists and the right halo ``K - 1 - pad - (S - 1)`` is above zero.
 
-Rows go in ascending order. Each event is rewritten into the tile's frame, and an event outside the frame is dropped. Events go into the tile's input buffer densely, 8 to a word, and the last word is filled with null events. Input tiles alternate between buffers A and B from the start of each layer. A tile with more events than its buffer holds (``2^n`` banks of 256 words of 8 events) stops the layer with ``ERR_IBUF_OVERFLOW``. In DW mode the buffers are the per-PE event banks: events of channel c go to bank ``c mod 16``, A in words 0 to 127 and B in words 128 to 255, so the overflow limit is 1,024 events per PE and tile.
+Rows go in ascending order. Each event is rewritten into the tile's frame, and an event outside the frame is dropped. Events go into the tile's input buffer densely, 8 to a word, and the last word is filled with null events. Input tiles alternate between buffers A and B from the start of each layer. A tile with more events than its buffer holds (``2^n`` banks of 256 words of 8 events) stops the layer with ``ERR_IBUF_OVERFLOW``. In DW mode the buffers are the per-PE event banks: events of channel c go to bank ``c mod 16``, A in words 0 to 127 and B in words 128 to 255. A DW layer of S output-channel slices divides each half into S regions of ``floor(128 / S)`` words, and events of channel c go to region ``c div 576``, so that the streams of a slice read only that slice's events. The overflow limit is ``8 floor(128 / S)`` events per PE, slice and tile, which is 1,024 with one slice. Words of a half beyond the last region are not used.
 
 Dense input
 ~~~~~~~~~~~
