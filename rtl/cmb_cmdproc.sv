@@ -15,7 +15,13 @@ module cmb_cmdproc
     input  cmb_pkg::cmb_pe_counts_t       done_pe_events,  // per-bank counts of a DW load
     output cmb_desc_t                     desc,
     output cmb_geom_t                     geom,
-    output logic                          flush,
+    output logic                          flush_dma,       // one flush copy for each unit
+    output logic                          flush_ingest,
+    output logic                          flush_merge,
+    output logic                          flush_dispatch,
+    output logic                          flush_wstage,
+    output logic                          flush_pe_array,
+    output logic                          flush_fire,
     output logic                          irq
 );
 
@@ -43,6 +49,24 @@ module cmb_cmdproc
   } ring_state_e;
 
   ring_state_e               state_q;
+
+  // FLUSH
+  // The flush register is copied once for each unit and each large block here, so that no
+  // single net reaches every reset. Each copy is kept, because synthesis joins equal registers.
+  logic                      flush;
+  logic                      flush_next;
+  (* keep *) logic           flush_q;
+  (* keep *) logic           flush_check_q;
+  (* keep *) logic           flush_seq_q;
+  (* keep *) logic           flush_merge_q;
+  (* keep *) logic           flush_ahead_q;
+  (* keep *) logic           flush_dma_q;
+  (* keep *) logic           flush_ingest_q;
+  (* keep *) logic           flush_merge_unit_q;
+  (* keep *) logic           flush_dispatch_q;
+  (* keep *) logic           flush_wstage_q;
+  (* keep *) logic           flush_pe_array_q;
+  (* keep *) logic           flush_fire_q;
 
   // REGISTER FILE
   logic                      enable;
@@ -160,7 +184,7 @@ module cmb_cmdproc
   cmb_cmdproc_check u_check (
       .clk  (clk),
       .rst_n(rst_n),
-      .flush(flush),
+      .flush(flush_check_q),
       .start(check_start || ahead_check_start),
       .desc (check_desc),
       .done (check_done),
@@ -185,7 +209,7 @@ module cmb_cmdproc
   ) u_seq (
       .clk           (clk),
       .rst_n         (rst_n),
-      .flush         (flush),
+      .flush         (flush_seq_q),
       .desc          (desc_q),
       .geom          (geom_q),
       .start         (seq_start),
@@ -221,7 +245,7 @@ module cmb_cmdproc
   cmb_cmdproc_merge u_merge (
       .clk              (clk),
       .rst_n            (rst_n),
-      .flush            (flush),
+      .flush            (flush_merge_q),
       .stop             (seq_stop),
       .start            (merge_start),
       .desc_addr        (desc_addr),
@@ -406,7 +430,7 @@ module cmb_cmdproc
   ) u_ahead (
       .clk         (clk),
       .rst_n       (rst_n),
-      .flush       (flush),
+      .flush       (flush_ahead_q),
       .enable      (enable),
       .stop        (abort_req || aborting_q || (state_q == CP_DRAIN)),
       .layer_in    ((state_q == CP_RUN) && seq_weights_in),
@@ -491,8 +515,6 @@ module cmb_cmdproc
   assign dma.stop = seq_stop;
 
   // RING CONTROL
-  logic flush_q;
-
   // BUSY also covers the idle cycle between two commands, so that it never drops while the
   // ring still holds work for an enabled block, and a read-ahead still running after ENABLE
   // was cleared.
@@ -514,7 +536,6 @@ module cmb_cmdproc
     if (!rst_n) begin
       state_q       <= CP_IDLE;
       aborting_q    <= 1'b0;
-      flush_q       <= 1'b0;
       next_first_q  <= 1'b0;
       preloaded_q   <= 1'b0;
       err_pending_q <= 1'b0;
@@ -523,7 +544,6 @@ module cmb_cmdproc
       err_chan_q    <= CHAN_NONE;
       err_addr_q    <= '0;
     end else begin
-      flush_q      <= 1'b0;
       next_first_q <= (state_q == CP_COMPLETE);
       if (abort_req) aborting_q <= 1'b1;
       if (adopt) preloaded_q <= ahead_loaded;
@@ -579,8 +599,6 @@ module cmb_cmdproc
               err_pending_q <= 1'b0;
               aborting_q    <= 1'b0;
               state_q       <= aborting_q ? CP_IDLE : CP_HALTED;
-            end else if (dma.idle) begin
-              flush_q <= 1'b1;
             end
           end
           CP_HALTED: if (clear_req) state_q <= CP_IDLE;
@@ -590,7 +608,48 @@ module cmb_cmdproc
     end
   end
 
-  assign flush = flush_q;
+  // FLUSH COPIES
+  // A flush is a single cycle in the drain, once the DMA is idle.
+  assign flush_next = (state_q == CP_DRAIN) && !flush_q && dma.idle;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_q            <= 1'b0;
+      flush_check_q      <= 1'b0;
+      flush_seq_q        <= 1'b0;
+      flush_merge_q      <= 1'b0;
+      flush_ahead_q      <= 1'b0;
+      flush_dma_q        <= 1'b0;
+      flush_ingest_q     <= 1'b0;
+      flush_merge_unit_q <= 1'b0;
+      flush_dispatch_q   <= 1'b0;
+      flush_wstage_q     <= 1'b0;
+      flush_pe_array_q   <= 1'b0;
+      flush_fire_q       <= 1'b0;
+    end else begin
+      flush_q            <= flush_next;
+      flush_check_q      <= flush_next;
+      flush_seq_q        <= flush_next;
+      flush_merge_q      <= flush_next;
+      flush_ahead_q      <= flush_next;
+      flush_dma_q        <= flush_next;
+      flush_ingest_q     <= flush_next;
+      flush_merge_unit_q <= flush_next;
+      flush_dispatch_q   <= flush_next;
+      flush_wstage_q     <= flush_next;
+      flush_pe_array_q   <= flush_next;
+      flush_fire_q       <= flush_next;
+    end
+  end
+
+  assign flush          = flush_q;
+  assign flush_dma      = flush_dma_q;
+  assign flush_ingest   = flush_ingest_q;
+  assign flush_merge    = flush_merge_unit_q;
+  assign flush_dispatch = flush_dispatch_q;
+  assign flush_wstage   = flush_wstage_q;
+  assign flush_pe_array = flush_pe_array_q;
+  assign flush_fire     = flush_fire_q;
 
   // REGISTER UPDATES
   assign tail_advance = (state_q == CP_COMPLETE) || ((state_q == CP_HALTED) && clear_req);

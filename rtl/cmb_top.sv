@@ -87,7 +87,13 @@ module cmb_top
 
   cmb_desc_t  desc;
   cmb_geom_t  geom;
-  logic       flush;
+  logic       flush_dma;
+  logic       flush_ingest;
+  logic       flush_merge;
+  logic       flush_dispatch;
+  logic       flush_wstage;
+  logic       flush_pe_array;
+  logic       flush_fire;
   logic [8:0] stage_macs;
   logic [NUM_PE-1:0][10:0] dma_pe_events;  // per-bank counts of a depthwise load, 16 banks at any size
 
@@ -149,7 +155,13 @@ module cmb_top
     .done_pe_events(dma_pe_events),
     .desc    (desc),
     .geom    (geom),
-    .flush   (flush),
+    .flush_dma     (flush_dma),
+    .flush_ingest  (flush_ingest),
+    .flush_merge   (flush_merge),
+    .flush_dispatch(flush_dispatch),
+    .flush_wstage  (flush_wstage),
+    .flush_pe_array(flush_pe_array),
+    .flush_fire    (flush_fire),
     .irq     (irq)
   );
 
@@ -159,7 +171,7 @@ module cmb_top
   ) u_dma (
     .clk     (clk),
     .rst_n   (rst_n),
-    .flush   (flush),
+    .flush   (flush_dma),
     .desc    (desc),
     .geom    (geom),
     .axi     (axi),
@@ -179,7 +191,7 @@ module cmb_top
   cmb_ingest u_ingest (
     .clk     (clk),
     .rst_n   (rst_n),
-    .flush   (flush),
+    .flush   (flush_ingest),
     .dense   (dense),
     .even_wr (ingest_wr),
     .odd_wr  (ingest_wr_odd)
@@ -189,7 +201,7 @@ module cmb_top
   cmb_merge u_merge (
     .clk     (clk),
     .rst_n   (rst_n),
-    .flush   (flush),
+    .flush   (flush_merge),
     .ctl     (merge_ctl),
     .rd_a    (merge_rd0),
     .rd_b    (merge_rd1),
@@ -234,7 +246,7 @@ module cmb_top
   ) u_dispatch (
     .clk     (clk),
     .rst_n   (rst_n),
-    .flush   (flush),
+    .flush   (flush_dispatch),
     .desc    (desc),
     .geom    (geom),
     .tile    (tile),
@@ -250,7 +262,7 @@ module cmb_top
   ) u_wstage (
     .clk     (clk),
     .rst_n   (rst_n),
-    .flush   (flush),
+    .flush   (flush_wstage),
     .desc    (desc),
     .issue   (issue),
     .wrd     (stage_rd),
@@ -265,7 +277,7 @@ module cmb_top
   ) u_pe_array (
     .clk     (clk),
     .rst_n   (rst_n),
-    .flush   (flush),
+    .flush   (flush_pe_array),
     .pe      (pe_ops),
     .acc_rd  (acc_rd),
     .hazard  (hazard)
@@ -277,7 +289,7 @@ module cmb_top
   ) u_fire (
     .clk      (clk),
     .rst_n    (rst_n),
-    .flush    (flush),
+    .flush    (flush_fire),
     .desc     (desc),
     .geom     (geom),
     .job      (fire_job),

@@ -37,6 +37,7 @@ module cmb_cmdproc_chk
     input cmb_desc_t                  desc,
     input cmb_geom_t                  geom,
     input logic                       flush,
+    input logic          [      11:0] flush_copies,
     input logic                       irq,
     input logic          [       2:0] irq_status,
     input logic          [       2:0] irq_enable,
@@ -140,6 +141,9 @@ module cmb_cmdproc_chk
 
   a_flush_pulse :
   assert property (flush |=> !flush);
+
+  a_flush_copies_agree :
+  assert property (flush_copies == {12{flush}});
 
   // JOBS IN FLIGHT
   // The store engine holds two jobs, every other engine one. The depthwise dispatcher holds
@@ -452,6 +456,9 @@ bind cmb_cmdproc cmb_cmdproc_chk u_cmb_cmdproc_chk (
     .desc          (desc),
     .geom          (geom),
     .flush         (flush),
+    .flush_copies  ({flush_check_q, flush_seq_q, flush_merge_q, flush_ahead_q, flush_dma,
+                     flush_ingest, flush_merge, flush_dispatch, flush_wstage, flush_pe_array,
+                     flush_fire, flush_q}),
     .irq           (irq),
     .irq_status    (u_regs.irq_status_q),
     .irq_enable    (u_regs.irq_enable_q),

@@ -117,6 +117,8 @@ module tb_cmdproc;
   cmb_desc_t       desc;
   cmb_geom_t       geom;
   logic            flush;
+  logic            flush_dispatch;
+  logic            flush_fire;
   logic            irq;
   logic            store_active;
   logic            fire_records;
@@ -135,7 +137,13 @@ module tb_cmdproc;
       .done_pe_events(done_pe_events),
       .desc      (desc),
       .geom      (geom),
-      .flush     (flush),
+      .flush_dma     (flush),
+      .flush_ingest  (),
+      .flush_merge   (),
+      .flush_dispatch(flush_dispatch),
+      .flush_wstage  (),
+      .flush_pe_array(),
+      .flush_fire    (flush_fire),
       .irq       (irq)
   );
 
@@ -152,7 +160,7 @@ module tb_cmdproc;
   cmdproc_disp_model u_disp (
       .clk       (clk),
       .rst_n     (rst_n),
-      .flush     (flush),
+      .flush     (flush_dispatch),
       .dw        (desc.ctrl.mode == MODE_DW),
       .tile      (tile),
       .stage_macs(stage_macs)
@@ -161,7 +169,7 @@ module tb_cmdproc;
   cmdproc_fire_model u_fire (
       .clk         (clk),
       .rst_n       (rst_n),
-      .flush       (flush),
+      .flush       (flush_fire),
       .store_active(store_active),
       .records_out (fire_records),
       .fire        (fire)
