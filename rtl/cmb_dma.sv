@@ -317,26 +317,44 @@ module cmb_dma
   assign evt_wr.write = 1'b1;
 
   // STORE PLACEMENT
-  // A merge brings its own output list and ring, because the descriptor and geometry still hold
-  // the previous layer's.
-  cmb_desc_t store_desc;
-  cmb_geom_t store_geom;
+  // The store's fields are registered when it takes a job, so that its burst former starts from
+  // flops. A merge brings its own output list and ring, because the descriptor and geometry still
+  // hold the previous layer's. Every job in flight belongs to the same layer or merge, so a
+  // second job loads the same values again.
+  logic      store_start;
+  cmb_desc_t store_desc_q;  // the fields of the store, the rest stay zero
+  cmb_geom_t store_geom_q;
 
-  always_comb begin
-    store_desc = desc;
-    store_geom = geom;
-    if (merge.active) begin
-      store_desc.out_region_lo    = merge.out_region[31:0];
-      store_desc.out_region_hi    = 32'(merge.out_region[AXI_AW-1:32]);
-      store_desc.out_ptab_lo      = merge.out_ptab[31:0];
-      store_desc.out_ptab_hi      = 32'(merge.out_ptab[AXI_AW-1:32]);
-      store_desc.out_region_bytes = merge.out_region_bytes;
-      store_desc.ring_bank        = EVT_BANK_W'(MERGE_RING_BANK);
-      store_desc.ring_banks_log2  = 3'(MERGE_RING_LOG2);
-      store_geom.strips           = merge.strips;
-      store_geom.out_strips       = merge.strips;
-      store_geom.slices           = merge.slices;
-      store_geom.pooled_h         = merge.rows;
+  assign store_start = store_job_valid && store_job_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_desc_q <= '0;
+      store_geom_q <= '0;
+    end else if (store_start) begin
+      if (merge.active) begin
+        store_desc_q.out_region_lo    <= merge.out_region[31:0];
+        store_desc_q.out_region_hi    <= 32'(merge.out_region[AXI_AW-1:32]);
+        store_desc_q.out_ptab_lo      <= merge.out_ptab[31:0];
+        store_desc_q.out_ptab_hi      <= 32'(merge.out_ptab[AXI_AW-1:32]);
+        store_desc_q.out_region_bytes <= merge.out_region_bytes;
+        store_desc_q.ring_bank        <= EVT_BANK_W'(MERGE_RING_BANK);
+        store_desc_q.ring_banks_log2  <= 3'(MERGE_RING_LOG2);
+        store_geom_q.out_strips       <= merge.strips;
+        store_geom_q.slices           <= merge.slices;
+        store_geom_q.pooled_h         <= merge.rows;
+      end else begin
+        store_desc_q.out_region_lo    <= desc.out_region_lo;
+        store_desc_q.out_region_hi    <= desc.out_region_hi;
+        store_desc_q.out_ptab_lo      <= desc.out_ptab_lo;
+        store_desc_q.out_ptab_hi      <= desc.out_ptab_hi;
+        store_desc_q.out_region_bytes <= desc.out_region_bytes;
+        store_desc_q.ring_bank        <= desc.ring_bank;
+        store_desc_q.ring_banks_log2  <= desc.ring_banks_log2;
+        store_geom_q.out_strips       <= geom.out_strips;
+        store_geom_q.slices           <= geom.slices;
+        store_geom_q.pooled_h         <= geom.pooled_h;
+      end
     end
   end
 
@@ -382,8 +400,8 @@ module cmb_dma
       .clk        (clk),
       .rst_n      (rst_n),
       .flush      (flush),
-      .desc       (store_desc),
-      .geom       (store_geom),
+      .desc       (store_desc_q),
+      .geom       (store_geom_q),
       .job_valid  (store_job_valid),
       .job_ready  (store_job_ready),
       .job        (job),
@@ -547,8 +565,8 @@ module cmb_dma
                         && (!error_q || error_shown_q);
 
   // verilator lint_off UNUSEDSIGNAL
-  logic unused_inputs;  // the count is for the checker
-  assign unused_inputs = |rd_outstanding;
+  logic unused_inputs;  // the count is for the checker, and the layer has fields of other units
+  assign unused_inputs = (|rd_outstanding) ^ (^{desc, geom});
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
