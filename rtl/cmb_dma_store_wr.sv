@@ -82,6 +82,7 @@ module cmb_dma_store_wr
 
   // BURST FORMER STATE
   logic      [              AXI_AW-1:0]            next_addr_q;
+  logic      [               BURST_W-1:0]            page_len_q;  // longest burst from next_addr_q
   logic      [            REGION_W-1:0]            region_left_q;
   logic                                            cur_slot_q;
   logic                                            started_q;
@@ -93,6 +94,7 @@ module cmb_dma_store_wr
   logic                                            layer_restart;
   logic      [              AXI_AW-1:0]            base_addr;
   logic      [            REGION_W-1:0]            base_left;
+  logic      [               BURST_W-1:0]            region_len;  // room at out_region
   logic      [               BURST_W-1:0]            max_len;
   logic      [               BURST_W-1:0]            data_len;
   logic                                            overflow;
@@ -110,6 +112,9 @@ module cmb_dma_store_wr
   logic      [               BURST_W:0]            rem_low_diff;
   logic      [   JOB_BEATS_W-BURST_W-1:0]            rem_high;
   logic      [   JOB_BEATS_W-BURST_W-1:0]            rem_high_step;
+  logic      [               BURST_W:0]            issued_low_sum;
+  logic      [   JOB_BEATS_W-BURST_W-1:0]            issued_high;
+  logic      [   JOB_BEATS_W-BURST_W-1:0]            issued_high_step;
 
   // BURST CANDIDATE
   logic                                            cand_valid_q;
@@ -181,6 +186,12 @@ module cmb_dma_store_wr
 
   assign region_beats = out_region_bytes[31:4];
 
+  // Beats up to the end of the 4 KB page, at most one full burst
+  function automatic logic [BURST_W-1:0] page_room(input logic [7:0] page_beat);
+    return (page_beat[7:4] == 4'hf) ? BURST_W'(MAX_BURST) - BURST_W'(page_beat[3:0])
+                                    : BURST_W'(MAX_BURST);
+  endfunction
+
   // PACKET BEATS
   cmb_fifo #(
       .WIDTH(AXI_DW),
@@ -214,16 +225,16 @@ module cmb_dma_store_wr
 
   // BURST FORMER
   // The former works one cycle ahead of the address register and leaves each burst in the
-  // candidate register. Its loop holds one short add and one compare: the page end, the region
-  // end and the job's remaining beats are found from the low bits, and the high bits take a
-  // step that is formed beside them.
+  // candidate register. Its loop holds one short add and one compare: the room to the page end
+  // is registered with the address, the region end and the job's remaining beats are found from
+  // the low bits, and the high bits take a step that is formed beside them.
   // A job that starts a layer restarts the running address, and the restart also applies to a
   // job that ends without a beat, so that the next job continues from the right place.
   assign layer_restart = !started_q && slot_first[cur_slot_q];
   assign base_addr     = layer_restart ? out_region : next_addr_q;
   assign base_left     = layer_restart ? region_beats : region_left_q;
-  assign max_len       = (base_addr[11:8] == 4'hf) ? BURST_W'(MAX_BURST) - BURST_W'(base_addr[7:4])
-                                                   : BURST_W'(MAX_BURST);
+  assign region_len    = page_room(out_region[11:4]);
+  assign max_len       = layer_restart ? region_len : page_len_q;
 
   // Without the job's end in sight only full bursts go out, so no burst is cut short. The cycle
   // in which the end shows up forms nothing and turns it into the remaining beats.
@@ -254,10 +265,14 @@ module cmb_dma_store_wr
   assign rem_low_diff   = {1'b0, rem_q[BURST_W-1:0]} - {1'b0, data_len};
   assign rem_high       = rem_q[JOB_BEATS_W-1:BURST_W];
   assign rem_high_step  = rem_high - 1'b1;
+  assign issued_low_sum = {1'b0, job_issued_q[BURST_W-1:0]} + {1'b0, data_len};
+  assign issued_high    = job_issued_q[JOB_BEATS_W-1:BURST_W];
+  assign issued_high_step = issued_high + 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_addr_q   <= '0;
+      page_len_q    <= BURST_W'(MAX_BURST);
       region_left_q <= '0;
       cur_slot_q    <= 1'b0;
       started_q     <= 1'b0;
@@ -270,13 +285,16 @@ module cmb_dma_store_wr
       if (form) begin
         next_addr_q   <= {addr_low_sum[8] ? addr_high_step : addr_high, addr_low_sum[7:0],
                           base_addr[3:0]};
+        page_len_q    <= page_room(addr_low_sum[7:0]);
         region_left_q <= {left_low_diff[BURST_W] ? left_high_step : left_high,
                           left_low_diff[BURST_W-1:0]};
-        job_issued_q  <= job_issued_q + JOB_BEATS_W'(data_len);
+        job_issued_q  <= {issued_low_sum[BURST_W] ? issued_high_step : issued_high,
+                          issued_low_sum[BURST_W-1:0]};
         rem_q         <= {rem_low_diff[BURST_W] ? rem_high_step : rem_high, rem_low_diff[BURST_W-1:0]};
         started_q     <= 1'b1;
       end else if (job_close) begin
         next_addr_q   <= base_addr;
+        page_len_q    <= max_len;
         region_left_q <= base_left;
         job_issued_q  <= '0;
         known_q       <= 1'b0;

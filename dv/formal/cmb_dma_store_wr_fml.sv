@@ -277,6 +277,8 @@ module cmb_dma_store_wr_fml
       end
       for (int s = 0; s < SLOTS; s++) assert (queued[s] == (OUT_W + 1)'(u_dut.out_count_q[s]));
       assert (u_dut.w_beat_q == 4'(beat_q));
+      assert (u_dut.page_len_q == ((u_dut.next_addr_q[11:8] == 4'hf)
+                                   ? 5'(MAX_BURST) - 5'(u_dut.next_addr_q[7:4]) : 5'(MAX_BURST)));
       if (u_dut.cand_valid_q) begin
         assert ((u_dut.cand_len_q != '0) && (u_dut.cand_len_q <= 5'(MAX_BURST)));
         assert ((9'(u_dut.cand_addr_q[11:4]) + 9'(u_dut.cand_len_q)) <= 9'd256);

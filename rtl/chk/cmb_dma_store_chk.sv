@@ -59,7 +59,9 @@ module cmb_dma_store_chk
     input logic       idle,
     input logic       aw_slot,        // job slot the engine gives the AW
     input logic [5:0] packet_values,  // values in the packet being closed
-    input logic       packet_orphan   // a continuing run with no open packet
+    input logic       packet_orphan,  // a continuing run with no open packet
+    input logic [4:0] page_len,       // longest burst from the running write address
+    input logic [7:0] page_beat       // beat of the running write address in its 4 KB page
 );
 
   default clocking @(posedge clk);
@@ -375,6 +377,11 @@ module cmb_dma_store_chk
   a_flush_when_idle :
   assert property (flush |-> idle);
 
+  // The registered room to the page end follows the running write address.
+  a_page_len :
+  assert property (page_len == ((page_beat[7:4] == 4'hf) ? 5'(MAX_BURST) - 5'(page_beat[3:0])
+                                                          : 5'(MAX_BURST)));
+
   // The output addresses, region size, ring and table shape are read from the descriptor and
   // geometry until the store is idle again.
   a_layer_stable :
@@ -432,5 +439,7 @@ bind cmb_dma_store cmb_dma_store_chk u_cmb_dma_store_chk (
     .idle           (idle),
     .aw_slot        (u_wr.aw_slot_q),
     .packet_values  (u_pack.step ? u_pack.joined_count : '0),
-    .packet_orphan  (u_pack.step && (u_pack.cont_len != '0) && !u_pack.acc_open_q)
+    .packet_orphan  (u_pack.step && (u_pack.cont_len != '0) && !u_pack.acc_open_q),
+    .page_len       (u_wr.page_len_q),
+    .page_beat      (u_wr.next_addr_q[11:4])
 );
