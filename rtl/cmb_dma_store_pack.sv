@@ -84,6 +84,38 @@ module cmb_dma_store_pack
     return mask;
   endfunction
 
+  // INPUT STAGE
+  // Ring words are registered with their live events marked, so that the compaction starts from
+  // flops and not from the read port of the reader's return FIFO.
+  logic                         in_valid_q;
+  store_word_t                  in_word_q;
+  logic       [ITEM_EVENTS-1:0] in_live_q;
+  logic                         in_advance;
+  cmb_event_t [ITEM_EVENTS-1:0] word_events;
+  logic       [ITEM_EVENTS-1:0] word_live;
+
+  assign word_events = word.data;
+
+  for (genvar i = 0; i < ITEM_EVENTS; i++) begin : g_live
+    assign word_live[i] = (word_events[i] != NULL_EVENT);
+  end
+
+  assign word_ready = !in_valid_q || in_advance;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_valid_q <= 1'b0;
+      in_word_q  <= '0;
+      in_live_q  <= '0;
+    end else if (word_ready) begin
+      in_valid_q <= word_valid;
+      if (word_valid) begin
+        in_word_q <= word;
+        in_live_q <= word_live;
+      end
+    end
+  end
+
   // COMPACTION STAGE
   cmb_event_t [ITEM_EVENTS-1:0] in_events;
   logic       [ITEM_EVENTS-1:0] in_live;
@@ -96,15 +128,13 @@ module cmb_dma_store_pack
   store_tag_t                   comp_tag_q;
   logic                         comp_advance;
 
-  assign in_events = word.data;
+  assign in_events = in_word_q.data;
+  assign in_live   = in_live_q;
 
   always_comb begin
     logic [POS_W-1:0] position;
     position      = '0;
     packed_events = '0;
-    for (int i = 0; i < ITEM_EVENTS; i++) begin
-      in_live[i] = (in_events[i] != NULL_EVENT);
-    end
     for (int i = 0; i < ITEM_EVENTS; i++) begin
       for (int j = 0; j < ITEM_EVENTS; j++) begin
         if (in_live[i] && (position == POS_W'(j))) begin
@@ -116,7 +146,7 @@ module cmb_dma_store_pack
     packed_count = position;
   end
 
-  assign word_ready = !comp_valid_q || comp_advance;
+  assign in_advance = in_valid_q && (!comp_valid_q || comp_advance);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -124,12 +154,12 @@ module cmb_dma_store_pack
       comp_events_q <= '0;
       comp_count_q  <= '0;
       comp_tag_q    <= '0;
-    end else if (word_ready) begin
-      comp_valid_q <= word_valid;
-      if (word_valid) begin
+    end else if (!comp_valid_q || comp_advance) begin
+      comp_valid_q <= in_valid_q;
+      if (in_valid_q) begin
         comp_events_q <= packed_events;
         comp_count_q  <= packed_count;
-        comp_tag_q    <= word.tag;
+        comp_tag_q    <= in_word_q.tag;
       end
     end
   end
