@@ -85,19 +85,30 @@ module cmb_dma_store_pack
   endfunction
 
   // INPUT STAGE
-  // Ring words are registered with their live events marked, so that the compaction starts from
-  // flops and not from the read port of the reader's return FIFO.
-  logic                         in_valid_q;
-  store_word_t                  in_word_q;
-  logic       [ITEM_EVENTS-1:0] in_live_q;
-  logic                         in_advance;
-  cmb_event_t [ITEM_EVENTS-1:0] word_events;
-  logic       [ITEM_EVENTS-1:0] word_live;
+  // Ring words are registered with their live events marked and ranked, so that the compaction
+  // is a plain select from flops.
+  logic                                    in_valid_q;
+  store_word_t                             in_word_q;
+  logic       [ITEM_EVENTS-1:0]            in_live_q;
+  logic       [ITEM_EVENTS-1:0][POS_W-1:0] in_rank_q;  // live events before each one
+  logic       [      POS_W-1:0]            in_count_q;
+  logic                                    in_advance;
+  cmb_event_t [ITEM_EVENTS-1:0]            word_events;
+  logic       [ITEM_EVENTS-1:0]            word_live;
+  logic       [ITEM_EVENTS-1:0][POS_W-1:0] word_rank;
+  logic       [      POS_W-1:0]            word_count;
 
   assign word_events = word.data;
 
-  for (genvar i = 0; i < ITEM_EVENTS; i++) begin : g_live
-    assign word_live[i] = (word_events[i] != NULL_EVENT);
+  always_comb begin
+    logic [POS_W-1:0] rank;
+    rank = '0;
+    for (int i = 0; i < ITEM_EVENTS; i++) begin
+      word_live[i] = (word_events[i] != NULL_EVENT);
+      word_rank[i] = rank;
+      rank         = rank + POS_W'(word_live[i]);
+    end
+    word_count = rank;
   end
 
   assign word_ready = !in_valid_q || in_advance;
@@ -107,20 +118,22 @@ module cmb_dma_store_pack
       in_valid_q <= 1'b0;
       in_word_q  <= '0;
       in_live_q  <= '0;
+      in_rank_q  <= '0;
+      in_count_q <= '0;
     end else if (word_ready) begin
       in_valid_q <= word_valid;
       if (word_valid) begin
-        in_word_q <= word;
-        in_live_q <= word_live;
+        in_word_q  <= word;
+        in_live_q  <= word_live;
+        in_rank_q  <= word_rank;
+        in_count_q <= word_count;
       end
     end
   end
 
   // COMPACTION STAGE
   cmb_event_t [ITEM_EVENTS-1:0] in_events;
-  logic       [ITEM_EVENTS-1:0] in_live;
   cmb_event_t [ITEM_EVENTS-1:0] packed_events;
-  logic       [      POS_W-1:0] packed_count;
 
   logic                         comp_valid_q;
   cmb_event_t [ITEM_EVENTS-1:0] comp_events_q;
@@ -129,21 +142,17 @@ module cmb_dma_store_pack
   logic                         comp_advance;
 
   assign in_events = in_word_q.data;
-  assign in_live   = in_live_q;
 
+  // Event i goes to the place of its rank, which is never above i.
   always_comb begin
-    logic [POS_W-1:0] position;
-    position      = '0;
     packed_events = '0;
-    for (int i = 0; i < ITEM_EVENTS; i++) begin
-      for (int j = 0; j < ITEM_EVENTS; j++) begin
-        if (in_live[i] && (position == POS_W'(j))) begin
-          packed_events[j] = in_events[i];
+    for (int j = 0; j < ITEM_EVENTS; j++) begin
+      for (int i = j; i < ITEM_EVENTS; i++) begin
+        if (in_live_q[i] && (in_rank_q[i] == POS_W'(j))) begin
+          packed_events[j] = packed_events[j] | in_events[i];
         end
       end
-      position = position + POS_W'(in_live[i]);
     end
-    packed_count = position;
   end
 
   assign in_advance = in_valid_q && (!comp_valid_q || comp_advance);
@@ -158,7 +167,7 @@ module cmb_dma_store_pack
       comp_valid_q <= in_valid_q;
       if (in_valid_q) begin
         comp_events_q <= packed_events;
-        comp_count_q  <= packed_count;
+        comp_count_q  <= in_count_q;
         comp_tag_q    <= in_word_q.tag;
       end
     end
