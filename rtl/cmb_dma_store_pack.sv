@@ -287,14 +287,33 @@ module cmb_dma_store_pack
 
   logic         [CHUNK_LEN_W-1:0]            len_open;
   logic         [CHUNK_LEN_W-1:0]            len_x;
-  logic         [CHUNK_LEN_W-1:0]            x_index;
   logic         [            9:0][     31:0] open_words;
   logic         [            7:0][     31:0] x_words;  // words 6 and 7 stay zero
-  store_chunk_t                              next_chunk;
   logic         [      LEN_W-1:0]            step_words;
 
+  logic         [            2:0][LEN_W-1:0] seg_sum;
+  logic                                      add_valid_q;  // words of the last step not yet summed
+  store_seg_e                                add_seg_q;
+  logic         [      LEN_W-1:0]            add_words_q;
+
+  logic                                      raw_valid_q;  // closed packets before placement
+  logic         [            9:0][     31:0] raw_open_q;
+  logic         [            7:0][     31:0] raw_x_q;
+  logic         [CHUNK_LEN_W-1:0]            raw_len_open_q;
+  logic         [CHUNK_LEN_W-1:0]            raw_len_x_q;
+  logic                                      raw_tile_end_q;
+  logic                                      raw_job_end_q;
+  logic                                      raw_advance;
+  logic         [CHUNK_LEN_W-1:0]            x_index;
+  store_chunk_t                              placed_chunk;
   logic                                      chunk_valid_q;
   store_chunk_t                              chunk_q;
+
+  logic                                      done_valid_q;  // finished tile before its last sum
+  store_tile_t                               done_tile_q;
+  store_seg_e                                done_seg_q;
+  logic         [      LEN_W-1:0]            done_words_q;
+  logic                                      done_advance;
   store_tile_t                               tile_next;
   logic                                      tile_valid_q;
   store_tile_t                               tile_q;
@@ -362,24 +381,12 @@ module cmb_dma_store_pack
       x_words[2+i] = x_values[4*i+:4];
     end
 
-    next_chunk.words = '0;
-    for (int k = 0; k < CHUNK_WORDS; k++) begin
-      x_index = CHUNK_LEN_W'(k) - len_open;
-      if (CHUNK_LEN_W'(k) < len_open) begin
-        next_chunk.words[k] = (k < 10) ? open_words[k] : '0;
-      end else if (x_index < len_x) begin
-        next_chunk.words[k] = x_words[x_index[2:0]];
-      end
-    end
-    next_chunk.len      = len_open + len_x;
-    next_chunk.tile_end = tile_end;
-    next_chunk.job_end  = tile_end && rec.job_last;
-    step_words          = LEN_W'(len_open) + LEN_W'(len_x);
+    step_words = LEN_W'(len_open) + LEN_W'(len_x);
   end
 
   assign need_out = close_open || close_x || tile_end;
-  assign step     = run_valid_q && rec_valid && (!need_out || !chunk_valid_q || chunk_ready)
-                    && (!tile_end || !tile_valid_q || tile_ready);
+  assign step     = run_valid_q && rec_valid && (!need_out || !raw_valid_q || raw_advance)
+                    && (!tile_end || !done_valid_q || done_advance);
   assign run_advance = step && consume;
 
   // Open packet
@@ -420,49 +427,84 @@ module cmb_dma_store_pack
   end
 
   // Segment lengths
+  // A step's words are added to its segment in the next cycle, so that the sum starts from
+  // flops. seg_sum holds the lengths with that add done.
+  always_comb begin
+    seg_sum = seg_len_q;
+    if (add_valid_q) begin
+      unique case (add_seg_q)
+        SEG_LEFT: seg_sum[SEG_LEFT] = seg_len_q[SEG_LEFT] + add_words_q;
+        SEG_BODY: seg_sum[SEG_BODY] = seg_len_q[SEG_BODY] + add_words_q;
+        default:  seg_sum[SEG_RIGHT] = seg_len_q[SEG_RIGHT] + add_words_q;
+      endcase
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      seg_len_q <= '0;
-    end else if (step) begin
-      if (tile_end) begin
-        seg_len_q <= '0;
-      end else begin
-        seg_len_q <= {tile_next.right_words, tile_next.body_words, tile_next.left_words};
+      seg_len_q   <= '0;
+      add_valid_q <= 1'b0;
+      add_seg_q   <= SEG_LEFT;
+      add_words_q <= '0;
+    end else begin
+      seg_len_q   <= (step && tile_end) ? '0 : seg_sum;
+      add_valid_q <= step && !tile_end;
+      if (step) begin
+        add_seg_q   <= run_tag_q.seg;
+        add_words_q <= step_words;
       end
     end
   end
 
+  // The tile's last step is added on its way out.
   always_comb begin
-    tile_next.slot        = rec.slot;
-    tile_next.layer_first = rec.layer_first;
-    tile_next.job_last    = rec.job_last;
-    tile_next.has_tile    = rec.has_tile;
-    tile_next.row         = rec.row;
-    tile_next.strip       = rec.strip;
-    tile_next.slice       = rec.slice;
-    tile_next.left_words  = seg_len_q[SEG_LEFT];
-    tile_next.body_words  = seg_len_q[SEG_BODY];
-    tile_next.right_words = seg_len_q[SEG_RIGHT];
-    unique case (run_tag_q.seg)
-      SEG_LEFT: tile_next.left_words = seg_len_q[SEG_LEFT] + step_words;
-      SEG_BODY: tile_next.body_words = seg_len_q[SEG_BODY] + step_words;
-      default:  tile_next.right_words = seg_len_q[SEG_RIGHT] + step_words;
+    tile_next = done_tile_q;
+    unique case (done_seg_q)
+      SEG_LEFT: tile_next.left_words = done_tile_q.left_words + done_words_q;
+      SEG_BODY: tile_next.body_words = done_tile_q.body_words + done_words_q;
+      default:  tile_next.right_words = done_tile_q.right_words + done_words_q;
     endcase
   end
 
   assign rec_ready = step && tile_end;
 
+  // FINISHED TILE
   // The finished tile leaves through a register, which keeps the segment sums off the pointer
   // stage's input queue.
+  assign done_advance = done_valid_q && (!tile_valid_q || tile_ready);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      done_valid_q <= 1'b0;
+      done_tile_q  <= '0;
+      done_seg_q   <= SEG_LEFT;
+      done_words_q <= '0;
       tile_valid_q <= 1'b0;
       tile_q       <= '0;
     end else begin
+      if (done_advance) begin
+        done_valid_q <= 1'b0;
+      end
+      if (step && tile_end) begin
+        done_valid_q            <= 1'b1;
+        done_tile_q.slot        <= rec.slot;
+        done_tile_q.layer_first <= rec.layer_first;
+        done_tile_q.job_last    <= rec.job_last;
+        done_tile_q.has_tile    <= rec.has_tile;
+        done_tile_q.row         <= rec.row;
+        done_tile_q.strip       <= rec.strip;
+        done_tile_q.slice       <= rec.slice;
+        done_tile_q.left_words  <= seg_sum[SEG_LEFT];
+        done_tile_q.body_words  <= seg_sum[SEG_BODY];
+        done_tile_q.right_words <= seg_sum[SEG_RIGHT];
+        done_seg_q              <= run_tag_q.seg;
+        done_words_q            <= step_words;
+      end
+
       if (tile_valid_q && tile_ready) begin
         tile_valid_q <= 1'b0;
       end
-      if (step && tile_end) begin
+      if (done_advance) begin
         tile_valid_q <= 1'b1;
         tile_q       <= tile_next;
       end
@@ -472,18 +514,56 @@ module cmb_dma_store_pack
   assign tile_valid = tile_valid_q;
   assign tile       = tile_q;
 
-  // Output register
+  // PLACEMENT
+  // Closed packets are placed into the chunk's words one cycle after they close.
+  assign raw_advance = raw_valid_q && (!chunk_valid_q || chunk_ready);
+
+  always_comb begin
+    placed_chunk.words = '0;
+    for (int k = 0; k < CHUNK_WORDS; k++) begin
+      x_index = CHUNK_LEN_W'(k) - raw_len_open_q;
+      if (CHUNK_LEN_W'(k) < raw_len_open_q) begin
+        placed_chunk.words[k] = (k < 10) ? raw_open_q[k] : '0;
+      end else if (x_index < raw_len_x_q) begin
+        placed_chunk.words[k] = raw_x_q[x_index[2:0]];
+      end
+    end
+    placed_chunk.len      = raw_len_open_q + raw_len_x_q;
+    placed_chunk.tile_end = raw_tile_end_q;
+    placed_chunk.job_end  = raw_job_end_q;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      chunk_valid_q <= 1'b0;
-      chunk_q       <= '0;
+      raw_valid_q    <= 1'b0;
+      raw_open_q     <= '0;
+      raw_x_q        <= '0;
+      raw_len_open_q <= '0;
+      raw_len_x_q    <= '0;
+      raw_tile_end_q <= 1'b0;
+      raw_job_end_q  <= 1'b0;
+      chunk_valid_q  <= 1'b0;
+      chunk_q        <= '0;
     end else begin
+      if (raw_advance) begin
+        raw_valid_q <= 1'b0;
+      end
+      if (step && need_out) begin
+        raw_valid_q    <= 1'b1;
+        raw_open_q     <= open_words;
+        raw_x_q        <= x_words;
+        raw_len_open_q <= len_open;
+        raw_len_x_q    <= len_x;
+        raw_tile_end_q <= tile_end;
+        raw_job_end_q  <= tile_end && rec.job_last;
+      end
+
       if (chunk_valid_q && chunk_ready) begin
         chunk_valid_q <= 1'b0;
       end
-      if (step && need_out) begin
+      if (raw_advance) begin
         chunk_valid_q <= 1'b1;
-        chunk_q       <= next_chunk;
+        chunk_q       <= placed_chunk;
       end
     end
   end
