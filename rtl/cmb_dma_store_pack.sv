@@ -85,18 +85,20 @@ module cmb_dma_store_pack
   endfunction
 
   // INPUT STAGE
-  // Ring words are registered with their live events marked and ranked, so that the compaction
-  // is a plain select from flops.
+  // Ring words are registered with their live events marked, ranked and keyed, so that the
+  // compaction is a plain select from flops and the run stage starts from the keys.
   logic                                    in_valid_q;
   store_word_t                             in_word_q;
   logic       [ITEM_EVENTS-1:0]            in_live_q;
   logic       [ITEM_EVENTS-1:0][POS_W-1:0] in_rank_q;  // live events before each one
   logic       [      POS_W-1:0]            in_count_q;
+  pkt_key_t   [ITEM_EVENTS-1:0]            in_keys_q;
   logic                                    in_advance;
   cmb_event_t [ITEM_EVENTS-1:0]            word_events;
   logic       [ITEM_EVENTS-1:0]            word_live;
   logic       [ITEM_EVENTS-1:0][POS_W-1:0] word_rank;
   logic       [      POS_W-1:0]            word_count;
+  pkt_key_t   [ITEM_EVENTS-1:0]            word_keys;
 
   assign word_events = word.data;
 
@@ -106,6 +108,8 @@ module cmb_dma_store_pack
     for (int i = 0; i < ITEM_EVENTS; i++) begin
       word_live[i] = (word_events[i] != NULL_EVENT);
       word_rank[i] = rank;
+      word_keys[i] = key_of(word_events[i].col, word_events[i].chan, word.tag.chan_major,
+                            word.tag.first_col[6:0]);
       rank         = rank + POS_W'(word_live[i]);
     end
     word_count = rank;
@@ -120,6 +124,7 @@ module cmb_dma_store_pack
       in_live_q  <= '0;
       in_rank_q  <= '0;
       in_count_q <= '0;
+      in_keys_q  <= '0;
     end else if (word_ready) begin
       in_valid_q <= word_valid;
       if (word_valid) begin
@@ -127,6 +132,7 @@ module cmb_dma_store_pack
         in_live_q  <= word_live;
         in_rank_q  <= word_rank;
         in_count_q <= word_count;
+        in_keys_q  <= word_keys;
       end
     end
   end
@@ -134,9 +140,11 @@ module cmb_dma_store_pack
   // COMPACTION STAGE
   cmb_event_t [ITEM_EVENTS-1:0] in_events;
   cmb_event_t [ITEM_EVENTS-1:0] packed_events;
+  pkt_key_t   [ITEM_EVENTS-1:0] packed_keys;
 
   logic                         comp_valid_q;
   cmb_event_t [ITEM_EVENTS-1:0] comp_events_q;
+  pkt_key_t   [ITEM_EVENTS-1:0] comp_keys_q;
   logic       [      POS_W-1:0] comp_count_q;
   store_tag_t                   comp_tag_q;
   logic                         comp_advance;
@@ -146,10 +154,12 @@ module cmb_dma_store_pack
   // Event i goes to the place of its rank, which is never above i.
   always_comb begin
     packed_events = '0;
+    packed_keys   = '0;
     for (int j = 0; j < ITEM_EVENTS; j++) begin
       for (int i = j; i < ITEM_EVENTS; i++) begin
         if (in_live_q[i] && (in_rank_q[i] == POS_W'(j))) begin
           packed_events[j] = packed_events[j] | in_events[i];
+          packed_keys[j]   = packed_keys[j] | in_keys_q[i];
         end
       end
     end
@@ -161,12 +171,14 @@ module cmb_dma_store_pack
     if (!rst_n) begin
       comp_valid_q  <= 1'b0;
       comp_events_q <= '0;
+      comp_keys_q   <= '0;
       comp_count_q  <= '0;
       comp_tag_q    <= '0;
     end else if (!comp_valid_q || comp_advance) begin
       comp_valid_q <= in_valid_q;
       if (in_valid_q) begin
         comp_events_q <= packed_events;
+        comp_keys_q   <= packed_keys;
         comp_count_q  <= in_count_q;
         comp_tag_q    <= in_word_q.tag;
       end
@@ -189,16 +201,10 @@ module cmb_dma_store_pack
   store_tag_t                              run_tag_q;
   logic                                    run_advance;
 
+  assign comp_keys = comp_keys_q;
+
   always_comb begin
     logic [POS_W-1:0] rank;
-    for (int j = 0; j < ITEM_EVENTS; j++) begin
-      comp_keys[j] = key_of(
-        comp_events_q[j].col,
-        comp_events_q[j].chan,
-        comp_tag_q.chan_major,
-        comp_tag_q.first_col[6:0]
-      );
-    end
     run_start[0] = !(prev_valid_q && (comp_keys[0] == prev_key_q)) && (comp_count_q != '0);
     for (int j = 1; j < ITEM_EVENTS; j++) begin
       run_start[j] = (comp_keys[j] != comp_keys[j-1]) && (POS_W'(j) < comp_count_q);
