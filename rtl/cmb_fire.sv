@@ -5,7 +5,7 @@ module cmb_fire #(
     input logic               clk,
     input logic               rst_n,
     input logic               flush,
-    // Both serve every unit, and fire reads only some of their fields.
+    // Both serve every unit, and fire copies only some of their fields when it takes a job.
     // verilator lint_off UNUSEDSIGNAL
     input cmb_pkg::cmb_desc_t desc,
     input cmb_pkg::cmb_geom_t geom,
@@ -67,6 +67,19 @@ module cmb_fire #(
   logic pool_max;
   logic pool_avg;
   logic [3:0] pw_banks;  // ceil(F / 4)
+  cmb_act_e act;
+  logic [7:0] relu6_code;
+  logic weight_sub;
+  logic [2:0] groups_e;
+  logic [4:0] groups_g;
+  logic [5:0] filters;
+  logic [1:0] band;
+  logic [EVT_BANK_W-1:0] ring_bank;
+  logic [2:0] ring_banks_log2;
+  logic ring_chan_major;
+  logic [7:0] sweep_pitch;
+  logic [ACC_AW-1:0] tile_w3;
+  logic [ACC_AW-1:0] group_words;
   logic [CHAN_W-1:0] chan_limit_q;
   logic [EV_CHAN_W-1:0] chan_base_q;
   logic [WGT_AW-1:0] param_word_q;
@@ -99,6 +112,7 @@ module cmb_fire #(
       .desc           (desc),
       .geom           (geom),
       .job_q          (job_q),
+      .start          (accept_job),
       .setup          (state_q == ST_SETUP),
       .settle         (state_q == ST_WAIT),
       .pw             (pw),
@@ -109,6 +123,19 @@ module cmb_fire #(
       .pool_max       (pool_max),
       .pool_avg       (pool_avg),
       .pw_banks       (pw_banks),
+      .act            (act),
+      .relu6_code     (relu6_code),
+      .weight_sub     (weight_sub),
+      .groups_e       (groups_e),
+      .groups_g       (groups_g),
+      .filters        (filters),
+      .band           (band),
+      .ring_bank      (ring_bank),
+      .ring_banks_log2(ring_banks_log2),
+      .ring_chan_major(ring_chan_major),
+      .sweep_pitch    (sweep_pitch),
+      .tile_w3        (tile_w3),
+      .group_words    (group_words),
       .chan_limit_q   (chan_limit_q),
       .chan_base_q    (chan_base_q),
       .param_word_q   (param_word_q),
@@ -273,6 +300,7 @@ module cmb_fire #(
       .clk           (clk),
       .rst_n         (rst_n),
       .flush         (flush),
+      .prepare       (state_q == ST_WAIT),
       .start         (sweep_start),
       .pw            (pw),
       .fc            (fc),
@@ -284,10 +312,10 @@ module cmb_fire #(
       .col_odd       (col_odd_q),
       .groups        (steps_q),
       .words         (pw_words_q),
-      .pitch         ((pool == POOL_3X3) ? desc.tile_w + 8'd1 : desc.tile_w),
-      .band          (desc.out_band),
-      .tile_w3       (geom.tile_w3[ACC_AW-1:0]),
-      .group_words   (geom.group_words),
+      .pitch         (sweep_pitch),
+      .band          (band),
+      .tile_w3       (tile_w3),
+      .group_words   (group_words),
       .chan_base     (chan_base_q),
       .advance       (issue),
       .step_valid    (step_valid),
@@ -472,15 +500,15 @@ module cmb_fire #(
         .clk          (clk),
         .rst_n        (rst_n),
         .flush        (flush),
-        .act          (desc.ctrl.act),
-        .relu6_code   (desc.ctrl.relu6_code),
+        .act          (act),
+        .relu6_code   (relu6_code),
         .pool_max     (pool_max),
         .pool_avg     (pool_avg),
         .load_start   (load_start),
         .load_words   (steps_q),
         .load_stream  (fc),
         .load_word    (param_word_q),
-        .load_sub     (desc.weight_sub),
+        .load_sub     (weight_sub),
         .chan_first   (lane_chan_first[p]),
         .chan_step    (lane_chan_step),
         .chan_spread  (dw),
@@ -530,14 +558,14 @@ module cmb_fire #(
       .flush       (flush),
       .enable      (pw && !chan_major),
       .start       (sweep_start),
-      .groups_e    (desc.groups_e),
-      .groups_g    (desc.groups_g),
-      .filters     (desc.pe_filters),
+      .groups_e    (groups_e),
+      .groups_g    (groups_g),
+      .filters     (filters),
       .banks       (pw_banks),
       .pitch       (pw_pitch_q),
       .cols        (pw_cols_q),
       .rows        (pw_rows_q),
-      .band        (desc.out_band),
+      .band        (band),
       .chan_base   (chan_base_q),
       .lane_valid  (result_valid),
       .lane_values (result_values),
@@ -671,8 +699,8 @@ module cmb_fire #(
       .rst_n         (rst_n),
       .flush         (flush),
       .pw            (pw),
-      .groups_g      (desc.groups_g),
-      .filters       (desc.pe_filters),
+      .groups_g      (groups_g),
+      .filters       (filters),
       .chans         (chan_limit_q),
       .chan_base     (chan_base_q),
       .seg_chunks    (seg_chunks),
@@ -704,13 +732,13 @@ module cmb_fire #(
       .rst_n          (rst_n),
       .flush          (flush),
       .start          (sweep_start),
-      .ring_bank      (desc.ring_bank),
-      .ring_banks_log2(desc.ring_banks_log2),
+      .ring_bank      (ring_bank),
+      .ring_banks_log2(ring_banks_log2),
       .out_row        (rec_row_q),
       .out_col        (rec_col_q),
       .strip          (fc ? 16'd0 : job_q.strip),
       .slice          (fc ? 8'd0 : job_q.slice),
-      .chan_major     (desc.ctrl.chan_major),
+      .chan_major     (ring_chan_major),
       .body_first     (body_first),
       .right_first    (right_first),
       .in_valid       (pair_valid),

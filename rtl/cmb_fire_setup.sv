@@ -1,4 +1,4 @@
-// Fire job set-up: layer mode, slice channels, parameter words and the row geometry of a job.
+// Fire job set-up: copies of the layer fields, slice channels, parameter words and the row geometry of a job.
 module cmb_fire_setup #(
     parameter  int NUM_PE = cmb_pkg::NUM_PE,
     localparam int CHAN_W = cmb_pkg::EV_CHAN_W + 1,
@@ -8,12 +8,13 @@ module cmb_fire_setup #(
     input logic                   clk,
     input logic                   rst_n,
     input logic                   flush,
-    // Set-up reads only some fields of the descriptor, the geometry and the job.
+    // Set-up copies only some fields of the descriptor, the geometry and the job.
     // verilator lint_off UNUSEDSIGNAL
     input cmb_pkg::cmb_desc_t     desc,
     input cmb_pkg::cmb_geom_t     geom,
     input cmb_pkg::cmb_fire_job_t job_q,
     // verilator lint_on UNUSEDSIGNAL
+    input logic                   start,  // the job is taken in this cycle
     input logic                   setup,  // the job was taken in the last cycle
     input logic                   settle, // the job's registers hold
 
@@ -26,6 +27,21 @@ module cmb_fire_setup #(
     output logic                     pool_max,
     output logic                     pool_avg,
     output logic               [3:0] pw_banks,
+
+    // LAYER FIELDS
+    output cmb_pkg::cmb_act_e act,
+    output logic [7:0] relu6_code,
+    output logic weight_sub,
+    output logic [2:0] groups_e,
+    output logic [4:0] groups_g,
+    output logic [5:0] filters,
+    output logic [1:0] band,
+    output logic [cmb_pkg::EVT_BANK_W-1:0] ring_bank,
+    output logic [2:0] ring_banks_log2,
+    output logic ring_chan_major,  // as in the descriptor, FC too
+    output logic [7:0] sweep_pitch,  // conv columns per accumulator row
+    output logic [cmb_pkg::ACC_AW-1:0] tile_w3,
+    output logic [cmb_pkg::ACC_AW-1:0] group_words,
 
     // JOB
     output logic [            CHAN_W-1:0] chan_limit_q,  // channels of the slice below out_c
@@ -62,21 +78,85 @@ module cmb_fire_setup #(
   localparam int GROUP_CHANS = NUM_PE * LANES;
   localparam int BASE_W = 20;
 
-  // LAYER MODE
-  logic [10:0] pw_slice_chans;  // G F
-  logic [ 6:0] fc_steps;  // ceil(out_c / 64)
+  // LAYER COPIES
+  // Fire reads the descriptor and geometry only in the cycle that takes a job. Modes are decoded
+  // and products of layer fields formed here, so that no path runs from the descriptor into the
+  // sweep, the lanes or the ring.
+  logic      [      15:0] out_c;
+  logic      [WGT_AW-1:0] param_base;
+  logic      [       7:0] tile_w;
+  logic      [       3:0] layer_groups;
+  logic      [      10:0] pw_slice_chans;  // G F
+  logic      [       6:0] fc_steps;  // ceil(out_c / 64)
+  logic      [       6:0] pe_groups;  // E G
+  logic                   pool_taken;
+  cmb_pool_e              pool_next;
 
-  assign pw             = (desc.ctrl.mode == MODE_PW);
-  assign fc             = (desc.ctrl.mode == MODE_FC);
-  assign dw             = (desc.ctrl.mode == MODE_DW);
-  // An FC row has one column, where both orders agree, so FC takes the row-major path.
-  assign chan_major     = desc.ctrl.chan_major && !fc;
-  assign pool           = fc ? POOL_NONE : desc.ctrl.pool;
-  assign pool_max       = (pool != POOL_NONE) && !desc.ctrl.pool_avg;
-  assign pool_avg       = (pool != POOL_NONE) && desc.ctrl.pool_avg;
-  assign pw_banks       = 4'((7'(desc.pe_filters) + 7'd3) >> 2);
-  assign pw_slice_chans = 11'(desc.groups_g) * 11'(desc.pe_filters);
-  assign fc_steps       = 7'((17'(desc.out_c) + 17'd63) >> 6);
+  assign pool_taken = (desc.ctrl.mode != MODE_FC);
+  assign pool_next  = pool_taken ? desc.ctrl.pool : POOL_NONE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pw              <= 1'b0;
+      fc              <= 1'b0;
+      dw              <= 1'b0;
+      chan_major      <= 1'b0;
+      pool            <= POOL_NONE;
+      pool_max        <= 1'b0;
+      pool_avg        <= 1'b0;
+      pw_banks        <= '0;
+      act             <= cmb_act_e'('0);
+      relu6_code      <= '0;
+      weight_sub      <= 1'b0;
+      groups_e        <= '0;
+      groups_g        <= '0;
+      filters         <= '0;
+      band            <= '0;
+      ring_bank       <= '0;
+      ring_banks_log2 <= '0;
+      ring_chan_major <= 1'b0;
+      sweep_pitch     <= '0;
+      tile_w3         <= '0;
+      group_words     <= '0;
+      out_c           <= '0;
+      param_base      <= '0;
+      tile_w          <= '0;
+      layer_groups    <= '0;
+      pw_slice_chans  <= '0;
+      fc_steps        <= '0;
+      pe_groups       <= '0;
+    end else if (start) begin
+      pw              <= (desc.ctrl.mode == MODE_PW);
+      fc              <= (desc.ctrl.mode == MODE_FC);
+      dw              <= (desc.ctrl.mode == MODE_DW);
+      // An FC row has one column, where both orders agree, so FC takes the row-major path.
+      chan_major      <= desc.ctrl.chan_major && (desc.ctrl.mode != MODE_FC);
+      pool            <= pool_next;
+      pool_max        <= (pool_next != POOL_NONE) && !desc.ctrl.pool_avg;
+      pool_avg        <= (pool_next != POOL_NONE) && desc.ctrl.pool_avg;
+      pw_banks        <= 4'((7'(desc.pe_filters) + 7'd3) >> 2);
+      act             <= desc.ctrl.act;
+      relu6_code      <= desc.ctrl.relu6_code;
+      weight_sub      <= desc.weight_sub;
+      groups_e        <= desc.groups_e;
+      groups_g        <= desc.groups_g;
+      filters         <= desc.pe_filters;
+      band            <= desc.out_band;
+      ring_bank       <= desc.ring_bank;
+      ring_banks_log2 <= desc.ring_banks_log2;
+      ring_chan_major <= desc.ctrl.chan_major;
+      sweep_pitch     <= (pool_next == POOL_3X3) ? desc.tile_w + 8'd1 : desc.tile_w;
+      tile_w3         <= geom.tile_w3[ACC_AW-1:0];
+      group_words     <= geom.group_words;
+      out_c           <= desc.out_c;
+      param_base      <= desc.param_base;
+      tile_w          <= desc.tile_w;
+      layer_groups    <= geom.groups;
+      pw_slice_chans  <= 11'(desc.groups_g) * 11'(desc.pe_filters);
+      fc_steps        <= 7'((17'(desc.out_c) + 17'd63) >> 6);
+      pe_groups       <= 7'(desc.groups_e) * 7'(desc.groups_g);
+    end
+  end
 
   // JOB SETUP
   logic        [BASE_W-1:0] slice_chans;
@@ -87,17 +167,17 @@ module cmb_fire_setup #(
 
   assign slice_chans = pw ? BASE_W'(pw_slice_chans) : BASE_W'(SLICE_CHANS);
   assign slice_base  = fc ? '0 : BASE_W'(job_q.slice) * slice_chans;
-  assign slice_left  = $signed({1'b0, BASE_W'(desc.out_c)}) - $signed({1'b0, slice_base});
+  assign slice_left  = $signed({1'b0, BASE_W'(out_c)}) - $signed({1'b0, slice_base});
 
   // Positions of a PW tile, or 2x2 windows, dealt to E groups by the remainder
   always_comb begin
     logic [8:0] rounded;
     if (pool == POOL_2X2) begin
-      pw_places = 8'((job_q.rows >> 1) * (desc.tile_w >> 1));
+      pw_places = 8'((job_q.rows >> 1) * (tile_w >> 1));
     end else begin
-      pw_places = 8'(job_q.rows * desc.tile_w);
+      pw_places = 8'(job_q.rows * tile_w);
     end
-    unique case (desc.groups_e)
+    unique case (groups_e)
       3'd2: rounded = (9'(pw_places) + 9'd1) >> 1;
       3'd3: rounded = 9'(((18'(pw_places) + 18'd2) * 18'd171) >> 9);
       3'd4: rounded = (9'(pw_places) + 9'd3) >> 2;
@@ -123,7 +203,7 @@ module cmb_fire_setup #(
       empty_q      <= 1'b0;
     end else if (setup) begin
       if (fc) begin
-        chan_limit_q <= CHAN_W'(desc.out_c);
+        chan_limit_q <= CHAN_W'(out_c);
       end else if (slice_left <= 0) begin
         chan_limit_q <= '0;
       end else if (slice_left >= $signed({1'b0, slice_chans})) begin
@@ -133,13 +213,13 @@ module cmb_fire_setup #(
       end
       chan_base_q <= slice_base[EV_CHAN_W-1:0];
       if (fc) begin
-        param_word_q <= desc.param_base;
+        param_word_q <= param_base;
         steps_q      <= fc_steps;
       end else if (pw) begin
-        param_word_q <= desc.param_base + WGT_AW'(job_q.slice * 8'd9);
+        param_word_q <= param_base + WGT_AW'(job_q.slice * 8'd9);
         steps_q      <= STEP_W'(pw_banks);
       end else begin
-        param_word_q <= desc.param_base + WGT_AW'(job_q.slice * geom.groups);
+        param_word_q <= param_base + WGT_AW'(job_q.slice * layer_groups);
         steps_q      <= STEP_W'(job_q.groups);
       end
       unique case (pool)
@@ -160,7 +240,7 @@ module cmb_fire_setup #(
       col_odd_q <= (pool == POOL_3X3) && job_q.out_col[0];
       unique case (pool)
         POOL_2X2: begin
-          pw_pitch_q <= desc.tile_w >> 1;
+          pw_pitch_q <= tile_w >> 1;
           pw_cols_q  <= job_q.cols >> 1;
           pw_rows_q  <= job_q.rows >> 1;
         end
@@ -170,7 +250,7 @@ module cmb_fire_setup #(
           pw_rows_q  <= (job_q.rows - 8'(job_q.out_row[0]) + 8'd1) >> 1;
         end
         default: begin
-          pw_pitch_q <= desc.tile_w;
+          pw_pitch_q <= tile_w;
           pw_cols_q  <= job_q.cols;
           pw_rows_q  <= job_q.rows;
         end
@@ -189,18 +269,16 @@ module cmb_fire_setup #(
   always_comb begin
     for (int p = 0; p < NUM_PE; p++) begin
       logic [6:0] member;
-      logic [6:0] used;
       logic [CHAN_W-1:0] first;
       logic [CHAN_W-1:0] last;
-      used   = 7'(desc.groups_e) * 7'(desc.groups_g);
       member = 7'(p);
       for (int e = 1; e < 4; e++) begin
-        if ((3'(e) < desc.groups_e) && (7'(p) >= 7'(e) * 7'(desc.groups_g))) begin
-          member = 7'(p) - 7'(e) * 7'(desc.groups_g);
+        if ((3'(e) < groups_e) && (7'(p) >= 7'(e) * 7'(groups_g))) begin
+          member = 7'(p) - 7'(e) * 7'(groups_g);
         end
       end
-      first = CHAN_W'(member) * CHAN_W'(desc.pe_filters);
-      last  = first + CHAN_W'(desc.pe_filters);
+      first = CHAN_W'(member) * CHAN_W'(filters);
+      last  = first + CHAN_W'(filters);
       if (dw) begin
         lane_chan_first[p] = CHAN_W'(p);
         lane_chan_end[p]   = chan_limit_q;
@@ -209,7 +287,7 @@ module cmb_fire_setup #(
         lane_chan_end[p]   = chan_limit_q;
       end else begin
         lane_chan_first[p] = first;
-        if (7'(p) >= used) begin
+        if (7'(p) >= pe_groups) begin
           lane_chan_end[p] = '0;
         end else begin
           lane_chan_end[p] = (last < chan_limit_q) ? last : chan_limit_q;
@@ -238,7 +316,7 @@ module cmb_fire_setup #(
     end
   end
 
-  assign band_cols = 8'(desc.out_band);
+  assign band_cols = 8'(band);
 
   always_comb begin
     logic [7:0] left;

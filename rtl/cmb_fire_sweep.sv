@@ -7,6 +7,7 @@ module cmb_fire_sweep #(
     input logic clk,
     input logic rst_n,
     input logic flush,
+    input logic prepare,  // the job's set-up registers hold
     input logic start,
     input logic pw,
     input logic fc,
@@ -76,29 +77,49 @@ module cmb_fire_sweep #(
   logic [EV_CHAN_W-1:0] chan_q;
 
   // LOOP LIMITS
+  // Bounds and counts are registered while the job waits for its half, ahead of the sweep, so
+  // that the step logic compares counters with constants only. Last values are kept as count less
+  // one, modulo the width, which gives the same compare as count against counter plus one.
   logic                 pool2;
   logic                 pool3;
+  logic                 word_sweep;
   logic [         15:0] outer_count;
   logic [          7:0] col_count;
+  logic [          7:0] right_start;
+  logic [          7:0] band_cols;
+
+  logic                 pool2_q;
+  logic                 pool3_q;
+  logic                 word_sweep_q;  // PW words, each of E positions
+  logic [          7:0] rows_q;
+  logic [          7:0] cols_q;
+  logic [          7:0] row_max_q;  // rows - 1
+  logic [          7:0] col_max_q;
+  logic [         15:0] outer_last_q;
+  logic [          7:0] col_last_q;
+  logic [   STEP_W-1:0] group_last_q;
+  logic [          7:0] band_cols_q;
+  logic [          7:0] band_last_q;
+  logic [          7:0] right_start_q;
+  logic [          7:0] right_last_q;
+
   logic [          7:0] rows_pooled3;
   logic [          7:0] cols_pooled3;
 
-  assign pool2 = (pool == POOL_2X2);
-  assign pool3 = (pool == POOL_3X3);
+  assign pool2        = (pool == POOL_2X2);
+  assign pool3        = (pool == POOL_3X3);
   assign rows_pooled3 = (rows - 8'(row_odd) + 8'd1) >> 1;
   assign cols_pooled3 = (cols - 8'(col_odd) + 8'd1) >> 1;
 
   // PW layers under 3x3 pooling or in channel-major order (one group, E = 1) sweep rows, columns and
   // windows as conv layers do. Other PW layers sweep words, which serve E positions at once.
-  logic pw_words;
-
-  assign pw_words = pw && !pool3 && !chan_major;
+  assign word_sweep   = pw && !pool3 && !chan_major;
 
   always_comb begin
     if (fc) begin
       outer_count = 16'd1;
       col_count   = 8'd1;
-    end else if (pw_words) begin
+    end else if (word_sweep) begin
       outer_count = words;
       col_count   = 8'd1;
     end else if (pool2) begin
@@ -110,6 +131,43 @@ module cmb_fire_sweep #(
     end else begin
       outer_count = 16'(rows);
       col_count   = cols;
+    end
+  end
+
+  assign band_cols   = 8'(band);
+  assign right_start = (col_count >= {band_cols[6:0], 1'b0}) ? (col_count - band_cols) : band_cols;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      pool2_q       <= 1'b0;
+      pool3_q       <= 1'b0;
+      word_sweep_q  <= 1'b0;
+      rows_q        <= '0;
+      cols_q        <= '0;
+      row_max_q     <= '0;
+      col_max_q     <= '0;
+      outer_last_q  <= '0;
+      col_last_q    <= '0;
+      group_last_q  <= '0;
+      band_cols_q   <= '0;
+      band_last_q   <= '0;
+      right_start_q <= '0;
+      right_last_q  <= '0;
+    end else if (prepare) begin
+      pool2_q       <= pool2;
+      pool3_q       <= pool3;
+      word_sweep_q  <= word_sweep;
+      rows_q        <= rows;
+      cols_q        <= cols;
+      row_max_q     <= rows - 8'd1;
+      col_max_q     <= cols - 8'd1;
+      outer_last_q  <= outer_count - 16'd1;
+      col_last_q    <= col_count - 8'd1;
+      group_last_q  <= groups - 1'b1;
+      band_cols_q   <= band_cols;
+      band_last_q   <= band_cols - 8'd1;
+      right_start_q <= right_start;
+      right_last_q  <= right_start - 8'd1;
     end
   end
 
@@ -136,19 +194,19 @@ module cmb_fire_sweep #(
     row_hi = outer_q[7:0];
     col_lo = col_q;
     col_hi = col_q;
-    if (!pw && pool2) begin
+    if (!pw && pool2_q) begin
       row_lo = top[7:0];
       row_hi = bottom[7:0];
       col_lo = left[7:0];
       col_hi = right[7:0];
     end
-    if (pool3) begin
+    if (pool3_q) begin
       row_lo = (top == '0) ? 8'd0 : 8'(top - 9'd1);
-      row_hi = (bottom >= 9'(rows)) ? rows - 8'd1 : bottom[7:0];
+      row_hi = (bottom >= 9'(rows_q)) ? row_max_q : bottom[7:0];
       col_lo = (left == '0) ? 8'd0 : 8'(left - 9'd1);
-      col_hi = (right >= 9'(cols)) ? cols - 8'd1 : right[7:0];
+      col_hi = (right >= 9'(cols_q)) ? col_max_q : right[7:0];
     end
-    if (pw && pool2) begin
+    if (pw && pool2_q) begin
       dr_last = 2'd1;
       dc_last = 2'd1;
     end else begin
@@ -169,10 +227,10 @@ module cmb_fire_sweep #(
 
   assign last_dc    = (dc_q == dc_last);
   assign last_dr    = (dr_q == dr_last);
-  assign last_group = (group_q + 1'b1) == groups;
+  assign last_group = (group_q == group_last_q);
   assign next_col   = col_q + 8'd1;
-  assign last_col   = (next_col == col_count);
-  assign last_outer = (outer_q + 16'd1) == outer_count;
+  assign last_col   = (col_q == col_last_q);
+  assign last_outer = (outer_q == outer_last_q);
 
   always_comb begin
     logic [3:0] dr_count;
@@ -188,9 +246,9 @@ module cmb_fire_sweep #(
       step_addr = fc_word_q;
     end else if (pw) begin
       step_bank = 4'(group_q);
-      if (pw_words) begin
-        step_addr = pool2 ? ACC_AW'({outer_q, dr_q[0], dc_q[0]}) : ACC_AW'(outer_q);
-      end else if (pool2) begin
+      if (word_sweep_q) begin
+        step_addr = pool2_q ? ACC_AW'({outer_q, dr_q[0], dc_q[0]}) : ACC_AW'(outer_q);
+      end else if (pool2_q) begin
         step_addr = ACC_AW'({8'(outer_q[7:0] * (pitch >> 1)) + col_q, dr_q[0], dc_q[0]});
       end else begin
         step_addr = ACC_AW'(row * pitch) + ACC_AW'(col);
@@ -209,29 +267,30 @@ module cmb_fire_sweep #(
   assign step_last  = step_end && last_group && last_col && last_outer;
 
   // MERGER STEP
-  logic [7:0] band_cols;
-  logic [7:0] right_start;
+  logic in_left;
+  logic in_right;
+  logic before_band;  // the next column starts another segment
 
-  assign band_cols = 8'(band);
-  assign right_start = (col_count >= {band_cols[6:0], 1'b0}) ? (col_count - band_cols) : band_cols;
+  assign in_left      = (col_q < band_cols_q);
+  assign in_right     = (col_q >= right_start_q);
+  assign before_band  = (col_q == band_last_q) || (col_q == right_last_q);
 
-  assign info_push = step_end && (!pw || chan_major);
-  assign info_chan = chan_q;
-  assign info_col = col_q[EV_COL_W-1:0];
-  assign info_seg     = (col_q < band_cols) ? SEG_LEFT : ((col_q >= right_start) ? SEG_RIGHT : SEG_BODY);
-  assign info_seg_end = last_group && (last_col || (next_col == band_cols) || (next_col == right_start));
+  assign info_push    = step_end && (!pw || chan_major);
+  assign info_chan    = chan_q;
+  assign info_col     = col_q[EV_COL_W-1:0];
+  assign info_seg     = in_left ? SEG_LEFT : (in_right ? SEG_RIGHT : SEG_BODY);
+  assign info_seg_end = last_group && (last_col || before_band);
   assign info_row_end = last_group && last_col;
 
   // Channel-major chunks of eight columns, counted from the segment's first column
   logic [7:0] seg_first;
   logic [6:0] seg_offset;
 
-  assign seg_first = (col_q < band_cols) ? '0 : ((col_q >= right_start) ? right_start : band_cols);
+  assign seg_first = in_left ? '0 : (in_right ? right_start_q : band_cols_q);
   assign seg_offset = 7'(col_q - seg_first);
   assign info_slot = seg_offset[2:0];
   assign info_chunk = seg_offset[6:3];
-  assign info_chunk_end = (seg_offset[2:0] == 3'd7) || last_col || (next_col == band_cols)
-                          || (next_col == right_start);
+  assign info_chunk_end = (seg_offset[2:0] == 3'd7) || last_col || before_band;
 
   // COUNTERS
   always_ff @(posedge clk) begin

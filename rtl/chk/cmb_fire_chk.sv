@@ -88,8 +88,8 @@ module cmb_fire_chk #(
     end
   end
 
-  // Set-up, lanes, gather and ring read the descriptor and geometry directly, so both must hold
-  // from the job start to its done.
+  // Fire copies the descriptor and geometry when it takes a job. Both still hold from the job start
+  // to its done, because a new descriptor follows the layer's last fire.
   a_layer_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     (active_q && $past(active_q) && !flush) |-> ($stable(desc) && $stable(geom)));
@@ -300,8 +300,8 @@ bind cmb_fire cmb_fire_chk #(
     .flush          (flush),
     .desc           (desc),
     .geom           (geom),
-    .ring_bank      (desc.ring_bank),
-    .ring_banks_log2(desc.ring_banks_log2),
+    .ring_bank      (ring_bank),
+    .ring_banks_log2(ring_banks_log2),
     .job_valid      (job.job_valid),
     .job_ready      (job.job_ready),
     .job_half       (job.job.half),
