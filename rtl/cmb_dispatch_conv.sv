@@ -84,8 +84,8 @@ module cmb_dispatch_conv
   logic                     fire;
 
   // FLOW
-  // Only the valid bits are reset. A stage reads the data of the stage before only while that
-  // one is valid, and the issue port is read only while it is valid.
+  // Valid bits and the issue stage are reset. A stage reads the data of the stage before only
+  // while that one is valid. The issue stage drives the PE ports also while it is not valid.
   assign s4_ready = !s4_valid_q || fire;
   assign s3_ready = !s3_valid_q || s4_ready;
   assign s2_ready = !s2_valid_q || s3_ready;
@@ -251,7 +251,11 @@ module cmb_dispatch_conv
   end
 
   always_ff @(posedge clk) begin
-    if (s3_valid_q && s4_ready) begin
+    if (!rst_n) begin
+      s4_q        <= '0;
+      s4_halves_q <= '0;
+      s4_macs_q   <= '0;
+    end else if (s3_valid_q && s4_ready) begin
       s4_q        <= item;
       s4_halves_q <= halves;
       s4_macs_q   <= MACS_W'(products * s3_q.filters);

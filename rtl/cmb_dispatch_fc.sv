@@ -68,8 +68,8 @@ module cmb_dispatch_fc
   logic                        fire;
 
   // FLOW
-  // Only the valid bits are reset. A stage reads the data of the stage before only while that
-  // one is valid, and the issue port is read only while it is valid.
+  // Valid bits and the issue stage are reset. A stage reads the data of the stage before only
+  // while that one is valid. The issue stage drives the PE ports also while it is not valid.
   assign s5_ready = !s5_valid_q || fire;
   assign s4_ready = !s4_valid_q || s5_ready;
   assign s3_ready = !s3_valid_q || s4_ready;
@@ -150,7 +150,9 @@ module cmb_dispatch_fc
   end
 
   always_ff @(posedge clk) begin
-    if (s4_valid_q && s4_keep && s5_ready) begin
+    if (!rst_n) begin
+      s5_q <= '0;
+    end else if (s4_valid_q && s4_keep && s5_ready) begin
       s5_q <= item;
     end
   end

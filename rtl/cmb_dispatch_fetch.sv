@@ -93,8 +93,13 @@ module cmb_dispatch_fetch
     end
   end
 
+  // The request drives the buffer port also while it is not valid, so it is reset.
   always_ff @(posedge clk) begin
-    if (load) begin
+    if (!rst_n) begin
+      req_bank_q <= '0;
+      req_addr_q <= '0;
+      req_last_q <= 1'b0;
+    end else if (load) begin
       req_bank_q <= first_bank_q + EVT_BANK_W'(word_q & bank_mask);
       req_addr_q <= EVT_AW'(word_q >> banks_log2_q);
       req_last_q <= at_last_word;

@@ -76,8 +76,8 @@ module cmb_dispatch_pw
   logic                                  go;
 
   // FLOW
-  // Only the valid bits are reset. A stage reads the data of the stage before only while that
-  // one is valid, and the issue port is read only while it is valid.
+  // Of the stage registers only the valid bits are reset. A stage reads the data of the stage
+  // before only while that one is valid.
   assign s4_ready = !s4_valid_q || go;
   assign s3_ready = !s3_valid_q || s4_ready;
   assign s2_ready = !s2_valid_q || s3_ready;
@@ -154,17 +154,41 @@ module cmb_dispatch_pw
 
   // STAGE 3: POSITION IN THE TILE
   // Positions are numbered row-major. Under 2x2 pooling whole windows are numbered instead.
+  // Every slot reads the layer values from copies of its own, because a single register would
+  // drive the position and word logic of all the slots. The copies follow the job values a
+  // cycle later, long before a word of the job reaches this stage, and are kept apart in
+  // synthesis, which would otherwise join them.
+  logic [SLOTS-1:0]      slot_pool2;
+  logic [SLOTS-1:0][2:0] slot_groups;
+
   for (genvar i = 0; i < SLOTS; i++) begin : g_position
 
-    logic [LOCAL_W-1:0] row;
-    logic [LOCAL_W-1:0] col;
+    (* keep *) logic               pool2_q;
+    (* keep *) logic [PITCH_W-1:0] pitch_q;
+    (* keep *) logic [        2:0] groups_q;
+    logic            [LOCAL_W-1:0] row;
+    logic            [LOCAL_W-1:0] col;
 
-    assign row = pw_info.pool2 ? (s2_row_q[i] >> 1) : s2_row_q[i];
-    assign col = pw_info.pool2 ? (s2_col_q[i] >> 1) : s2_col_q[i];
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        pool2_q  <= 1'b0;
+        pitch_q  <= '0;
+        groups_q <= '0;
+      end else begin
+        pool2_q  <= pw_info.pool2;
+        pitch_q  <= pw_info.pitch;
+        groups_q <= pw_info.groups;
+      end
+    end
+
+    assign slot_pool2[i]  = pool2_q;
+    assign slot_groups[i] = groups_q;
+    assign row            = pool2_q ? (s2_row_q[i] >> 1) : s2_row_q[i];
+    assign col            = pool2_q ? (s2_col_q[i] >> 1) : s2_col_q[i];
 
     always_ff @(posedge clk) begin
       if (s2_valid_q && s3_ready) begin
-        s3_pos_q[i]    <= PITCH_W'(row * pw_info.pitch) + PITCH_W'(col);
+        s3_pos_q[i]    <= PITCH_W'(row * pitch_q) + PITCH_W'(col);
         s3_corner_q[i] <= {s2_row_q[i][0], s2_col_q[i][0]};
       end
     end
@@ -195,7 +219,7 @@ module cmb_dispatch_pw
     assign pos = s3_pos_q[i];
 
     always_comb begin
-      unique case (pw_info.groups)
+      unique case (slot_groups[i])
         3'd2: begin
           group_of[i] = {1'b0, pos[0]};
           quotient    = ACC_AW'(pos >> 1);
@@ -215,7 +239,7 @@ module cmb_dispatch_pw
       endcase
     end
 
-    assign word_of[i] = pw_info.pool2 ? ACC_AW'({quotient, s3_corner_q[i]}) : quotient;
+    assign word_of[i] = slot_pool2[i] ? ACC_AW'({quotient, s3_corner_q[i]}) : quotient;
 
     for (genvar k = 0; k < GROUPS; k++) begin : g_mask
       assign masks[k][i] = s3_ok_q[i] && (group_of[i] == 2'(k));
@@ -300,6 +324,7 @@ module cmb_dispatch_pw
     logic                     item_sub_q;
     pw_slot_t                 item_slot_q;
     pw_slot_t                 picked;
+    (* keep *) logic [3:0]    mults_q;  // the group's own copy
 
     always_comb begin
       queue_in      = s4_q;
@@ -357,6 +382,14 @@ module cmb_dispatch_pw
     // The item drives the PE ports also while it is not valid, so it is reset with its valid bit.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
+        mults_q <= '0;
+      end else begin
+        mults_q <= pw_info.mults;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
         item_token_q[k] <= 1'b0;
         item_half_q     <= 1'b0;
         item_sub_q      <= 1'b0;
@@ -385,7 +418,7 @@ module cmb_dispatch_pw
         group_item[k].op.lane_en = '1;
         group_item[k].op.value   = item_slot_q.value;
         for (int m = 0; m < MULTS; m++) begin
-          group_item[k].op.tgt[m].valid = (4'(m) < pw_info.mults);
+          group_item[k].op.tgt[m].valid = (4'(m) < mults_q);
           group_item[k].op.tgt[m].half  = item_half_q;
           group_item[k].op.tgt[m].bank  = 4'(m);
           group_item[k].op.tgt[m].addr  = item_slot_q.word;

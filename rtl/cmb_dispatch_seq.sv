@@ -217,33 +217,38 @@ module cmb_dispatch_seq
   assign group_count = (desc.groups_e == '0) ? 3'd1 : desc.groups_e;
   assign slice_left  = COORD_W'(out_c_q) - slice_first_q;
 
+  // The PW pipeline keeps copies of these values, so they leave reset defined.
   always_ff @(posedge clk) begin
-    if (phase_q == PH_SETUP) begin
-      pw_info.pool2     <= pool2;
-      pw_info.pitch     <= pool2 ? PITCH_W'(desc.tile_w >> 1) : PITCH_W'(desc.tile_w + 8'(pool3));
-      pw_info.groups    <= group_count;
-      pw_info.mults     <= 4'((desc.pe_filters + 6'd3) >> 2);
-      pw_info.group_pes <= desc.groups_g;
-      out_c_q           <= desc.out_c;
-      fc_info.in_w      <= desc.in_w[7:0];
-      fc_info.in_c      <= desc.in_c[12:0];
-      fc_info.inputs    <= desc.fc_inputs;
-      fc_info.ptr_base  <= desc.fc_ptr_base;
-    end
-    // The product count follows the slice's first filter by a cycle, still well ahead of the
-    // first word.
-    if (phase_q == PH_START) begin
-      pw_info.row_origin <= saturate(row_origin_q);
-      pw_info.col_origin <= saturate(col_origin_q);
-      slice_first_q      <= COORD_W'(job_q.slice * slice_ch_q);
-    end
-    if (phase_q == PH_RUN) begin
-      if (slice_left <= 0) begin
-        pw_info.macs <= '0;
-      end else if (slice_left >= COORD_W'(slice_ch_q)) begin
-        pw_info.macs <= slice_ch_q;
-      end else begin
-        pw_info.macs <= slice_left[SLICE_MACS_W-1:0];
+    if (!rst_n) begin
+      pw_info <= '0;
+    end else begin
+      if (phase_q == PH_SETUP) begin
+        pw_info.pool2     <= pool2;
+        pw_info.pitch     <= pool2 ? PITCH_W'(desc.tile_w >> 1) : PITCH_W'(desc.tile_w + 8'(pool3));
+        pw_info.groups    <= group_count;
+        pw_info.mults     <= 4'((desc.pe_filters + 6'd3) >> 2);
+        pw_info.group_pes <= desc.groups_g;
+        out_c_q           <= desc.out_c;
+        fc_info.in_w      <= desc.in_w[7:0];
+        fc_info.in_c      <= desc.in_c[12:0];
+        fc_info.inputs    <= desc.fc_inputs;
+        fc_info.ptr_base  <= desc.fc_ptr_base;
+      end
+      // The product count follows the slice's first filter by a cycle, still well ahead of the
+      // first word.
+      if (phase_q == PH_START) begin
+        pw_info.row_origin <= saturate(row_origin_q);
+        pw_info.col_origin <= saturate(col_origin_q);
+        slice_first_q      <= COORD_W'(job_q.slice * slice_ch_q);
+      end
+      if (phase_q == PH_RUN) begin
+        if (slice_left <= 0) begin
+          pw_info.macs <= '0;
+        end else if (slice_left >= COORD_W'(slice_ch_q)) begin
+          pw_info.macs <= slice_ch_q;
+        end else begin
+          pw_info.macs <= slice_left[SLICE_MACS_W-1:0];
+        end
       end
     end
   end
