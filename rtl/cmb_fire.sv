@@ -42,9 +42,10 @@ module cmb_fire #(
     $error("cmb_fire needs a power-of-two NUM_PE");
   end
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_SETUP,
+    ST_PLAN,
     ST_WAIT,
     ST_LOAD,
     ST_SWEEP,
@@ -114,6 +115,7 @@ module cmb_fire #(
       .job_q          (job_q),
       .start          (accept_job),
       .setup          (state_q == ST_SETUP),
+      .plan           (state_q == ST_PLAN),
       .settle         (state_q == ST_WAIT),
       .pw             (pw),
       .fc             (fc),
@@ -222,6 +224,9 @@ module cmb_fire #(
             end
           end
           ST_SETUP: begin
+            state_q <= ST_PLAN;
+          end
+          ST_PLAN: begin
             state_q <= ST_WAIT;
           end
           ST_WAIT: begin

@@ -16,6 +16,7 @@ module cmb_fire_setup #(
     // verilator lint_on UNUSEDSIGNAL
     input logic                   start,  // the job is taken in this cycle
     input logic                   setup,  // the job was taken in the last cycle
+    input logic                   plan,   // the set-up products hold
     input logic                   settle, // the job's registers hold
 
     // LAYER MODE
@@ -86,7 +87,7 @@ module cmb_fire_setup #(
   logic      [WGT_AW-1:0] param_base;
   logic      [       7:0] tile_w;
   logic      [       3:0] layer_groups;
-  logic      [      10:0] pw_slice_chans;  // G F
+  logic      [      10:0] slice_chans;  // G F in PW layers
   logic      [       6:0] fc_steps;  // ceil(out_c / 64)
   logic      [       6:0] pe_groups;  // E G
   logic                   pool_taken;
@@ -122,73 +123,82 @@ module cmb_fire_setup #(
       param_base      <= '0;
       tile_w          <= '0;
       layer_groups    <= '0;
-      pw_slice_chans  <= '0;
+      slice_chans     <= '0;
       fc_steps        <= '0;
       pe_groups       <= '0;
     end else if (start) begin
-      pw              <= (desc.ctrl.mode == MODE_PW);
-      fc              <= (desc.ctrl.mode == MODE_FC);
-      dw              <= (desc.ctrl.mode == MODE_DW);
+      pw <= (desc.ctrl.mode == MODE_PW);
+      fc <= (desc.ctrl.mode == MODE_FC);
+      dw <= (desc.ctrl.mode == MODE_DW);
       // An FC row has one column, where both orders agree, so FC takes the row-major path.
-      chan_major      <= desc.ctrl.chan_major && (desc.ctrl.mode != MODE_FC);
-      pool            <= pool_next;
-      pool_max        <= (pool_next != POOL_NONE) && !desc.ctrl.pool_avg;
-      pool_avg        <= (pool_next != POOL_NONE) && desc.ctrl.pool_avg;
-      pw_banks        <= 4'((7'(desc.pe_filters) + 7'd3) >> 2);
-      act             <= desc.ctrl.act;
-      relu6_code      <= desc.ctrl.relu6_code;
-      weight_sub      <= desc.weight_sub;
-      groups_e        <= desc.groups_e;
-      groups_g        <= desc.groups_g;
-      filters         <= desc.pe_filters;
-      band            <= desc.out_band;
-      ring_bank       <= desc.ring_bank;
+      chan_major <= desc.ctrl.chan_major && (desc.ctrl.mode != MODE_FC);
+      pool <= pool_next;
+      pool_max <= (pool_next != POOL_NONE) && !desc.ctrl.pool_avg;
+      pool_avg <= (pool_next != POOL_NONE) && desc.ctrl.pool_avg;
+      pw_banks <= 4'((7'(desc.pe_filters) + 7'd3) >> 2);
+      act <= desc.ctrl.act;
+      relu6_code <= desc.ctrl.relu6_code;
+      weight_sub <= desc.weight_sub;
+      groups_e <= desc.groups_e;
+      groups_g <= desc.groups_g;
+      filters <= desc.pe_filters;
+      band <= desc.out_band;
+      ring_bank <= desc.ring_bank;
       ring_banks_log2 <= desc.ring_banks_log2;
       ring_chan_major <= desc.ctrl.chan_major;
-      sweep_pitch     <= (pool_next == POOL_3X3) ? desc.tile_w + 8'd1 : desc.tile_w;
-      tile_w3         <= geom.tile_w3[ACC_AW-1:0];
-      group_words     <= geom.group_words;
-      out_c           <= desc.out_c;
-      param_base      <= desc.param_base;
-      tile_w          <= desc.tile_w;
-      layer_groups    <= geom.groups;
-      pw_slice_chans  <= 11'(desc.groups_g) * 11'(desc.pe_filters);
-      fc_steps        <= 7'((17'(desc.out_c) + 17'd63) >> 6);
-      pe_groups       <= 7'(desc.groups_e) * 7'(desc.groups_g);
+      sweep_pitch <= (pool_next == POOL_3X3) ? desc.tile_w + 8'd1 : desc.tile_w;
+      tile_w3 <= geom.tile_w3[ACC_AW-1:0];
+      group_words <= geom.group_words;
+      out_c <= desc.out_c;
+      param_base <= desc.param_base;
+      tile_w <= desc.tile_w;
+      layer_groups <= geom.groups;
+      slice_chans     <= (desc.ctrl.mode == MODE_PW) ? 11'(desc.groups_g) * 11'(desc.pe_filters)
+                                                     : 11'(SLICE_CHANS);
+      fc_steps <= 7'((17'(desc.out_c) + 17'd63) >> 6);
+      pe_groups <= 7'(desc.groups_e) * 7'(desc.groups_g);
     end
   end
 
   // JOB SETUP
-  logic        [BASE_W-1:0] slice_chans;
-  logic        [BASE_W-1:0] slice_base;
-  logic signed [  BASE_W:0] slice_left;
-  logic        [       7:0] pw_places;
-  logic        [      15:0] pw_words_next;
+  // A job takes two set-up cycles. The first forms the products of job and layer fields, the
+  // second the channel limit, the word counts and the strip segments. The strip's word counts
+  // follow while the job waits for its half.
+  logic [BASE_W-1:0] slice_base;
+  logic [       7:0] pw_places;
+  logic [       7:0] out_cols;
+  logic [BASE_W-1:0] slice_base_q;
+  logic [       7:0] pw_places_q;
+  logic [       7:0] out_cols_q;  // output columns of the strip after pooling
 
-  assign slice_chans = pw ? BASE_W'(pw_slice_chans) : BASE_W'(SLICE_CHANS);
-  assign slice_base  = fc ? '0 : BASE_W'(job_q.slice) * slice_chans;
-  assign slice_left  = $signed({1'b0, BASE_W'(out_c)}) - $signed({1'b0, slice_base});
+  assign slice_base = fc ? '0 : BASE_W'(job_q.slice) * BASE_W'(slice_chans);
 
-  // Positions of a PW tile, or 2x2 windows, dealt to E groups by the remainder
   always_comb begin
-    logic [8:0] rounded;
     if (pool == POOL_2X2) begin
       pw_places = 8'((job_q.rows >> 1) * (tile_w >> 1));
     end else begin
       pw_places = 8'(job_q.rows * tile_w);
     end
-    unique case (groups_e)
-      3'd2: rounded = (9'(pw_places) + 9'd1) >> 1;
-      3'd3: rounded = 9'(((18'(pw_places) + 18'd2) * 18'd171) >> 9);
-      3'd4: rounded = (9'(pw_places) + 9'd3) >> 2;
-      default: rounded = 9'(pw_places);
-    endcase
-    pw_words_next = 16'(rounded);
+  end
+
+  // A 3x3 window starts one column left of a strip with an odd first column.
+  always_comb begin
+    if (fc) begin
+      out_cols = 8'd1;
+    end else if (pool == POOL_2X2) begin
+      out_cols = job_q.cols >> 1;
+    end else if (pool == POOL_3X3) begin
+      out_cols = (job_q.cols - 8'(job_q.out_col[0]) + 8'd1) >> 1;
+    end else begin
+      out_cols = job_q.cols;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      chan_limit_q <= '0;
+      slice_base_q <= '0;
+      pw_places_q  <= '0;
+      out_cols_q   <= '0;
       chan_base_q  <= '0;
       param_word_q <= '0;
       steps_q      <= '0;
@@ -199,19 +209,12 @@ module cmb_fire_setup #(
       pw_pitch_q   <= '0;
       pw_cols_q    <= '0;
       pw_rows_q    <= '0;
-      pw_words_q   <= '0;
       empty_q      <= 1'b0;
     end else if (setup) begin
-      if (fc) begin
-        chan_limit_q <= CHAN_W'(out_c);
-      end else if (slice_left <= 0) begin
-        chan_limit_q <= '0;
-      end else if (slice_left >= $signed({1'b0, slice_chans})) begin
-        chan_limit_q <= CHAN_W'(slice_chans);
-      end else begin
-        chan_limit_q <= CHAN_W'(slice_left);
-      end
-      chan_base_q <= slice_base[EV_CHAN_W-1:0];
+      slice_base_q <= slice_base;
+      pw_places_q  <= pw_places;
+      out_cols_q   <= out_cols;
+      chan_base_q  <= slice_base[EV_CHAN_W-1:0];
       if (fc) begin
         param_word_q <= param_base;
         steps_q      <= fc_steps;
@@ -255,42 +258,99 @@ module cmb_fire_setup #(
           pw_rows_q  <= job_q.rows;
         end
       endcase
-      pw_words_q <= pw_words_next;
-      empty_q    <= !fc && (pool == POOL_2X2) && ((job_q.rows < 8'd2) || (job_q.cols < 8'd2));
+      empty_q <= !fc && (pool == POOL_2X2) && ((job_q.rows < 8'd2) || (job_q.cols < 8'd2));
+    end
+  end
+
+  // CHANNEL LIMIT AND WORDS
+  logic signed [  BASE_W:0] slice_left;
+  logic        [CHAN_W-1:0] chan_limit;
+  logic        [      15:0] pw_words;
+
+  assign slice_left = $signed({1'b0, BASE_W'(out_c)}) - $signed({1'b0, slice_base_q});
+
+  always_comb begin
+    if (fc) begin
+      chan_limit = CHAN_W'(out_c);
+    end else if (slice_left <= 0) begin
+      chan_limit = '0;
+    end else if (slice_left >= $signed({1'b0, BASE_W'(slice_chans)})) begin
+      chan_limit = CHAN_W'(slice_chans);
+    end else begin
+      chan_limit = CHAN_W'(slice_left);
+    end
+  end
+
+  // Positions of a PW tile, or 2x2 windows, dealt to E groups by the remainder
+  always_comb begin
+    logic [8:0] rounded;
+    unique case (groups_e)
+      3'd2: rounded = (9'(pw_places_q) + 9'd1) >> 1;
+      3'd3: rounded = 9'(((18'(pw_places_q) + 18'd2) * 18'd171) >> 9);
+      3'd4: rounded = (9'(pw_places_q) + 9'd3) >> 2;
+      default: rounded = 9'(pw_places_q);
+    endcase
+    pw_words = 16'(rounded);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      chan_limit_q <= '0;
+      pw_words_q   <= '0;
+    end else if (plan) begin
+      chan_limit_q <= chan_limit;
+      pw_words_q   <= pw_words;
     end
   end
 
   // LANE CHANNELS
   // A PW PE serves filters F i to F i + F - 1 of its group's slice, where i is its place in the
   // group. PEs past E G hold no filters. A DW PE p holds channels p + NUM_PE k of each group.
+  logic [NUM_PE-1:0][CHAN_W-1:0] pw_last_q;  // PW: channel after the PE's filters
+  logic [NUM_PE-1:0]             pw_used_q;  // PW: the PE holds filters
 
   assign lane_chan_step = pw ? CHAN_W'(LANES) : CHAN_W'(GROUP_CHANS);
 
-  always_comb begin
-    for (int p = 0; p < NUM_PE; p++) begin
-      logic [6:0] member;
-      logic [CHAN_W-1:0] first;
-      logic [CHAN_W-1:0] last;
-      member = 7'(p);
-      for (int e = 1; e < 4; e++) begin
-        if ((3'(e) < groups_e) && (7'(p) >= 7'(e) * 7'(groups_g))) begin
-          member = 7'(p) - 7'(e) * 7'(groups_g);
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      lane_chan_first <= '0;
+      pw_last_q       <= '0;
+      pw_used_q       <= '0;
+    end else if (setup) begin
+      for (int p = 0; p < NUM_PE; p++) begin
+        logic [6:0] member;
+        logic [CHAN_W-1:0] first;
+        member = 7'(p);
+        for (int e = 1; e < 4; e++) begin
+          if ((3'(e) < groups_e) && (7'(p) >= 7'(e) * 7'(groups_g))) begin
+            member = 7'(p) - 7'(e) * 7'(groups_g);
+          end
+        end
+        first = CHAN_W'(member) * CHAN_W'(filters);
+        pw_last_q[p] <= first + CHAN_W'(filters);
+        pw_used_q[p] <= (7'(p) < pe_groups);
+        if (dw) begin
+          lane_chan_first[p] <= CHAN_W'(p);
+        end else if (!pw) begin
+          lane_chan_first[p] <= CHAN_W'(LANES * p);
+        end else begin
+          lane_chan_first[p] <= first;
         end
       end
-      first = CHAN_W'(member) * CHAN_W'(filters);
-      last  = first + CHAN_W'(filters);
-      if (dw) begin
-        lane_chan_first[p] = CHAN_W'(p);
-        lane_chan_end[p]   = chan_limit_q;
-      end else if (!pw) begin
-        lane_chan_first[p] = CHAN_W'(LANES * p);
-        lane_chan_end[p]   = chan_limit_q;
-      end else begin
-        lane_chan_first[p] = first;
-        if (7'(p) >= pe_groups) begin
-          lane_chan_end[p] = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      lane_chan_end <= '0;
+    end else if (plan) begin
+      for (int p = 0; p < NUM_PE; p++) begin
+        if (!pw) begin
+          lane_chan_end[p] <= chan_limit;
+        end else if (!pw_used_q[p]) begin
+          lane_chan_end[p] <= '0;
         end else begin
-          lane_chan_end[p] = (last < chan_limit_q) ? last : chan_limit_q;
+          lane_chan_end[p] <= (pw_last_q[p] < chan_limit) ? pw_last_q[p] : chan_limit;
         end
       end
     end
@@ -299,40 +359,31 @@ module cmb_fire_setup #(
   // STORAGE STRIP
   // A channel-major row gives a channel ceil(w / 8) words in each segment of w columns, so every
   // (channel, column) of a row has its own event slot.
-  logic [7:0] out_cols;
   logic [7:0] band_cols;
-
-  always_comb begin
-    if (fc) begin
-      out_cols = 8'd1;
-    end else if (pw) begin
-      out_cols = pw_cols_q;
-    end else if (pool == POOL_2X2) begin
-      out_cols = job_q.cols >> 1;
-    end else if (pool == POOL_3X3) begin
-      out_cols = (job_q.cols - 8'(col_odd_q) + 8'd1) >> 1;
-    end else begin
-      out_cols = job_q.cols;
-    end
-  end
 
   assign band_cols = 8'(band);
 
-  always_comb begin
-    logic [7:0] left;
-    logic [7:0] body;
-    if (out_cols >= {band_cols[6:0], 1'b0}) begin
-      left = band_cols;
-      body = out_cols - {band_cols[6:0], 1'b0};
-    end else begin
-      left = (band_cols < out_cols) ? band_cols : out_cols;
-      body = '0;
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      body_first  <= '0;
+      right_first <= '0;
+      seg_chunks  <= '0;
+    end else if (plan) begin
+      logic [7:0] left;
+      logic [7:0] body;
+      if (out_cols_q >= {band_cols[6:0], 1'b0}) begin
+        left = band_cols;
+        body = out_cols_q - {band_cols[6:0], 1'b0};
+      end else begin
+        left = (band_cols < out_cols_q) ? band_cols : out_cols_q;
+        body = '0;
+      end
+      body_first    <= left;
+      right_first   <= left + body;
+      seg_chunks[0] <= 5'((9'(left) + 9'd7) >> 3);
+      seg_chunks[1] <= 5'((9'(body) + 9'd7) >> 3);
+      seg_chunks[2] <= 5'((9'(out_cols_q - left - body) + 9'd7) >> 3);
     end
-    body_first    = left;
-    right_first   = left + body;
-    seg_chunks[0] = 5'((9'(left) + 9'd7) >> 3);
-    seg_chunks[1] = 5'((9'(body) + 9'd7) >> 3);
-    seg_chunks[2] = 5'((9'(out_cols - left - body) + 9'd7) >> 3);
   end
 
   always_ff @(posedge clk) begin
