@@ -306,51 +306,51 @@ module cmb_fire_setup #(
   // LANE CHANNELS
   // A PW PE serves filters F i to F i + F - 1 of its group's slice, where i is its place in the
   // group. PEs past E G hold no filters. A DW PE p holds channels p + NUM_PE k of each group.
-  logic [NUM_PE-1:0][CHAN_W-1:0] pw_last_q;  // PW: channel after the PE's filters
-  logic [NUM_PE-1:0]             pw_used_q;  // PW: the PE holds filters
+  logic [NUM_PE-1:0][6:0] member_q;  // PW: place of the PE in its group
+  logic [NUM_PE-1:0]      used_q;  // PW: the PE holds filters
 
   assign lane_chan_step = pw ? CHAN_W'(LANES) : CHAN_W'(GROUP_CHANS);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      lane_chan_first <= '0;
-      pw_last_q       <= '0;
-      pw_used_q       <= '0;
+      member_q <= '0;
+      used_q   <= '0;
     end else if (setup) begin
       for (int p = 0; p < NUM_PE; p++) begin
-        logic [6:0] member;
-        logic [CHAN_W-1:0] first;
-        member = 7'(p);
+        member_q[p] <= 7'(p);
         for (int e = 1; e < 4; e++) begin
           if ((3'(e) < groups_e) && (7'(p) >= 7'(e) * 7'(groups_g))) begin
-            member = 7'(p) - 7'(e) * 7'(groups_g);
+            member_q[p] <= 7'(p) - 7'(e) * 7'(groups_g);
           end
         end
-        first = CHAN_W'(member) * CHAN_W'(filters);
-        pw_last_q[p] <= first + CHAN_W'(filters);
-        pw_used_q[p] <= (7'(p) < pe_groups);
-        if (dw) begin
-          lane_chan_first[p] <= CHAN_W'(p);
-        end else if (!pw) begin
-          lane_chan_first[p] <= CHAN_W'(LANES * p);
-        end else begin
-          lane_chan_first[p] <= first;
-        end
+        used_q[p] <= (7'(p) < pe_groups);
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      lane_chan_end <= '0;
+      lane_chan_first <= '0;
+      lane_chan_end   <= '0;
     end else if (plan) begin
       for (int p = 0; p < NUM_PE; p++) begin
-        if (!pw) begin
-          lane_chan_end[p] <= chan_limit;
-        end else if (!pw_used_q[p]) begin
-          lane_chan_end[p] <= '0;
+        logic [CHAN_W-1:0] first;
+        logic [CHAN_W-1:0] last;
+        first = CHAN_W'(member_q[p]) * CHAN_W'(filters);
+        last  = CHAN_W'(member_q[p] + 7'd1) * CHAN_W'(filters);
+        if (dw) begin
+          lane_chan_first[p] <= CHAN_W'(p);
+          lane_chan_end[p]   <= chan_limit;
+        end else if (!pw) begin
+          lane_chan_first[p] <= CHAN_W'(LANES * p);
+          lane_chan_end[p]   <= chan_limit;
         end else begin
-          lane_chan_end[p] <= (pw_last_q[p] < chan_limit) ? pw_last_q[p] : chan_limit;
+          lane_chan_first[p] <= first;
+          if (!used_q[p]) begin
+            lane_chan_end[p] <= '0;
+          end else begin
+            lane_chan_end[p] <= (last < chan_limit) ? last : chan_limit;
+          end
         end
       end
     end
