@@ -40,6 +40,37 @@ module cmb_merge
   assign ctl.job_ready = !busy_q && !launch_q;
   assign start         = ctl.job_valid && ctl.job_ready;
 
+  // COMMAND PARAMETERS
+  // The sequencer's copies fan out from its descriptor register across the command processor, so
+  // the merge takes its own at every job start and reads nothing else of them.
+  logic                     chan_major_q;
+  cmb_act_e                 act_q;
+  logic              [ 7:0] relu6_code_q;
+  logic signed       [31:0] mult_a_q;
+  logic signed       [31:0] mult_b_q;
+  logic              [ 5:0] shift_q;
+  logic              [15:0] channels_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      chan_major_q <= 1'b0;
+      act_q        <= ACT_NONE;
+      relu6_code_q <= '0;
+      mult_a_q     <= '0;
+      mult_b_q     <= '0;
+      shift_q      <= '0;
+      channels_q   <= '0;
+    end else if (start) begin
+      chan_major_q <= ctl.chan_major;
+      act_q        <= ctl.act;
+      relu6_code_q <= ctl.relu6_code;
+      mult_a_q     <= ctl.mult_a;
+      mult_b_q     <= ctl.mult_b;
+      shift_q      <= ctl.shift;
+      channels_q   <= ctl.channels;
+    end
+  end
+
   // BUFFER SET
   // A residual add splits each set of buffers between A and B.
   logic [EVT_BANK_W-1:0] a_bank;
@@ -131,7 +162,7 @@ module cmb_merge
   assign adding = busy_q && (job_q.kind == MJ_ADD) && !end_sent_q;
 
   cmb_merge_core u_core (
-      .chan_major (ctl.chan_major),
+      .chan_major (chan_major_q),
       .enable     (adding && room_q),
       .a_head     (a_head),
       .a_seg      (a_seg),
@@ -170,7 +201,7 @@ module cmb_merge
       .flush       (flush),
       .start       (launch_q && (job_q.kind != MJ_ADD)),
       .kind        (job_q.kind),
-      .channels    (ctl.channels),
+      .channels    (channels_q),
       .done        (sum_done),
       .in_event    (a_head[0]),
       .in_valid    (a_valid[0]),
@@ -244,11 +275,11 @@ module cmb_merge
         .clk       (clk),
         .rst_n     (rst_n),
         .flush     (flush),
-        .act       (ctl.act),
-        .relu6_code(ctl.relu6_code),
-        .mult_a    (ctl.mult_a),
-        .mult_b    (ctl.mult_b),
-        .shift     (ctl.shift),
+        .act       (act_q),
+        .relu6_code(relu6_code_q),
+        .mult_a    (mult_a_q),
+        .mult_b    (mult_b_q),
+        .shift     (shift_q),
         .in_valid  (lane_in[l]),
         .in_tag    (lane_tag[l]),
         .in_a      (lane_a[l]),
@@ -307,7 +338,7 @@ module cmb_merge
     tile.strip       = job_q.strip;
     tile.slice       = job_q.slice;
     tile.col_base    = job_q.col_base;
-    tile.chan_major  = ctl.chan_major;
+    tile.chan_major  = chan_major_q;
     tile.body_first  = (job_q.width < 12'(job_q.band)) ? 8'(job_q.width) : 8'(job_q.band);
     tile.right_first = right_start;
   end

@@ -120,6 +120,8 @@ module cmb_merge_stream
   logic                         cur_valid_q;
   logic [             2:0]      slot_q;
   logic [            15:0]      left_q;
+  logic [            15:0]      left_less_one;
+  logic [            15:0]      left_less_two;
   logic [             3:0]      slot_next;
 
   always_comb begin
@@ -136,6 +138,10 @@ module cmb_merge_stream
   assign slot_next  = 4'(slot_q) + 4'(pop);
   assign fifo_pop   = fifo_valid && (!cur_valid_q || slot_next[3]);
 
+  // Both decrements are formed from the register, so the late pop only selects one of them.
+  assign left_less_one = left_q - 16'd1;
+  assign left_less_two = left_q - 16'd2;
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       cur_q       <= '0;
@@ -148,7 +154,11 @@ module cmb_merge_stream
       slot_q      <= '0;
       left_q      <= events;
     end else begin
-      left_q <= left_q - 16'(pop);
+      case (pop)
+        2'd1:    left_q <= left_less_one;
+        2'd2:    left_q <= left_less_two;
+        default: left_q <= left_q;
+      endcase
       if (fifo_pop) begin
         cur_q       <= fifo_head;
         cur_seg_q   <= fifo_seg;

@@ -15,6 +15,7 @@ module cmb_merge_chk
     input logic           busy,
     input logic           sum_done,
     input logic [96:0]    params,  // command parameters read by the rescale and output stages
+    input logic [96:0]    copies,  // the merge's own copies of them
     input logic           start,
     input logic           launch,
     input logic           chan_major,
@@ -95,6 +96,9 @@ module cmb_merge_chk
   // COMMAND PARAMETERS
   a_params_stable :
   assert property (busy && $past(busy) |-> $stable(params));
+
+  a_params_copied :
+  assert property (busy |-> (copies == params));
 
   a_wr_held :
   assert property (wr_valid && !wr_ready |=> wr_valid && $stable({wr_bank, wr_addr, wr_wdata}));
@@ -182,9 +186,10 @@ bind cmb_merge cmb_merge_chk u_cmb_merge_chk (
     .sum_done     (sum_done),
     .params       ({ctl.act, ctl.relu6_code, ctl.chan_major, ctl.mult_a, ctl.mult_b, ctl.shift,
                     ctl.channels}),
+    .copies       ({act_q, relu6_code_q, chan_major_q, mult_a_q, mult_b_q, shift_q, channels_q}),
     .start        (start),
     .launch       (launch_q),
-    .chan_major   (ctl.chan_major),
+    .chan_major   (chan_major_q),
     .a_valid      (a_valid),
     .a_exhausted  (a_exhausted),
     .a_pop        (a_pop),
