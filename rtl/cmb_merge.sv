@@ -99,7 +99,7 @@ module cmb_merge
   logic       [1:0]      b_pop;
   logic       [1:0]      core_a_pop;
   logic       [1:0]      core_b_pop;
-  logic                  sum_pop;
+  logic       [1:0]      sum_pop;
 
   cmb_merge_stream u_stream_a (
       .clk       (clk),
@@ -183,7 +183,7 @@ module cmb_merge
       .item_seg   (item_seg)
   );
 
-  assign a_pop = (busy_q && (job_q.kind == MJ_SUM)) ? {1'b0, sum_pop} : core_a_pop;
+  assign a_pop = (busy_q && (job_q.kind == MJ_SUM)) ? sum_pop : core_a_pop;
   assign b_pop = core_b_pop;
 
   // POOLING SUMS
@@ -203,8 +203,8 @@ module cmb_merge
       .kind        (job_q.kind),
       .channels    (channels_q),
       .done        (sum_done),
-      .in_event    (a_head[0]),
-      .in_valid    (a_valid[0]),
+      .in_event    (a_head),
+      .in_valid    (a_valid),
       .in_exhausted(a_exhausted),
       .in_pop      (sum_pop),
       .out_valid   (out_valid),

@@ -11,10 +11,10 @@ module cmb_merge_sum
     output logic                  done,      // one pulse when the job has finished
 
     // INPUT EVENTS
-    input  cmb_event_t in_event,
-    input  logic       in_valid,
-    input  logic       in_exhausted,
-    output logic       in_pop,
+    input  cmb_event_t [1:0] in_event,
+    input  logic       [1:0] in_valid,      // event 1 only with event 0
+    input  logic             in_exhausted,
+    output logic       [1:0] in_pop,        // 0 to 2
 
     // SUMS OUT
     output logic                        out_valid,
@@ -30,13 +30,12 @@ module cmb_merge_sum
   localparam int GROUP_W = EV_CHAN_W - 3;  // eight channels share a word
   localparam int RD_DEPTH = 2;
   localparam int CREDIT_W = $clog2(RD_DEPTH + 1);
+  localparam int HAND_DEPTH = 2;
+  localparam int WB_DEPTH = 4;
+  localparam int WB_PTR_W = $clog2(WB_DEPTH);
+  localparam int WB_COUNT_W = $clog2(WB_DEPTH + 1);
 
-  typedef enum logic [1:0] {
-    R_IDLE,
-    R_READ,
-    R_WAIT,
-    R_WRITE
-  } rmw_e;
+  typedef logic [EVT_PER_WORD-1:0][SUM_W-1:0] sums_t;
 
   logic                       active_q;
   cmb_merge_job_e             kind_q;
@@ -59,43 +58,101 @@ module cmb_merge_sum
 
   assign clear_write = active_q && (kind_q == MJ_CLEAR) && (clear_q != groups_q);
 
-  // COLLECTOR
-  // Events of one word are added up here while the previous word's read-modify-write runs. Each
-  // event waits a cycle in a stage register, so that the sums start from flops.
-  logic                                     stage_valid_q;
+  // STAGE
+  // Up to two input events wait here a cycle, so that the collector's sums start from flops.
+  logic                               summing;
+  logic       [     1:0]              stage_valid_q;  // slot 1 only with slot 0
   // verilator lint_off UNUSEDSIGNAL
-  cmb_event_t                               stage_q;  // value and channel
+  cmb_event_t [     1:0]              stage_q;  // value and channel
   // verilator lint_on UNUSEDSIGNAL
-  logic                                     stage_take;
-  logic                                     collect_q;
-  logic       [     GROUP_W-1:0]            collect_group_q;
-  logic       [EVT_PER_WORD-1:0][SUM_W-1:0] collect_sums_q;
-  logic                                     handover;
-  logic                                     in_group;
-  logic       [     GROUP_W-1:0]            in_grp;
-  rmw_e                                     rmw_q;
-  logic       [     GROUP_W-1:0]            rmw_group_q;
-  logic       [EVT_PER_WORD-1:0][SUM_W-1:0] rmw_add_q;
-  logic       [  EVT_WORD_W-1:0]            rmw_word_q;
-  logic                                     summing;
+  logic       [     1:0][GROUP_W-1:0] stage_group;
+  logic       [     1:0][        2:0] stage_lane;
+  logic       [     1:0]              kept;  // events left in the stage after this cycle
+  logic       [     1:0]              pop_count;
 
   assign summing = active_q && (kind_q == MJ_SUM);
-  assign in_grp = stage_q.chan[EV_CHAN_W-1:3];
-  assign in_group = collect_q && (collect_group_q == in_grp);
-  assign handover = collect_q && (rmw_q == R_IDLE)
-                    && ((stage_valid_q && !in_group) || (in_exhausted && !stage_valid_q));
-  assign stage_take = summing && stage_valid_q && (!collect_q || in_group || handover);
-  assign in_pop = summing && in_valid && (!stage_valid_q || stage_take);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || start) begin
-      stage_valid_q <= 1'b0;
-      stage_q       <= '0;
-    end else if (in_pop) begin
-      stage_valid_q <= 1'b1;
-      stage_q       <= in_event;
-    end else if (stage_take) begin
-      stage_valid_q <= 1'b0;
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      stage_group[e] = stage_q[e].chan[EV_CHAN_W-1:3];
+      stage_lane[e]  = stage_q[e].chan[2:0];
+    end
+  end
+
+  // COLLECTOR
+  // A run of events in one word is added up here, and the word goes to the read-modify-write
+  // pipeline once when the run ends. A position's events come in ascending channel order, so a
+  // run holds the position's events of that word and often those of the next positions too.
+  logic                     hand_ready;
+  logic                     collect_q;
+  logic     [GROUP_W-1:0]   collect_group_q;
+  sums_t                    collect_sums_q;  // zero while no run is open
+  logic     [GROUP_W-1:0]   run_group;
+  logic                     first_in_run;
+  logic                     second_in_run;
+  logic                     second_with_first;
+  logic                     take_first;
+  logic                     take_second;
+  logic                     close;
+  logic     [        1:0]   to_run;
+  logic     [        1:0]   to_next;
+  sums_t                    run_sums;
+  sums_t                    next_sums;
+  logic     [GROUP_W-1:0]   next_group;
+
+  assign run_group         = collect_q ? collect_group_q : stage_group[0];
+  assign first_in_run      = stage_valid_q[0] && (stage_group[0] == run_group);
+  assign second_with_first = stage_valid_q[1] && (stage_group[1] == stage_group[0]);
+  assign second_in_run     = first_in_run && second_with_first;
+
+  // A run closes when an event of another word is taken or when the input is spent. An event
+  // that would close a second run in the same cycle waits in the stage.
+  always_comb begin
+    take_first  = 1'b0;
+    take_second = 1'b0;
+    close       = 1'b0;
+    if (summing) begin
+      if (first_in_run) begin
+        take_first = 1'b1;
+        if (second_in_run) begin
+          take_second = 1'b1;
+        end else if (stage_valid_q[1] && hand_ready) begin
+          take_second = 1'b1;
+          close       = 1'b1;
+        end
+      end else if (stage_valid_q[0]) begin
+        if (hand_ready) begin
+          take_first  = 1'b1;
+          take_second = second_with_first;
+          close       = 1'b1;
+        end
+      end else if (collect_q && in_exhausted && hand_ready) begin
+        close = 1'b1;
+      end
+    end
+  end
+
+  assign to_run     = {take_second && second_in_run, take_first && first_in_run};
+  assign to_next    = {take_second && !second_in_run, take_first && !first_in_run};
+  assign next_group = to_next[0] ? stage_group[0] : stage_group[1];
+
+  // The two events of a lane are added first, so each sum takes one carry chain.
+  always_comb begin
+    for (int l = 0; l < EVT_PER_WORD; l++) begin
+      logic signed [EV_VALUE_W:0] run_delta;
+      logic signed [EV_VALUE_W:0] next_delta;
+      run_delta  = '0;
+      next_delta = '0;
+      for (int e = 0; e < 2; e++) begin
+        if (to_run[e] && (stage_lane[e] == 3'(l))) begin
+          run_delta = run_delta + (EV_VALUE_W + 1)'(stage_q[e].value);
+        end
+        if (to_next[e] && (stage_lane[e] == 3'(l))) begin
+          next_delta = next_delta + (EV_VALUE_W + 1)'(stage_q[e].value);
+        end
+      end
+      run_sums[l]  = collect_sums_q[l] + SUM_W'(run_delta);
+      next_sums[l] = SUM_W'(next_delta);
     end
   end
 
@@ -104,53 +161,163 @@ module cmb_merge_sum
       collect_q       <= 1'b0;
       collect_group_q <= '0;
       collect_sums_q  <= '0;
-    end else begin
-      if (handover) begin
-        collect_q      <= 1'b0;
-        collect_sums_q <= '0;
-      end
-      if (stage_take) begin
-        collect_q       <= 1'b1;
-        collect_group_q <= in_grp;
-        for (int l = 0; l < EVT_PER_WORD; l++) begin
-          if (stage_q.chan[2:0] == 3'(l)) begin
-            collect_sums_q[l] <= (handover ? '0 : collect_sums_q[l]) + SUM_W'(stage_q.value);
-          end else if (handover) begin
-            collect_sums_q[l] <= '0;
-          end
-        end
-      end
+    end else if (close) begin
+      collect_q       <= (to_next != '0);
+      collect_group_q <= next_group;
+      collect_sums_q  <= next_sums;
+    end else if (take_first) begin
+      collect_q       <= 1'b1;
+      collect_group_q <= run_group;
+      collect_sums_q  <= run_sums;
     end
   end
 
+  // STAGE REFILL
+  always_comb begin
+    if (take_second) begin
+      kept = 2'd0;
+    end else if (take_first) begin
+      kept = 2'(stage_valid_q[1]);
+    end else begin
+      kept = 2'(stage_valid_q[0]) + 2'(stage_valid_q[1]);
+    end
+    pop_count = '0;
+    if (summing) begin
+      if ((kept == 2'd0) && in_valid[1]) pop_count = 2'd2;
+      else if ((kept != 2'd2) && in_valid[0]) pop_count = 2'd1;
+    end
+  end
+
+  assign in_pop = pop_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      stage_valid_q <= '0;
+      stage_q       <= '0;
+    end else begin
+      case (kept)
+        2'd0: begin
+          stage_valid_q <= {pop_count == 2'd2, pop_count != 2'd0};
+          stage_q       <= in_event;
+        end
+        2'd1: begin
+          stage_valid_q <= {pop_count != 2'd0, 1'b1};
+          stage_q[0]    <= take_first ? stage_q[1] : stage_q[0];
+          stage_q[1]    <= in_event[0];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // HANDOVER
+  logic                 hand_valid;
+  logic                 hand_pop;
+  logic [GROUP_W-1:0]   hand_group;
+  sums_t                hand_sums;
+
+  // verilator lint_off PINCONNECTEMPTY
+  cmb_fifo #(
+      .WIDTH(GROUP_W + EVT_WORD_W),
+      .DEPTH(HAND_DEPTH)
+  ) u_hand (
+      .clk      (clk),
+      .rst_n    (rst_n && !flush),
+      .in_valid (close),
+      .in_ready (hand_ready),
+      .in_data  ({run_group, run_sums}),
+      .out_valid(hand_valid),
+      .out_ready(hand_pop),
+      .out_data ({hand_group, hand_sums}),
+      .count    ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
   // READ-MODIFY-WRITE
+  // One word a cycle: the read is granted, its data arrives two cycles later, the sum waits in
+  // the write buffer for the write port. A later run of a word still in the buffer, or written
+  // after its own read was granted, would read a stale sum, so it takes the newer one instead.
+  logic                                  wait_valid_q;  // read granted in the last cycle
+  logic     [ GROUP_W-1:0]               wait_group_q;
+  sums_t                                 wait_sums_q;
+  logic                                  land_valid_q;  // read data arrives
+  logic     [ GROUP_W-1:0]               land_group_q;
+  sums_t                                 land_sums_q;
+  logic                                  land_fwd_q;  // the word was written while read
+  sums_t                                 land_fwd_data_q;
+  logic     [WB_DEPTH-1:0][GROUP_W-1:0]  wb_group_q;
+  sums_t    [WB_DEPTH-1:0]               wb_data_q;
+  logic     [WB_PTR_W-1:0]               wb_head_q;
+  logic     [WB_PTR_W-1:0]               wb_tail_q;
+  logic     [WB_COUNT_W-1:0]             wb_count_q;
+  logic                                  wb_write;
+  logic                                  wb_written;
+  logic                                  sum_read;
+  logic                                  read_room;
+  logic                                  read_hazard;
+  logic                                  land_from_buffer;
+  sums_t                                 buffer_sums;
+  sums_t                                 base;
+  sums_t                                 result;
+
+  // A read is asked for only with room for its result, so arriving data never waits. It is held
+  // back while the buffer's head writes the same word, so a read and a write of one word are never
+  // granted together.
+  assign read_room   = (WB_COUNT_W + 1)'(wait_valid_q) + (WB_COUNT_W + 1)'(land_valid_q)
+                       + (WB_COUNT_W + 1)'(wb_count_q) < (WB_COUNT_W + 1)'(WB_DEPTH);
+  assign wb_write    = summing && (wb_count_q != '0);
+  assign read_hazard = wb_write && (wb_group_q[wb_head_q] == hand_group);
+  assign sum_read    = summing && hand_valid && read_room && !read_hazard;
+  assign hand_pop    = sum_read && sum_rd.ready;
+  assign wb_written  = wb_write && sum_wr.ready;
+
+  // The newest sum of the word wins: the buffer in age order, then a write seen while waiting.
+  always_comb begin
+    land_from_buffer = 1'b0;
+    buffer_sums      = '0;
+    for (int k = 0; k < WB_DEPTH; k++) begin
+      logic [WB_PTR_W-1:0] slot;
+      slot = wb_head_q + WB_PTR_W'(k);
+      if ((WB_COUNT_W'(k) < wb_count_q) && (wb_group_q[slot] == land_group_q)) begin
+        land_from_buffer = 1'b1;
+        buffer_sums      = wb_data_q[slot];
+      end
+    end
+    if (land_from_buffer) base = buffer_sums;
+    else if (land_fwd_q) base = land_fwd_data_q;
+    else base = sums_t'(sum_rd.rdata);
+    for (int l = 0; l < EVT_PER_WORD; l++) begin
+      result[l] = base[l] + land_sums_q[l];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      rmw_q       <= R_IDLE;
-      rmw_group_q <= '0;
-      rmw_add_q   <= '0;
-      rmw_word_q  <= '0;
+      wait_valid_q <= 1'b0;
+      land_valid_q <= 1'b0;
+      land_fwd_q   <= 1'b0;
+      wb_head_q    <= '0;
+      wb_tail_q    <= '0;
+      wb_count_q   <= '0;
     end else begin
-      case (rmw_q)
-        R_IDLE: begin
-          if (handover) begin
-            rmw_q       <= R_READ;
-            rmw_group_q <= collect_group_q;
-            rmw_add_q   <= collect_sums_q;
-          end
-        end
-        R_READ:  if (sum_rd.ready) rmw_q <= R_WAIT;
-        R_WAIT: begin
-          if (sum_rd.rvalid) begin
-            rmw_q <= R_WRITE;
-            for (int l = 0; l < EVT_PER_WORD; l++) begin
-              rmw_word_q[SUM_W*l+:SUM_W] <= sum_rd.rdata[SUM_W*l+:SUM_W] + rmw_add_q[l];
-            end
-          end
-        end
-        R_WRITE: if (sum_wr.ready) rmw_q <= R_IDLE;
-        default: rmw_q <= R_IDLE;
-      endcase
+      wait_valid_q <= hand_pop;
+      land_valid_q <= wait_valid_q;
+      land_fwd_q   <= wait_valid_q && wb_written && (wb_group_q[wb_head_q] == wait_group_q);
+      if (land_valid_q) wb_tail_q <= wb_tail_q + 1'b1;
+      if (wb_written) wb_head_q <= wb_head_q + 1'b1;
+      wb_count_q <= wb_count_q + WB_COUNT_W'(land_valid_q) - WB_COUNT_W'(wb_written);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wait_group_q    <= hand_group;
+    wait_sums_q     <= hand_sums;
+    land_group_q    <= wait_group_q;
+    land_sums_q     <= wait_sums_q;
+    land_fwd_data_q <= wb_data_q[wb_head_q];
+    if (land_valid_q) begin
+      wb_group_q[wb_tail_q] <= land_group_q;
+      wb_data_q[wb_tail_q]  <= result;
     end
   end
 
@@ -196,10 +363,10 @@ module cmb_merge_sum
     sum_rd.valid = 1'b0;
     sum_rd.bank  = '0;
     sum_rd.addr  = '0;
-    if (rmw_q == R_READ) begin
+    if (sum_read) begin
       sum_rd.valid = 1'b1;
-      sum_rd.bank  = group_bank(rmw_group_q);
-      sum_rd.addr  = group_addr(rmw_group_q);
+      sum_rd.bank  = group_bank(hand_group);
+      sum_rd.addr  = group_addr(hand_group);
     end else if (out_read) begin
       sum_rd.valid = 1'b1;
       sum_rd.bank  = group_bank(read_q[GROUP_W-1:0]);
@@ -215,11 +382,11 @@ module cmb_merge_sum
     sum_wr.bank  = '0;
     sum_wr.addr  = '0;
     sum_wr.wdata = '0;
-    if (rmw_q == R_WRITE) begin
+    if (wb_write) begin
       sum_wr.valid = 1'b1;
-      sum_wr.bank  = group_bank(rmw_group_q);
-      sum_wr.addr  = group_addr(rmw_group_q);
-      sum_wr.wdata = rmw_word_q;
+      sum_wr.bank  = group_bank(wb_group_q[wb_head_q]);
+      sum_wr.addr  = group_addr(wb_group_q[wb_head_q]);
+      sum_wr.wdata = wb_data_q[wb_head_q];
     end else if (clear_write) begin
       sum_wr.valid = 1'b1;
       sum_wr.bank  = group_bank(clear_q[GROUP_W-1:0]);
@@ -235,7 +402,9 @@ module cmb_merge_sum
   always_comb begin
     case (kind_q)
       MJ_CLEAR: finished = (clear_q == groups_q);
-      MJ_SUM:   finished = in_exhausted && !stage_valid_q && !collect_q && (rmw_q == R_IDLE);
+      MJ_SUM:
+      finished = in_exhausted && (stage_valid_q == '0) && !collect_q && !hand_valid
+                 && !wait_valid_q && !land_valid_q && (wb_count_q == '0);
       MJ_OUT:   finished = out_valid && out_ready && out_last;
       default:  finished = 1'b1;
     endcase

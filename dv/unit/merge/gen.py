@@ -205,11 +205,11 @@ def test_add_dense(c):
     a[a == 0] = 1
     b[b == 0] = 1
     c.add_tile(a, b, 32, 2, 0, 0, 0, 0, rate=True)
-    c.say("rate_end", 2 * 32 * 64, 1)
+    c.say("rate_end", 2 * 32 * 64, 2)
 
 
 # GLOBAL AVERAGE POOLING
-def gap_case(c, op, channels, tiles, width, density, mult, shift, act, relu6, stall):
+def gap_case(c, op, channels, tiles, width, density, mult, shift, act, relu6, stall, rate=False):
     c.config(op, act, relu6, 0, mult, 0, shift, channels, stall)
     # sums of an earlier merge are left in the banks, so the clear is seen to work
     for g in range(0, (channels + 7) // 8, 3):
@@ -222,8 +222,12 @@ def gap_case(c, op, channels, tiles, width, density, mult, shift, act, relu6, st
         codes[row] = tile
         events = c.stored(tile, width, 0)
         c.load_buffer(SET_BANKS * c.set + A_BANK, SET_BANKS, events)
+        if rate:
+            c.say("rate_begin")
         c.job(MJ_SUM, len(events), 0, width, 0, 0, row, 0, 0, 0)
         c.say("wait_done")
+        if rate:
+            c.say("rate_end", len(events), 1)
     result = model.global_average(codes, mult, shift, act, relu6)
     if op == OP_GAP:
         events = [encode(int(result[k]), k, 0) for k in range(channels) if result[k] != 0]
@@ -262,6 +266,24 @@ def test_gap_dense_odd(c):
     gap_case(c, OP_DENSE, 37, 2, 7, 0.8, 50000, 15, ACT_RELU6, 60, 10)
 
 
+def test_gap_few_words(c):
+    # two words of sums, so a word comes back while its last sum is still being written
+    gap_case(c, OP_GAP, 16, 3, 40, 0.3, 20000, 16, ACT_NONE, 127, 0)
+
+
+def test_gap_few_words_stall(c):
+    gap_case(c, OP_DENSE, 11, 3, 40, 0.3, 20000, 16, ACT_NONE, 127, 30)
+
+
+def test_gap_one_word(c):
+    gap_case(c, OP_GAP, 8, 2, 30, 0.5, 20000, 16, ACT_NONE, 127, 10)
+
+
+def test_gap_rate(c):
+    # a tile as dense as the benchmark network's last layer, at no less than one event a cycle
+    gap_case(c, OP_GAP, 192, 2, 20, 0.5, 700, 16, ACT_NONE, 127, 0, rate=True)
+
+
 TESTS = {
     "add_overlap": test_add_overlap,
     "add_disjoint": test_add_disjoint,
@@ -276,6 +298,10 @@ TESTS = {
     "gap_dense": test_gap_dense,
     "gap_dense_odd": test_gap_dense_odd,
     "gap_wide_mult": test_gap_wide_mult,
+    "gap_few_words": test_gap_few_words,
+    "gap_few_words_stall": test_gap_few_words_stall,
+    "gap_one_word": test_gap_one_word,
+    "gap_rate": test_gap_rate,
 }
 
 

@@ -12,4 +12,5 @@ rtl/cmb_merge_sum.sv
 rtl/cmb_merge.sv
 rtl/chk/cmb_fifo_chk.sv
 rtl/chk/cmb_merge_chk.sv
+rtl/chk/cmb_merge_sum_chk.sv
 dv/unit/merge/tb_merge.sv

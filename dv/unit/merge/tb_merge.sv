@@ -335,8 +335,8 @@ module tb_merge;
           void'($fscanf(script, "%h %h", v[0], v[1]));
           cycles = cycle - rate_cycle;
           $display("%0d input events in %0d cycles", v[0], cycles);
-          // at least one event a cycle from each stream, plus the pipeline
-          if (cycles > v[0] / 2 + 100) fail("fewer than one event a cycle from each stream");
+          // at least one event a cycle from each of the job's streams, plus the pipeline
+          if (cycles > v[0] / v[1] + 100) fail("fewer than one event a cycle from each stream");
         end
         "check":     wait_output();
         default: begin

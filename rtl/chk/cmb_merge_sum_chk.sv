@@ -1,0 +1,99 @@
+// Assertions of the pooling sums: input window, read return, write buffer room and word hazards.
+module cmb_merge_sum_chk
+  import cmb_pkg::EVT_BANK_W, cmb_pkg::EVT_AW, cmb_pkg::EVT_WORD_W;
+#(
+    parameter int GROUP_W    = 9,
+    parameter int WB_DEPTH   = 4,
+    parameter int WB_COUNT_W = 3
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+
+    // INPUT
+    input logic [1:0] in_valid,
+    input logic [1:0] in_pop,
+    input logic [1:0] stage_valid,
+
+    // PIPELINE
+    input logic                  hand_pop,
+    input logic [   GROUP_W-1:0] hand_group,
+    input logic                  land_valid,
+    input logic                  land_fwd,
+    input logic                  land_from_buffer,
+    input logic                  read_data,
+    input logic                  wb_written,
+    input logic [   GROUP_W-1:0] wb_head_group,
+    input logic [WB_COUNT_W-1:0] wb_count,
+
+    // WRITE PORT
+    input logic                  wr_valid,
+    input logic                  wr_ready,
+    input logic [EVT_BANK_W-1:0] wr_bank,
+    input logic [    EVT_AW-1:0] wr_addr,
+    input logic [EVT_WORD_W-1:0] wr_wdata
+);
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n || flush);
+
+  // INPUT WINDOW
+  a_pop_shown :
+  assert property ((in_pop != '0 |-> in_valid[0]) and (in_pop == 2'd2 |-> in_valid[1])
+                   and (in_pop != 2'd3));
+
+  a_stage_packed :
+  assert property (stage_valid[1] |-> stage_valid[0]);
+
+  // READ-MODIFY-WRITE
+  // The sum is taken exactly when the read data arrives, and a result always finds room.
+  a_read_returns :
+  assert property (land_valid |-> read_data);
+
+  a_buffer_room :
+  assert property ((wb_count <= WB_COUNT_W'(WB_DEPTH))
+                   and (land_valid |-> (wb_count != WB_COUNT_W'(WB_DEPTH))));
+
+  a_no_read_beside_write :
+  assert property (!(hand_pop && wb_written && (hand_group == wb_head_group)));
+
+  a_write_held :
+  assert property (wr_valid && !wr_ready |=> wr_valid && $stable({wr_bank, wr_addr, wr_wdata}));
+
+  // Both ways of taking a newer sum must be seen by the tests.
+  c_from_buffer :
+  cover property (land_valid && land_from_buffer);
+
+  c_from_write :
+  cover property (land_valid && land_fwd && !land_from_buffer);
+
+endmodule
+
+bind cmb_merge_sum cmb_merge_sum_chk #(
+    .GROUP_W   (GROUP_W),
+    .WB_DEPTH  (WB_DEPTH),
+    .WB_COUNT_W(WB_COUNT_W)
+) u_cmb_merge_sum_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .flush           (flush),
+    .in_valid        (in_valid),
+    .in_pop          (in_pop),
+    .stage_valid     (stage_valid_q),
+    .hand_pop        (hand_pop),
+    .hand_group      (hand_group),
+    .land_valid      (land_valid_q),
+    .land_fwd        (land_fwd_q),
+    .land_from_buffer(land_from_buffer),
+    .read_data       (sum_rd.rvalid),
+    .wb_written      (wb_written),
+    .wb_head_group   (wb_group_q[wb_head_q]),
+    .wb_count        (wb_count_q),
+    .wr_valid        (sum_wr.valid),
+    .wr_ready        (sum_wr.ready),
+    .wr_bank         (sum_wr.bank),
+    .wr_addr         (sum_wr.addr),
+    .wr_wdata        (sum_wr.wdata)
+);
