@@ -43,13 +43,13 @@ module cmb_merge
   // COMMAND PARAMETERS
   // The sequencer's copies fan out from its descriptor register across the command processor, so
   // the merge takes its own at every job start and reads nothing else of them.
-  logic                     chan_major_q;
-  cmb_act_e                 act_q;
-  logic              [ 7:0] relu6_code_q;
-  logic signed       [31:0] mult_a_q;
-  logic signed       [31:0] mult_b_q;
-  logic              [ 5:0] shift_q;
-  logic              [15:0] channels_q;
+  logic               chan_major_q;
+  cmb_act_e           act_q;
+  logic        [ 7:0] relu6_code_q;
+  logic signed [31:0] mult_a_q;
+  logic signed [31:0] mult_b_q;
+  logic        [ 5:0] shift_q;
+  logic        [15:0] channels_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

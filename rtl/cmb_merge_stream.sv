@@ -133,10 +133,10 @@ module cmb_merge_stream
     head_valid[1] = head_valid[0] && (left_q > 16'd1) && ((slot_q != LAST_SLOT) || fifo_valid);
   end
 
-  assign exhausted  = (left_q == '0);
+  assign exhausted = (left_q == '0);
   assign left_small = (left_q > 16'd2) ? 2'd3 : left_q[1:0];
-  assign slot_next  = 4'(slot_q) + 4'(pop);
-  assign fifo_pop   = fifo_valid && (!cur_valid_q || slot_next[3]);
+  assign slot_next = 4'(slot_q) + 4'(pop);
+  assign fifo_pop = fifo_valid && (!cur_valid_q || slot_next[3]);
 
   // Both decrements are formed from the register, so the late pop only selects one of them.
   assign left_less_one = left_q - 16'd1;

@@ -60,15 +60,15 @@ module cmb_merge_sum
 
   // STAGE
   // Up to two input events wait here a cycle, so that the collector's sums start from flops.
-  logic                               summing;
-  logic       [     1:0]              stage_valid_q;  // slot 1 only with slot 0
+  logic                          summing;
+  logic       [1:0]              stage_valid_q;  // slot 1 only with slot 0
   // verilator lint_off UNUSEDSIGNAL
-  cmb_event_t [     1:0]              stage_q;  // value and channel
+  cmb_event_t [1:0]              stage_q;  // value and channel
   // verilator lint_on UNUSEDSIGNAL
-  logic       [     1:0][GROUP_W-1:0] stage_group;
-  logic       [     1:0][        2:0] stage_lane;
-  logic       [     1:0]              kept;  // events left in the stage after this cycle
-  logic       [     1:0]              pop_count;
+  logic       [1:0][GROUP_W-1:0] stage_group;
+  logic       [1:0][        2:0] stage_lane;
+  logic       [1:0]              kept;  // events left in the stage after this cycle
+  logic       [1:0]              pop_count;
 
   assign summing = active_q && (kind_q == MJ_SUM);
 
@@ -81,24 +81,24 @@ module cmb_merge_sum
 
   // COLLECTOR
   // A run of events in one word is added up here, and the word goes to the read-modify-write
-  // pipeline once when the run ends. A position's events come in ascending channel order, so a
-  // run holds the position's events of that word and often those of the next positions too.
-  logic                     hand_ready;
-  logic                     collect_q;
-  logic     [GROUP_W-1:0]   collect_group_q;
-  sums_t                    collect_sums_q;  // zero while no run is open
-  logic     [GROUP_W-1:0]   run_group;
-  logic                     first_in_run;
-  logic                     second_in_run;
-  logic                     second_with_first;
-  logic                     take_first;
-  logic                     take_second;
-  logic                     close;
-  logic     [        1:0]   to_run;
-  logic     [        1:0]   to_next;
-  sums_t                    run_sums;
-  sums_t                    next_sums;
-  logic     [GROUP_W-1:0]   next_group;
+  // pipeline once when the run ends. A position's events come in ascending channel order, so its
+  // events of one word arrive together.
+  logic                hand_ready;
+  logic                collect_q;
+  logic  [GROUP_W-1:0] collect_group_q;
+  sums_t               collect_sums_q;  // zero while no run is open
+  logic  [GROUP_W-1:0] run_group;
+  logic                first_in_run;
+  logic                second_in_run;
+  logic                second_with_first;
+  logic                take_first;
+  logic                take_second;
+  logic                close;
+  logic  [        1:0] to_run;
+  logic  [        1:0] to_next;
+  sums_t               run_sums;
+  sums_t               next_sums;
+  logic  [GROUP_W-1:0] next_group;
 
   assign run_group         = collect_q ? collect_group_q : stage_group[0];
   assign first_in_run      = stage_valid_q[0] && (stage_group[0] == run_group);
@@ -211,10 +211,10 @@ module cmb_merge_sum
   end
 
   // HANDOVER
-  logic                 hand_valid;
-  logic                 hand_pop;
-  logic [GROUP_W-1:0]   hand_group;
-  sums_t                hand_sums;
+  logic                hand_valid;
+  logic                hand_pop;
+  logic  [GROUP_W-1:0] hand_group;
+  sums_t               hand_sums;
 
   // verilator lint_off PINCONNECTEMPTY
   cmb_fifo #(
@@ -237,39 +237,39 @@ module cmb_merge_sum
   // One word a cycle: the read is granted, its data arrives two cycles later, the sum waits in
   // the write buffer for the write port. A later run of a word still in the buffer, or written
   // after its own read was granted, would read a stale sum, so it takes the newer one instead.
-  logic                                  wait_valid_q;  // read granted in the last cycle
-  logic     [ GROUP_W-1:0]               wait_group_q;
-  sums_t                                 wait_sums_q;
-  logic                                  land_valid_q;  // read data arrives
-  logic     [ GROUP_W-1:0]               land_group_q;
-  sums_t                                 land_sums_q;
-  logic                                  land_fwd_q;  // the word was written while read
-  sums_t                                 land_fwd_data_q;
-  logic     [WB_DEPTH-1:0][GROUP_W-1:0]  wb_group_q;
-  sums_t    [WB_DEPTH-1:0]               wb_data_q;
-  logic     [WB_PTR_W-1:0]               wb_head_q;
-  logic     [WB_PTR_W-1:0]               wb_tail_q;
-  logic     [WB_COUNT_W-1:0]             wb_count_q;
-  logic                                  wb_write;
-  logic                                  wb_written;
-  logic                                  sum_read;
-  logic                                  read_room;
-  logic                                  read_hazard;
-  logic                                  land_from_buffer;
-  sums_t                                 buffer_sums;
-  sums_t                                 base;
-  sums_t                                 result;
+  logic                                wait_valid_q;  // read granted in the last cycle
+  logic  [   GROUP_W-1:0]              wait_group_q;
+  sums_t                               wait_sums_q;
+  logic                                land_valid_q;  // read data arrives
+  logic  [   GROUP_W-1:0]              land_group_q;
+  sums_t                               land_sums_q;
+  logic                                land_fwd_q;  // the word was written while read
+  sums_t                               land_fwd_data_q;
+  logic  [  WB_DEPTH-1:0][GROUP_W-1:0] wb_group_q;
+  sums_t [  WB_DEPTH-1:0]              wb_data_q;
+  logic  [  WB_PTR_W-1:0]              wb_head_q;
+  logic  [  WB_PTR_W-1:0]              wb_tail_q;
+  logic  [WB_COUNT_W-1:0]              wb_count_q;
+  logic                                wb_write;
+  logic                                wb_written;
+  logic                                sum_read;
+  logic                                read_room;
+  logic                                read_hazard;
+  logic                                land_from_buffer;
+  sums_t                               buffer_sums;
+  sums_t                               base;
+  sums_t                               result;
 
   // A read is asked for only with room for its result, so arriving data never waits. It is held
   // back while the buffer's head writes the same word, so a read and a write of one word are never
   // granted together.
   assign read_room   = (WB_COUNT_W + 1)'(wait_valid_q) + (WB_COUNT_W + 1)'(land_valid_q)
                        + (WB_COUNT_W + 1)'(wb_count_q) < (WB_COUNT_W + 1)'(WB_DEPTH);
-  assign wb_write    = summing && (wb_count_q != '0);
+  assign wb_write = summing && (wb_count_q != '0);
   assign read_hazard = wb_write && (wb_group_q[wb_head_q] == hand_group);
-  assign sum_read    = summing && hand_valid && read_room && !read_hazard;
-  assign hand_pop    = sum_read && sum_rd.ready;
-  assign wb_written  = wb_write && sum_wr.ready;
+  assign sum_read = summing && hand_valid && read_room && !read_hazard;
+  assign hand_pop = sum_read && sum_rd.ready;
+  assign wb_written = wb_write && sum_wr.ready;
 
   // The newest sum of the word wins: the buffer in age order, then a write seen while waiting.
   always_comb begin
@@ -405,8 +405,8 @@ module cmb_merge_sum
       MJ_SUM:
       finished = in_exhausted && (stage_valid_q == '0) && !collect_q && !hand_valid
                  && !wait_valid_q && !land_valid_q && (wb_count_q == '0);
-      MJ_OUT:   finished = out_valid && out_ready && out_last;
-      default:  finished = 1'b1;
+      MJ_OUT: finished = out_valid && out_ready && out_last;
+      default: finished = 1'b1;
     endcase
   end
 
