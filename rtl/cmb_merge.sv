@@ -85,21 +85,23 @@ module cmb_merge
   cmb_ebank_if ring_wr ();
   cmb_ebank_if sum_wr ();
 
-  cmb_event_t [1:0]      a_head;
-  logic       [1:0][1:0] a_seg;
-  logic       [1:0]      a_valid;
-  logic                  a_exhausted;
-  logic       [1:0]      a_left;
-  logic       [1:0]      a_pop;
-  cmb_event_t [1:0]      b_head;
-  logic       [1:0][1:0] b_seg;
-  logic       [1:0]      b_valid;
-  logic                  b_exhausted;
-  logic       [1:0]      b_left;
-  logic       [1:0]      b_pop;
-  logic       [1:0]      core_a_pop;
-  logic       [1:0]      core_b_pop;
-  logic       [1:0]      sum_pop;
+  cmb_event_t [             1:0]      a_head;
+  logic       [             1:0][1:0] a_seg;
+  logic       [             1:0]      a_valid;
+  logic                               a_exhausted;
+  logic       [             1:0]      a_left;
+  logic       [             1:0]      a_pop;
+  cmb_event_t [             1:0]      b_head;
+  logic       [             1:0][1:0] b_seg;
+  logic       [             1:0]      b_valid;
+  logic                               b_exhausted;
+  logic       [             1:0]      b_left;
+  logic       [             1:0]      b_pop;
+  logic       [             1:0]      core_b_pop;
+  cmb_event_t [EVT_PER_WORD-1:0]      a_word;
+  logic       [             2:0]      a_first;
+  logic       [             3:0]      a_count;
+  logic       [             3:0]      sum_pop;
 
   cmb_merge_stream u_stream_a (
       .clk       (clk),
@@ -117,9 +119,15 @@ module cmb_merge
       .exhausted (a_exhausted),
       .left_small(a_left),
       .pop       (a_pop),
+      .word      (a_word),
+      .word_first(a_first),
+      .word_count(a_count),
+      .word_pop  (sum_pop),
       .rd        (rd_a)
   );
 
+  // The sums take whole words of stream A only.
+  // verilator lint_off PINCONNECTEMPTY
   cmb_merge_stream u_stream_b (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -136,8 +144,13 @@ module cmb_merge
       .exhausted (b_exhausted),
       .left_small(b_left),
       .pop       (b_pop),
+      .word      (),
+      .word_first(),
+      .word_count(),
+      .word_pop  (4'd0),
       .rd        (b_rd)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // ADD ORDERING
   logic        [FLIGHT_W-1:0]      flight_q;  // scaler lanes in use
@@ -169,7 +182,7 @@ module cmb_merge
       .a_valid    (a_valid),
       .a_exhausted(a_exhausted),
       .a_left     (a_left),
-      .a_pop      (core_a_pop),
+      .a_pop      (a_pop),
       .b_head     (b_head),
       .b_seg      (b_seg),
       .b_valid    (b_valid),
@@ -183,7 +196,6 @@ module cmb_merge
       .item_seg   (item_seg)
   );
 
-  assign a_pop = (busy_q && (job_q.kind == MJ_SUM)) ? sum_pop : core_a_pop;
   assign b_pop = core_b_pop;
 
   // POOLING SUMS
@@ -203,8 +215,9 @@ module cmb_merge
       .kind        (job_q.kind),
       .channels    (channels_q),
       .done        (sum_done),
-      .in_event    (a_head),
-      .in_valid    (a_valid),
+      .in_word     (a_word),
+      .in_first    (a_first),
+      .in_count    (a_count),
       .in_exhausted(a_exhausted),
       .in_pop      (sum_pop),
       .out_valid   (out_valid),
@@ -470,7 +483,7 @@ module cmb_merge
 
   // COUNTERS
   // A residual add rescales every input event once, pooling every channel once.
-  assign ctl.stat_events = 5'(a_pop) + 5'(b_pop);
+  assign ctl.stat_events = 5'(a_pop) + 5'(b_pop) + 5'(sum_pop);
   assign ctl.stat_macs   = (busy_q && (job_q.kind == MJ_ADD)) ? 16'(a_pop) + 16'(b_pop)
                          : 16'(busy_q && (job_q.kind == MJ_OUT) && lane_in[0]);
 

@@ -20,6 +20,12 @@ module cmb_merge_stream
     output logic       [1:0]      left_small,  // events left, saturated at 3
     input  logic       [1:0]      pop,         // 0 to 2, never more than head_valid shows
 
+    // WORD
+    output cmb_event_t [EVT_PER_WORD-1:0] word,        // the window's whole word
+    output logic       [             2:0] word_first,  // its first event not handed out
+    output logic       [             3:0] word_count,  // its events still to hand out
+    input  logic       [             3:0] word_pop,    // 0 to word_count, only while pop is zero
+
     cmb_ebank_if.req rd
 );
 
@@ -135,8 +141,18 @@ module cmb_merge_stream
 
   assign exhausted = (left_q == '0);
   assign left_small = (left_q > 16'd2) ? 2'd3 : left_q[1:0];
-  assign slot_next = 4'(slot_q) + 4'(pop);
+  assign slot_next = 4'(slot_q) + (4'(pop) | word_pop);
   assign fifo_pop = fifo_valid && (!cur_valid_q || slot_next[3]);
+
+  assign word = cur_q;
+  assign word_first = slot_q;
+
+  always_comb begin
+    word_count = '0;
+    if (cur_valid_q) begin
+      word_count = (left_q < 16'(4'd8 - 4'(slot_q))) ? 4'(left_q) : 4'd8 - 4'(slot_q);
+    end
+  end
 
   // Both decrements are formed from the register, so the late pop only selects one of them.
   assign left_less_one = left_q - 16'd1;
@@ -154,11 +170,15 @@ module cmb_merge_stream
       slot_q      <= '0;
       left_q      <= events;
     end else begin
-      case (pop)
-        2'd1:    left_q <= left_less_one;
-        2'd2:    left_q <= left_less_two;
-        default: left_q <= left_q;
-      endcase
+      if (word_pop != '0) begin
+        left_q <= left_q - 16'(word_pop);
+      end else begin
+        case (pop)
+          2'd1:    left_q <= left_less_one;
+          2'd2:    left_q <= left_less_two;
+          default: left_q <= left_q;
+        endcase
+      end
       if (fifo_pop) begin
         cur_q       <= fifo_head;
         cur_seg_q   <= fifo_seg;

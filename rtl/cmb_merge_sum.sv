@@ -11,10 +11,11 @@ module cmb_merge_sum
     output logic                  done,      // one pulse when the job has finished
 
     // INPUT EVENTS
-    input  cmb_event_t [1:0] in_event,
-    input  logic       [1:0] in_valid,      // event 1 only with event 0
-    input  logic             in_exhausted,
-    output logic       [1:0] in_pop,        // 0 to 2
+    input  cmb_event_t [EVT_PER_WORD-1:0] in_word,
+    input  logic       [             2:0] in_first,      // first event of in_word not taken
+    input  logic       [             3:0] in_count,      // events of in_word left to take
+    input  logic                          in_exhausted,
+    output logic       [             3:0] in_pop,
 
     // SUMS OUT
     output logic                        out_valid,
@@ -30,7 +31,7 @@ module cmb_merge_sum
   localparam int GROUP_W = EV_CHAN_W - 3;  // eight channels share a word
   localparam int RD_DEPTH = 2;
   localparam int CREDIT_W = $clog2(RD_DEPTH + 1);
-  localparam int HAND_DEPTH = 2;
+  localparam int HAND_DEPTH = 3;
   localparam int WB_DEPTH = 4;
   localparam int WB_PTR_W = $clog2(WB_DEPTH);
   localparam int WB_COUNT_W = $clog2(WB_DEPTH + 1);
@@ -58,163 +59,122 @@ module cmb_merge_sum
 
   assign clear_write = active_q && (kind_q == MJ_CLEAR) && (clear_q != groups_q);
 
-  // STAGE
-  // Up to two input events wait here a cycle, so that the collector's sums start from flops.
-  logic                          summing;
-  logic       [1:0]              stage_valid_q;  // slot 1 only with slot 0
-  // verilator lint_off UNUSEDSIGNAL
-  cmb_event_t [1:0]              stage_q;  // value and channel
-  // verilator lint_on UNUSEDSIGNAL
-  logic       [1:0][GROUP_W-1:0] stage_group;
-  logic       [1:0][        2:0] stage_lane;
-  logic       [1:0]              kept;  // events left in the stage after this cycle
-  logic       [1:0]              pop_count;
+  // RUNS
+  // A run is a sequence of input events of one word of sums. Every cycle takes the events of the
+  // input word that follow its first one in that one's word of sums, so a run costs a cycle more
+  // only where it crosses an input word. A position's events come in ascending channel order,
+  // so the events of one word of sums arrive together.
+  localparam int DELTA_W = EV_VALUE_W + 3;  // eight values
+
+  logic                                 summing;
+  logic [EVT_PER_WORD-1:0][GROUP_W-1:0] word_group;
+  logic [EVT_PER_WORD-1:0][        2:0] word_lane;
+  logic [EVT_PER_WORD-1:0]              chain;  // events taken this cycle
+  logic [     GROUP_W-1:0]              first_group;
+  logic                                 run_open_q;
+  logic [     GROUP_W-1:0]              run_group_q;
+  logic                                 new_run;
+  logic                                 hand_room;
+  logic                                 proceed;
+  logic                                 finish;
+  logic [             3:0]              taken;
+  logic [EVT_PER_WORD-1:0][DELTA_W-1:0] delta;
 
   assign summing = active_q && (kind_q == MJ_SUM);
 
   always_comb begin
-    for (int e = 0; e < 2; e++) begin
-      stage_group[e] = stage_q[e].chan[EV_CHAN_W-1:3];
-      stage_lane[e]  = stage_q[e].chan[2:0];
+    for (int i = 0; i < EVT_PER_WORD; i++) begin
+      word_group[i] = in_word[i].chan[EV_CHAN_W-1:3];
+      word_lane[i]  = in_word[i].chan[2:0];
+    end
+    first_group = word_group[in_first];
+  end
+
+  // Neighbours are compared rather than each event against the first, which keeps the slot
+  // select off the chain.
+  always_comb begin
+    for (int i = 0; i < EVT_PER_WORD; i++) begin
+      logic in_range;
+      in_range = (3'(i) >= in_first) && (4'(i) < (4'(in_first) + in_count));
+      if (i == 0) begin
+        chain[i] = in_range;
+      end else begin
+        chain[i] = in_range
+                   && ((3'(i) == in_first) || (chain[i-1] && (word_group[i] == word_group[i-1])));
+      end
+    end
+  end
+
+  // A new run closes the open one, which needs a place in the handover queue.
+  assign new_run = run_open_q && (first_group != run_group_q);
+  assign proceed = summing && (in_count != '0) && (!new_run || hand_room);
+  assign finish  = summing && (in_count == '0) && in_exhausted && run_open_q && hand_room;
+
+  always_comb begin
+    taken = '0;
+    for (int i = 0; i < EVT_PER_WORD; i++) taken = taken + 4'(chain[i]);
+  end
+
+  assign in_pop = proceed ? taken : '0;
+
+  // Positions before and after a change of row can repeat a channel, so a lane adds up every
+  // taken value that names it.
+  always_comb begin
+    for (int l = 0; l < EVT_PER_WORD; l++) begin
+      delta[l] = '0;
+      for (int i = 0; i < EVT_PER_WORD; i++) begin
+        if (proceed && chain[i] && (word_lane[i] == 3'(l))) begin
+          delta[l] = delta[l] + DELTA_W'(in_word[i].value);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      run_open_q  <= 1'b0;
+      run_group_q <= '0;
+    end else if (finish) begin
+      run_open_q <= 1'b0;
+    end else if (proceed) begin
+      run_open_q  <= 1'b1;
+      run_group_q <= first_group;
     end
   end
 
   // COLLECTOR
-  // A run of events in one word is added up here, and the word goes to the read-modify-write
-  // pipeline once when the run ends. A position's events come in ascending channel order, so its
-  // events of one word arrive together.
-  logic                hand_ready;
-  logic                collect_q;
-  logic  [GROUP_W-1:0] collect_group_q;
-  sums_t               collect_sums_q;  // zero while no run is open
-  logic  [GROUP_W-1:0] run_group;
-  logic                first_in_run;
-  logic                second_in_run;
-  logic                second_with_first;
-  logic                take_first;
-  logic                take_second;
-  logic                close;
-  logic  [        1:0] to_run;
-  logic  [        1:0] to_next;
-  sums_t               run_sums;
-  sums_t               next_sums;
-  logic  [GROUP_W-1:0] next_group;
-
-  assign run_group         = collect_q ? collect_group_q : stage_group[0];
-  assign first_in_run      = stage_valid_q[0] && (stage_group[0] == run_group);
-  assign second_with_first = stage_valid_q[1] && (stage_group[1] == stage_group[0]);
-  assign second_in_run     = first_in_run && second_with_first;
-
-  // A run closes when an event of another word is taken or when the input is spent. An event
-  // that would close a second run in the same cycle waits in the stage.
-  always_comb begin
-    take_first  = 1'b0;
-    take_second = 1'b0;
-    close       = 1'b0;
-    if (summing) begin
-      if (first_in_run) begin
-        take_first = 1'b1;
-        if (second_in_run) begin
-          take_second = 1'b1;
-        end else if (stage_valid_q[1] && hand_ready) begin
-          take_second = 1'b1;
-          close       = 1'b1;
-        end
-      end else if (stage_valid_q[0]) begin
-        if (hand_ready) begin
-          take_first  = 1'b1;
-          take_second = second_with_first;
-          close       = 1'b1;
-        end
-      end else if (collect_q && in_exhausted && hand_ready) begin
-        close = 1'b1;
-      end
-    end
-  end
-
-  assign to_run     = {take_second && second_in_run, take_first && first_in_run};
-  assign to_next    = {take_second && !second_in_run, take_first && !first_in_run};
-  assign next_group = to_next[0] ? stage_group[0] : stage_group[1];
-
-  // The two events of a lane are added first, so each sum takes one carry chain.
-  always_comb begin
-    for (int l = 0; l < EVT_PER_WORD; l++) begin
-      logic signed [EV_VALUE_W:0] run_delta;
-      logic signed [EV_VALUE_W:0] next_delta;
-      run_delta  = '0;
-      next_delta = '0;
-      for (int e = 0; e < 2; e++) begin
-        if (to_run[e] && (stage_lane[e] == 3'(l))) begin
-          run_delta = run_delta + (EV_VALUE_W + 1)'(stage_q[e].value);
-        end
-        if (to_next[e] && (stage_lane[e] == 3'(l))) begin
-          next_delta = next_delta + (EV_VALUE_W + 1)'(stage_q[e].value);
-        end
-      end
-      run_sums[l]  = collect_sums_q[l] + SUM_W'(run_delta);
-      next_sums[l] = SUM_W'(next_delta);
-    end
-  end
+  // The taken values reach the sums a cycle later. A closing run leaves for the handover queue
+  // with the sums it has so far, and the new run starts from its first values.
+  logic                                  close_q;
+  logic  [     GROUP_W-1:0]              close_group_q;
+  logic  [EVT_PER_WORD-1:0][DELTA_W-1:0] delta_q;
+  sums_t                                 collect_sums_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || start) begin
-      collect_q       <= 1'b0;
-      collect_group_q <= '0;
-      collect_sums_q  <= '0;
-    end else if (close) begin
-      collect_q       <= (to_next != '0);
-      collect_group_q <= next_group;
-      collect_sums_q  <= next_sums;
-    end else if (take_first) begin
-      collect_q       <= 1'b1;
-      collect_group_q <= run_group;
-      collect_sums_q  <= run_sums;
-    end
-  end
-
-  // STAGE REFILL
-  always_comb begin
-    if (take_second) begin
-      kept = 2'd0;
-    end else if (take_first) begin
-      kept = 2'(stage_valid_q[1]);
+      close_q        <= 1'b0;
+      close_group_q  <= '0;
+      delta_q        <= '0;
+      collect_sums_q <= '0;
     end else begin
-      kept = 2'(stage_valid_q[0]) + 2'(stage_valid_q[1]);
-    end
-    pop_count = '0;
-    if (summing) begin
-      if ((kept == 2'd0) && in_valid[1]) pop_count = 2'd2;
-      else if ((kept != 2'd2) && in_valid[0]) pop_count = 2'd1;
-    end
-  end
-
-  assign in_pop = pop_count;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || start) begin
-      stage_valid_q <= '0;
-      stage_q       <= '0;
-    end else begin
-      case (kept)
-        2'd0: begin
-          stage_valid_q <= {pop_count == 2'd2, pop_count != 2'd0};
-          stage_q       <= in_event;
-        end
-        2'd1: begin
-          stage_valid_q <= {pop_count != 2'd0, 1'b1};
-          stage_q[0]    <= take_first ? stage_q[1] : stage_q[0];
-          stage_q[1]    <= in_event[0];
-        end
-        default: ;
-      endcase
+      close_q       <= (proceed && new_run) || finish;
+      close_group_q <= run_group_q;
+      delta_q       <= delta;
+      for (int l = 0; l < EVT_PER_WORD; l++) begin
+        collect_sums_q[l] <= (close_q ? '0 : collect_sums_q[l]) + SUM_W'(signed'(delta_q[l]));
+      end
     end
   end
 
   // HANDOVER
-  logic                hand_valid;
-  logic                hand_pop;
-  logic  [GROUP_W-1:0] hand_group;
-  sums_t               hand_sums;
+  logic                             hand_valid;
+  logic                             hand_pop;
+  logic  [             GROUP_W-1:0] hand_group;
+  sums_t                            hand_sums;
+  logic  [$clog2(HAND_DEPTH+1)-1:0] hand_count;
+
+  // A close decided now is pushed in the next cycle, so a place is kept for the one on its way.
+  assign hand_room = (32'(hand_count) + 32'(close_q)) < HAND_DEPTH;
 
   // verilator lint_off PINCONNECTEMPTY
   cmb_fifo #(
@@ -223,13 +183,13 @@ module cmb_merge_sum
   ) u_hand (
       .clk      (clk),
       .rst_n    (rst_n && !flush),
-      .in_valid (close),
-      .in_ready (hand_ready),
-      .in_data  ({run_group, run_sums}),
+      .in_valid (close_q),
+      .in_ready (),                                 // hand_room keeps a place for every close
+      .in_data  ({close_group_q, collect_sums_q}),
       .out_valid(hand_valid),
       .out_ready(hand_pop),
       .out_data ({hand_group, hand_sums}),
-      .count    ()
+      .count    (hand_count)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -403,8 +363,8 @@ module cmb_merge_sum
     case (kind_q)
       MJ_CLEAR: finished = (clear_q == groups_q);
       MJ_SUM:
-      finished = in_exhausted && (stage_valid_q == '0) && !collect_q && !hand_valid
-                 && !wait_valid_q && !land_valid_q && (wb_count_q == '0);
+      finished = in_exhausted && !run_open_q && !close_q && !hand_valid && !wait_valid_q
+                 && !land_valid_q && (wb_count_q == '0);
       MJ_OUT: finished = out_valid && out_ready && out_last;
       default: finished = 1'b1;
     endcase

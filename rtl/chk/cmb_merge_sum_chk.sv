@@ -1,4 +1,4 @@
-// Assertions of the pooling sums: input window, read return, write buffer room and word hazards.
+// Assertions of the pooling sums: input word, read return, write buffer room and word hazards.
 module cmb_merge_sum_chk
   import cmb_pkg::EVT_BANK_W, cmb_pkg::EVT_AW, cmb_pkg::EVT_WORD_W;
 #(
@@ -11,9 +11,9 @@ module cmb_merge_sum_chk
     input logic flush,
 
     // INPUT
-    input logic [1:0] in_valid,
-    input logic [1:0] in_pop,
-    input logic [1:0] stage_valid,
+    input logic [2:0] in_first,
+    input logic [3:0] in_count,
+    input logic [3:0] in_pop,
 
     // PIPELINE
     input logic                  hand_pop,
@@ -39,13 +39,12 @@ module cmb_merge_sum_chk
 
   default disable iff (!rst_n || flush);
 
-  // INPUT WINDOW
+  // INPUT WORD
   a_pop_shown :
-  assert property ((in_pop != '0 |-> in_valid[0]) and (in_pop == 2'd2 |-> in_valid[1])
-                   and (in_pop != 2'd3));
+  assert property (in_pop <= in_count);
 
-  a_stage_packed :
-  assert property (stage_valid[1] |-> stage_valid[0]);
+  a_word_bounds :
+  assert property ((4'(in_first) + in_count) <= 4'd8);
 
   // READ-MODIFY-WRITE
   // The sum is taken exactly when the read data arrives, and a result always finds room.
@@ -79,9 +78,9 @@ bind cmb_merge_sum cmb_merge_sum_chk #(
     .clk             (clk),
     .rst_n           (rst_n),
     .flush           (flush),
-    .in_valid        (in_valid),
+    .in_first        (in_first),
+    .in_count        (in_count),
     .in_pop          (in_pop),
-    .stage_valid     (stage_valid_q),
     .hand_pop        (hand_pop),
     .hand_group      (hand_group),
     .land_valid      (land_valid_q),

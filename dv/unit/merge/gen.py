@@ -227,7 +227,7 @@ def gap_case(c, op, channels, tiles, width, density, mult, shift, act, relu6, st
         c.job(MJ_SUM, len(events), 0, width, 0, 0, row, 0, 0, 0)
         c.say("wait_done")
         if rate:
-            c.say("rate_end", len(events), 1)
+            c.say("rate_end", len(events), 2)
     result = model.global_average(codes, mult, shift, act, relu6)
     if op == OP_GAP:
         events = [encode(int(result[k]), k, 0) for k in range(channels) if result[k] != 0]
@@ -280,7 +280,7 @@ def test_gap_one_word(c):
 
 
 def test_gap_rate(c):
-    # a tile as dense as the benchmark network's last layer, at no less than one event a cycle
+    # a tile as dense as the benchmark network's last layer, at no less than two events a cycle
     gap_case(c, OP_GAP, 192, 2, 20, 0.5, 700, 16, ACT_NONE, 127, 0, rate=True)
 
 

@@ -335,8 +335,8 @@ module tb_merge;
           void'($fscanf(script, "%h %h", v[0], v[1]));
           cycles = cycle - rate_cycle;
           $display("%0d input events in %0d cycles", v[0], cycles);
-          // at least one event a cycle from each of the job's streams, plus the pipeline
-          if (cycles > v[0] / v[1] + 100) fail("fewer than one event a cycle from each stream");
+          // the job's input events at the given rate, plus the pipeline
+          if (cycles > v[0] / v[1] + 100) fail($sformatf("fewer than %0d input events a cycle", v[1]));
         end
         "check":     wait_output();
         default: begin
