@@ -117,13 +117,13 @@ module cmb_merge_sum
 
   assign in_pop = proceed ? taken : '0;
 
-  // Positions before and after a change of row can repeat a channel, so a lane adds up every
+  // A run can pass from one position to the next and repeat a channel, so a lane adds up every
   // taken value that names it.
   always_comb begin
     for (int l = 0; l < EVT_PER_WORD; l++) begin
       delta[l] = '0;
       for (int i = 0; i < EVT_PER_WORD; i++) begin
-        if (proceed && chain[i] && (word_lane[i] == 3'(l))) begin
+        if (chain[i] && (word_lane[i] == 3'(l))) begin
           delta[l] = delta[l] + DELTA_W'(in_word[i].value);
         end
       end
@@ -159,7 +159,7 @@ module cmb_merge_sum
     end else begin
       close_q       <= (proceed && new_run) || finish;
       close_group_q <= run_group_q;
-      delta_q       <= delta;
+      delta_q       <= proceed ? delta : '0;
       for (int l = 0; l < EVT_PER_WORD; l++) begin
         collect_sums_q[l] <= (close_q ? '0 : collect_sums_q[l]) + SUM_W'(signed'(delta_q[l]));
       end
