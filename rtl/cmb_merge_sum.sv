@@ -203,7 +203,7 @@ module cmb_merge_sum
   logic                                land_valid_q;  // read data arrives
   logic  [   GROUP_W-1:0]              land_group_q;
   sums_t                               land_sums_q;
-  logic                                land_fwd_q;  // the word was written while read
+  logic                                land_fwd_q;  // a newer sum replaces the read data
   sums_t                               land_fwd_data_q;
   logic  [  WB_DEPTH-1:0][GROUP_W-1:0] wb_group_q;
   sums_t [  WB_DEPTH-1:0]              wb_data_q;
@@ -215,7 +215,7 @@ module cmb_merge_sum
   logic                                sum_read;
   logic                                read_room;
   logic                                read_hazard;
-  logic                                land_from_buffer;
+  logic                                wait_from_buffer;
   sums_t                               buffer_sums;
   sums_t                               base;
   sums_t                               result;
@@ -223,29 +223,35 @@ module cmb_merge_sum
   // A read is asked for only with room for its result, so arriving data never waits. It is held
   // back while the buffer's head writes the same word, so a read and a write of one word are never
   // granted together.
-  assign read_room   = (WB_COUNT_W + 1)'(wait_valid_q) + (WB_COUNT_W + 1)'(land_valid_q)
-                       + (WB_COUNT_W + 1)'(wb_count_q) < (WB_COUNT_W + 1)'(WB_DEPTH);
+  assign read_room = (WB_COUNT_W + 1)'(wait_valid_q) + (WB_COUNT_W + 1)'(land_valid_q)
+                     + (WB_COUNT_W + 1)'(wb_count_q) < (WB_COUNT_W + 1)'(WB_DEPTH);
   assign wb_write = summing && (wb_count_q != '0);
   assign read_hazard = wb_write && (wb_group_q[wb_head_q] == hand_group);
   assign sum_read = summing && hand_valid && read_room && !read_hazard;
   assign hand_pop = sum_read && sum_rd.ready;
   assign wb_written = wb_write && sum_wr.ready;
 
-  // The newest sum of the word wins: the buffer in age order, then a write seen while waiting.
+  // FORWARDING
+  // The newer sum is chosen a cycle before the read data arrives, so the add starts from a
+  // two-way select. Every write after the grant comes from the buffer as it is in that cycle or
+  // from the sum landing then. Runs that follow each other are of different words, so the sum
+  // landing then is never the one wanted.
   always_comb begin
-    land_from_buffer = 1'b0;
+    wait_from_buffer = 1'b0;
     buffer_sums      = '0;
     for (int k = 0; k < WB_DEPTH; k++) begin
       logic [WB_PTR_W-1:0] slot;
       slot = wb_head_q + WB_PTR_W'(k);
-      if ((WB_COUNT_W'(k) < wb_count_q) && (wb_group_q[slot] == land_group_q)) begin
-        land_from_buffer = 1'b1;
+      if ((WB_COUNT_W'(k) < wb_count_q) && (wb_group_q[slot] == wait_group_q)) begin
+        wait_from_buffer = 1'b1;
         buffer_sums      = wb_data_q[slot];
       end
     end
-    if (land_from_buffer) base = buffer_sums;
-    else if (land_fwd_q) base = land_fwd_data_q;
-    else base = sums_t'(sum_rd.rdata);
+  end
+
+  assign base = land_fwd_q ? land_fwd_data_q : sums_t'(sum_rd.rdata);
+
+  always_comb begin
     for (int l = 0; l < EVT_PER_WORD; l++) begin
       result[l] = base[l] + land_sums_q[l];
     end
@@ -262,7 +268,7 @@ module cmb_merge_sum
     end else begin
       wait_valid_q <= hand_pop;
       land_valid_q <= wait_valid_q;
-      land_fwd_q   <= wait_valid_q && wb_written && (wb_group_q[wb_head_q] == wait_group_q);
+      land_fwd_q   <= wait_valid_q && wait_from_buffer;
       if (land_valid_q) wb_tail_q <= wb_tail_q + 1'b1;
       if (wb_written) wb_head_q <= wb_head_q + 1'b1;
       wb_count_q <= wb_count_q + WB_COUNT_W'(land_valid_q) - WB_COUNT_W'(wb_written);
@@ -274,7 +280,7 @@ module cmb_merge_sum
     wait_sums_q     <= hand_sums;
     land_group_q    <= wait_group_q;
     land_sums_q     <= wait_sums_q;
-    land_fwd_data_q <= wb_data_q[wb_head_q];
+    land_fwd_data_q <= buffer_sums;
     if (land_valid_q) begin
       wb_group_q[wb_tail_q] <= land_group_q;
       wb_data_q[wb_tail_q]  <= result;

@@ -19,8 +19,10 @@ module cmb_merge_sum_chk
     input logic                  hand_pop,
     input logic [   GROUP_W-1:0] hand_group,
     input logic                  land_valid,
-    input logic                  land_fwd,
-    input logic                  land_from_buffer,
+    input logic                  wait_valid,
+    input logic [   GROUP_W-1:0] wait_group,
+    input logic                  wait_from_buffer,
+    input logic [   GROUP_W-1:0] land_group,
     input logic                  read_data,
     input logic                  wb_written,
     input logic [   GROUP_W-1:0] wb_head_group,
@@ -55,18 +57,19 @@ module cmb_merge_sum_chk
   assert property ((wb_count <= WB_COUNT_W'(WB_DEPTH))
                    and (land_valid |-> (wb_count != WB_COUNT_W'(WB_DEPTH))));
 
+  // The forwarding takes no sum from the read just before, which the run order guarantees.
+  a_runs_alternate :
+  assert property (wait_valid && land_valid |-> (wait_group != land_group));
+
   a_no_read_beside_write :
   assert property (!(hand_pop && wb_written && (hand_group == wb_head_group)));
 
   a_write_held :
   assert property (wr_valid && !wr_ready |=> wr_valid && $stable({wr_bank, wr_addr, wr_wdata}));
 
-  // Both ways of taking a newer sum must be seen by the tests.
+  // Forwarding must be seen by the tests.
   c_from_buffer :
-  cover property (land_valid && land_from_buffer);
-
-  c_from_write :
-  cover property (land_valid && land_fwd && !land_from_buffer);
+  cover property (wait_valid && wait_from_buffer);
 
 endmodule
 
@@ -84,8 +87,10 @@ bind cmb_merge_sum cmb_merge_sum_chk #(
     .hand_pop        (hand_pop),
     .hand_group      (hand_group),
     .land_valid      (land_valid_q),
-    .land_fwd        (land_fwd_q),
-    .land_from_buffer(land_from_buffer),
+    .wait_valid      (wait_valid_q),
+    .wait_group      (wait_group_q),
+    .wait_from_buffer(wait_from_buffer),
+    .land_group      (land_group_q),
     .read_data       (sum_rd.rvalid),
     .wb_written      (wb_written),
     .wb_head_group   (wb_group_q[wb_head_q]),
