@@ -24,6 +24,7 @@ module cmb_merge_chk
     input logic       [1:0]      a_valid,
     input logic                  a_exhausted,
     input logic       [1:0]      a_pop,
+    input logic       [3:0]      word_pop,
     input logic       [1:0]      b_valid,
     input logic                  b_exhausted,
     input logic       [1:0]      b_pop,
@@ -121,6 +122,10 @@ module cmb_merge_chk
   a_pop_a :
   assert property ((a_pop != '0 |-> a_valid[0]) and (a_pop == 2'd2 |-> a_valid[1]) and (a_pop != 2'd3));
 
+  // The sums take whole words of stream A, never beside the window's pops.
+  a_word_pop_alone :
+  assert property (word_pop != '0 |-> a_pop == '0);
+
   a_pop_b :
   assert property ((b_pop != '0 |-> b_valid[0]) and (b_pop == 2'd2 |-> b_valid[1]) and (b_pop != 2'd3));
 
@@ -193,6 +198,7 @@ bind cmb_merge cmb_merge_chk u_cmb_merge_chk (
     .a_valid      (a_valid),
     .a_exhausted  (a_exhausted),
     .a_pop        (a_pop),
+    .word_pop     (sum_pop),
     .b_valid      (b_valid),
     .b_exhausted  (b_exhausted),
     .b_pop        (b_pop),
