@@ -1,4 +1,4 @@
-// Event stream of one merge input buffer: word reads ahead and a two-event window.
+// Event stream of one merge input buffer: word reads ahead, a two-event window and the whole word.
 module cmb_merge_stream
   import cmb_pkg::*;
 (
