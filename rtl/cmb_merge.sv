@@ -40,6 +40,37 @@ module cmb_merge
   assign ctl.job_ready = !busy_q && !launch_q;
   assign start         = ctl.job_valid && ctl.job_ready;
 
+  // COMMAND PARAMETERS
+  // The sequencer's copies fan out from its descriptor register across the command processor, so
+  // the merge takes its own at every job start and reads nothing else of them.
+  logic               chan_major_q;
+  cmb_act_e           act_q;
+  logic        [ 7:0] relu6_code_q;
+  logic signed [31:0] mult_a_q;
+  logic signed [31:0] mult_b_q;
+  logic        [ 5:0] shift_q;
+  logic        [15:0] channels_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      chan_major_q <= 1'b0;
+      act_q        <= ACT_NONE;
+      relu6_code_q <= '0;
+      mult_a_q     <= '0;
+      mult_b_q     <= '0;
+      shift_q      <= '0;
+      channels_q   <= '0;
+    end else if (start) begin
+      chan_major_q <= ctl.chan_major;
+      act_q        <= ctl.act;
+      relu6_code_q <= ctl.relu6_code;
+      mult_a_q     <= ctl.mult_a;
+      mult_b_q     <= ctl.mult_b;
+      shift_q      <= ctl.shift;
+      channels_q   <= ctl.channels;
+    end
+  end
+
   // BUFFER SET
   // A residual add splits each set of buffers between A and B.
   logic [EVT_BANK_W-1:0] a_bank;
@@ -54,21 +85,23 @@ module cmb_merge
   cmb_ebank_if ring_wr ();
   cmb_ebank_if sum_wr ();
 
-  cmb_event_t [1:0]      a_head;
-  logic       [1:0][1:0] a_seg;
-  logic       [1:0]      a_valid;
-  logic                  a_exhausted;
-  logic       [1:0]      a_left;
-  logic       [1:0]      a_pop;
-  cmb_event_t [1:0]      b_head;
-  logic       [1:0][1:0] b_seg;
-  logic       [1:0]      b_valid;
-  logic                  b_exhausted;
-  logic       [1:0]      b_left;
-  logic       [1:0]      b_pop;
-  logic       [1:0]      core_a_pop;
-  logic       [1:0]      core_b_pop;
-  logic                  sum_pop;
+  cmb_event_t [             1:0]      a_head;
+  logic       [             1:0][1:0] a_seg;
+  logic       [             1:0]      a_valid;
+  logic                               a_exhausted;
+  logic       [             1:0]      a_left;
+  logic       [             1:0]      a_pop;
+  cmb_event_t [             1:0]      b_head;
+  logic       [             1:0][1:0] b_seg;
+  logic       [             1:0]      b_valid;
+  logic                               b_exhausted;
+  logic       [             1:0]      b_left;
+  logic       [             1:0]      b_pop;
+  logic       [             1:0]      core_b_pop;
+  cmb_event_t [EVT_PER_WORD-1:0]      a_word;
+  logic       [             2:0]      a_first;
+  logic       [             3:0]      a_count;
+  logic       [             3:0]      sum_pop;
 
   cmb_merge_stream u_stream_a (
       .clk       (clk),
@@ -86,9 +119,15 @@ module cmb_merge
       .exhausted (a_exhausted),
       .left_small(a_left),
       .pop       (a_pop),
+      .word      (a_word),
+      .word_first(a_first),
+      .word_count(a_count),
+      .word_pop  (sum_pop),
       .rd        (rd_a)
   );
 
+  // The sums take whole words of stream A only.
+  // verilator lint_off PINCONNECTEMPTY
   cmb_merge_stream u_stream_b (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -105,8 +144,13 @@ module cmb_merge
       .exhausted (b_exhausted),
       .left_small(b_left),
       .pop       (b_pop),
+      .word      (),
+      .word_first(),
+      .word_count(),
+      .word_pop  (4'd0),
       .rd        (b_rd)
   );
+  // verilator lint_on PINCONNECTEMPTY
 
   // ADD ORDERING
   logic        [FLIGHT_W-1:0]      flight_q;  // scaler lanes in use
@@ -131,14 +175,14 @@ module cmb_merge
   assign adding = busy_q && (job_q.kind == MJ_ADD) && !end_sent_q;
 
   cmb_merge_core u_core (
-      .chan_major (ctl.chan_major),
+      .chan_major (chan_major_q),
       .enable     (adding && room_q),
       .a_head     (a_head),
       .a_seg      (a_seg),
       .a_valid    (a_valid),
       .a_exhausted(a_exhausted),
       .a_left     (a_left),
-      .a_pop      (core_a_pop),
+      .a_pop      (a_pop),
       .b_head     (b_head),
       .b_seg      (b_seg),
       .b_valid    (b_valid),
@@ -152,7 +196,6 @@ module cmb_merge
       .item_seg   (item_seg)
   );
 
-  assign a_pop = (busy_q && (job_q.kind == MJ_SUM)) ? {1'b0, sum_pop} : core_a_pop;
   assign b_pop = core_b_pop;
 
   // POOLING SUMS
@@ -170,10 +213,11 @@ module cmb_merge
       .flush       (flush),
       .start       (launch_q && (job_q.kind != MJ_ADD)),
       .kind        (job_q.kind),
-      .channels    (ctl.channels),
+      .channels    (channels_q),
       .done        (sum_done),
-      .in_event    (a_head[0]),
-      .in_valid    (a_valid[0]),
+      .in_word     (a_word),
+      .in_first    (a_first),
+      .in_count    (a_count),
       .in_exhausted(a_exhausted),
       .in_pop      (sum_pop),
       .out_valid   (out_valid),
@@ -244,11 +288,11 @@ module cmb_merge
         .clk       (clk),
         .rst_n     (rst_n),
         .flush     (flush),
-        .act       (ctl.act),
-        .relu6_code(ctl.relu6_code),
-        .mult_a    (ctl.mult_a),
-        .mult_b    (ctl.mult_b),
-        .shift     (ctl.shift),
+        .act       (act_q),
+        .relu6_code(relu6_code_q),
+        .mult_a    (mult_a_q),
+        .mult_b    (mult_b_q),
+        .shift     (shift_q),
         .in_valid  (lane_in[l]),
         .in_tag    (lane_tag[l]),
         .in_a      (lane_a[l]),
@@ -307,7 +351,7 @@ module cmb_merge
     tile.strip       = job_q.strip;
     tile.slice       = job_q.slice;
     tile.col_base    = job_q.col_base;
-    tile.chan_major  = ctl.chan_major;
+    tile.chan_major  = chan_major_q;
     tile.body_first  = (job_q.width < 12'(job_q.band)) ? 8'(job_q.width) : 8'(job_q.band);
     tile.right_first = right_start;
   end
@@ -439,7 +483,7 @@ module cmb_merge
 
   // COUNTERS
   // A residual add rescales every input event once, pooling every channel once.
-  assign ctl.stat_events = 5'(a_pop) + 5'(b_pop);
+  assign ctl.stat_events = 5'(a_pop) + 5'(b_pop) + 5'(sum_pop);
   assign ctl.stat_macs   = (busy_q && (job_q.kind == MJ_ADD)) ? 16'(a_pop) + 16'(b_pop)
                          : 16'(busy_q && (job_q.kind == MJ_OUT) && lane_in[0]);
 

@@ -11,10 +11,11 @@ module cmb_merge_sum
     output logic                  done,      // one pulse when the job has finished
 
     // INPUT EVENTS
-    input  cmb_event_t in_event,
-    input  logic       in_valid,
-    input  logic       in_exhausted,
-    output logic       in_pop,
+    input  cmb_event_t [EVT_PER_WORD-1:0] in_word,
+    input  logic       [             2:0] in_first,      // first event of in_word not taken
+    input  logic       [             3:0] in_count,      // events of in_word left to take
+    input  logic                          in_exhausted,
+    output logic       [             3:0] in_pop,
 
     // SUMS OUT
     output logic                        out_valid,
@@ -30,13 +31,12 @@ module cmb_merge_sum
   localparam int GROUP_W = EV_CHAN_W - 3;  // eight channels share a word
   localparam int RD_DEPTH = 2;
   localparam int CREDIT_W = $clog2(RD_DEPTH + 1);
+  localparam int HAND_DEPTH = 3;
+  localparam int WB_DEPTH = 4;
+  localparam int WB_PTR_W = $clog2(WB_DEPTH);
+  localparam int WB_COUNT_W = $clog2(WB_DEPTH + 1);
 
-  typedef enum logic [1:0] {
-    R_IDLE,
-    R_READ,
-    R_WAIT,
-    R_WRITE
-  } rmw_e;
+  typedef logic [EVT_PER_WORD-1:0][SUM_W-1:0] sums_t;
 
   logic                       active_q;
   cmb_merge_job_e             kind_q;
@@ -59,98 +59,231 @@ module cmb_merge_sum
 
   assign clear_write = active_q && (kind_q == MJ_CLEAR) && (clear_q != groups_q);
 
-  // COLLECTOR
-  // Events of one word are added up here while the previous word's read-modify-write runs. Each
-  // event waits a cycle in a stage register, so that the sums start from flops.
-  logic                                     stage_valid_q;
-  // verilator lint_off UNUSEDSIGNAL
-  cmb_event_t                               stage_q;  // value and channel
-  // verilator lint_on UNUSEDSIGNAL
-  logic                                     stage_take;
-  logic                                     collect_q;
-  logic       [     GROUP_W-1:0]            collect_group_q;
-  logic       [EVT_PER_WORD-1:0][SUM_W-1:0] collect_sums_q;
-  logic                                     handover;
-  logic                                     in_group;
-  logic       [     GROUP_W-1:0]            in_grp;
-  rmw_e                                     rmw_q;
-  logic       [     GROUP_W-1:0]            rmw_group_q;
-  logic       [EVT_PER_WORD-1:0][SUM_W-1:0] rmw_add_q;
-  logic       [  EVT_WORD_W-1:0]            rmw_word_q;
-  logic                                     summing;
+  // RUNS
+  // A run is a sequence of input events of one word of sums. Every cycle takes the events of the
+  // input word that follow its first one in that one's word of sums, so a run costs a cycle more
+  // only where it crosses an input word. A position's events come in ascending channel order,
+  // so the events of one word of sums arrive together.
+  localparam int DELTA_W = EV_VALUE_W + 3;  // eight values
+
+  logic                                 summing;
+  logic [EVT_PER_WORD-1:0][GROUP_W-1:0] word_group;
+  logic [EVT_PER_WORD-1:0][        2:0] word_lane;
+  logic [EVT_PER_WORD-1:0]              chain;  // events taken this cycle
+  logic [     GROUP_W-1:0]              first_group;
+  logic                                 run_open_q;
+  logic [     GROUP_W-1:0]              run_group_q;
+  logic                                 new_run;
+  logic                                 hand_room;
+  logic                                 proceed;
+  logic                                 finish;
+  logic [             3:0]              taken;
+  logic [EVT_PER_WORD-1:0][DELTA_W-1:0] delta;
 
   assign summing = active_q && (kind_q == MJ_SUM);
-  assign in_grp = stage_q.chan[EV_CHAN_W-1:3];
-  assign in_group = collect_q && (collect_group_q == in_grp);
-  assign handover = collect_q && (rmw_q == R_IDLE)
-                    && ((stage_valid_q && !in_group) || (in_exhausted && !stage_valid_q));
-  assign stage_take = summing && stage_valid_q && (!collect_q || in_group || handover);
-  assign in_pop = summing && in_valid && (!stage_valid_q || stage_take);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || start) begin
-      stage_valid_q <= 1'b0;
-      stage_q       <= '0;
-    end else if (in_pop) begin
-      stage_valid_q <= 1'b1;
-      stage_q       <= in_event;
-    end else if (stage_take) begin
-      stage_valid_q <= 1'b0;
+  always_comb begin
+    for (int i = 0; i < EVT_PER_WORD; i++) begin
+      word_group[i] = in_word[i].chan[EV_CHAN_W-1:3];
+      word_lane[i]  = in_word[i].chan[2:0];
+    end
+    first_group = word_group[in_first];
+  end
+
+  // Neighbours are compared rather than each event against the first, which keeps the slot
+  // select off the chain.
+  always_comb begin
+    for (int i = 0; i < EVT_PER_WORD; i++) begin
+      logic in_range;
+      in_range = (3'(i) >= in_first) && (4'(i) < (4'(in_first) + in_count));
+      if (i == 0) begin
+        chain[i] = in_range;
+      end else begin
+        chain[i] = in_range
+                   && ((3'(i) == in_first) || (chain[i-1] && (word_group[i] == word_group[i-1])));
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || flush || start) begin
-      collect_q       <= 1'b0;
-      collect_group_q <= '0;
-      collect_sums_q  <= '0;
-    end else begin
-      if (handover) begin
-        collect_q      <= 1'b0;
-        collect_sums_q <= '0;
-      end
-      if (stage_take) begin
-        collect_q       <= 1'b1;
-        collect_group_q <= in_grp;
-        for (int l = 0; l < EVT_PER_WORD; l++) begin
-          if (stage_q.chan[2:0] == 3'(l)) begin
-            collect_sums_q[l] <= (handover ? '0 : collect_sums_q[l]) + SUM_W'(stage_q.value);
-          end else if (handover) begin
-            collect_sums_q[l] <= '0;
-          end
+  // A new run closes the open one, which needs a place in the handover queue.
+  assign new_run = run_open_q && (first_group != run_group_q);
+  assign proceed = summing && (in_count != '0) && (!new_run || hand_room);
+  assign finish  = summing && (in_count == '0) && in_exhausted && run_open_q && hand_room;
+
+  always_comb begin
+    taken = '0;
+    for (int i = 0; i < EVT_PER_WORD; i++) taken = taken + 4'(chain[i]);
+  end
+
+  assign in_pop = proceed ? taken : '0;
+
+  // A run can pass from one position to the next and repeat a channel, so a lane adds up every
+  // taken value that names it.
+  always_comb begin
+    for (int l = 0; l < EVT_PER_WORD; l++) begin
+      delta[l] = '0;
+      for (int i = 0; i < EVT_PER_WORD; i++) begin
+        if (chain[i] && (word_lane[i] == 3'(l))) begin
+          delta[l] = delta[l] + DELTA_W'(in_word[i].value);
         end
       end
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      run_open_q  <= 1'b0;
+      run_group_q <= '0;
+    end else if (finish) begin
+      run_open_q <= 1'b0;
+    end else if (proceed) begin
+      run_open_q  <= 1'b1;
+      run_group_q <= first_group;
+    end
+  end
+
+  // COLLECTOR
+  // The taken values reach the sums a cycle later. A closing run leaves for the handover queue
+  // with the sums it has so far, and the new run starts from its first values.
+  logic                                  close_q;
+  logic  [     GROUP_W-1:0]              close_group_q;
+  logic  [EVT_PER_WORD-1:0][DELTA_W-1:0] delta_q;
+  sums_t                                 collect_sums_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      close_q        <= 1'b0;
+      close_group_q  <= '0;
+      delta_q        <= '0;
+      collect_sums_q <= '0;
+    end else begin
+      close_q       <= (proceed && new_run) || finish;
+      close_group_q <= run_group_q;
+      delta_q       <= proceed ? delta : '0;
+      for (int l = 0; l < EVT_PER_WORD; l++) begin
+        collect_sums_q[l] <= (close_q ? '0 : collect_sums_q[l]) + SUM_W'(signed'(delta_q[l]));
+      end
+    end
+  end
+
+  // HANDOVER
+  logic                             hand_valid;
+  logic                             hand_pop;
+  logic  [             GROUP_W-1:0] hand_group;
+  sums_t                            hand_sums;
+  logic  [$clog2(HAND_DEPTH+1)-1:0] hand_count;
+
+  // A close decided now is pushed in the next cycle, so a place is kept for the one on its way.
+  assign hand_room = (32'(hand_count) + 32'(close_q)) < HAND_DEPTH;
+
+  // verilator lint_off PINCONNECTEMPTY
+  cmb_fifo #(
+      .WIDTH(GROUP_W + EVT_WORD_W),
+      .DEPTH(HAND_DEPTH)
+  ) u_hand (
+      .clk      (clk),
+      .rst_n    (rst_n && !flush),
+      .in_valid (close_q),
+      .in_ready (),                                 // hand_room keeps a place for every close
+      .in_data  ({close_group_q, collect_sums_q}),
+      .out_valid(hand_valid),
+      .out_ready(hand_pop),
+      .out_data ({hand_group, hand_sums}),
+      .count    (hand_count)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // READ-MODIFY-WRITE
+  // One word a cycle: the read is granted, its data arrives two cycles later, the sum waits in
+  // the write buffer for the write port. A later run of a word still in the buffer, or written
+  // after its own read was granted, would read a stale sum, so it takes the newer one instead.
+  logic                                wait_valid_q;  // read granted in the last cycle
+  logic  [   GROUP_W-1:0]              wait_group_q;
+  sums_t                               wait_sums_q;
+  logic                                land_valid_q;  // read data arrives
+  logic  [   GROUP_W-1:0]              land_group_q;
+  sums_t                               land_sums_q;
+  logic                                land_fwd_q;  // a newer sum replaces the read data
+  sums_t                               land_fwd_data_q;
+  logic  [  WB_DEPTH-1:0][GROUP_W-1:0] wb_group_q;
+  sums_t [  WB_DEPTH-1:0]              wb_data_q;
+  logic  [  WB_PTR_W-1:0]              wb_head_q;
+  logic  [  WB_PTR_W-1:0]              wb_tail_q;
+  logic  [WB_COUNT_W-1:0]              wb_count_q;
+  logic                                wb_write;
+  logic                                wb_written;
+  logic                                sum_read;
+  logic                                read_room;
+  logic                                read_hazard;
+  logic                                wait_from_buffer;
+  sums_t                               buffer_sums;
+  sums_t                               base;
+  sums_t                               result;
+
+  // A read is asked for only with room for its result, so arriving data never waits. It is held
+  // back while the buffer's head writes the same word, so a read and a write of one word are never
+  // granted together.
+  assign read_room = (WB_COUNT_W + 1)'(wait_valid_q) + (WB_COUNT_W + 1)'(land_valid_q)
+                     + (WB_COUNT_W + 1)'(wb_count_q) < (WB_COUNT_W + 1)'(WB_DEPTH);
+  assign wb_write = summing && (wb_count_q != '0);
+  assign read_hazard = wb_write && (wb_group_q[wb_head_q] == hand_group);
+  assign sum_read = summing && hand_valid && read_room && !read_hazard;
+  assign hand_pop = sum_read && sum_rd.ready;
+  assign wb_written = wb_write && sum_wr.ready;
+
+  // FORWARDING
+  // The newer sum is chosen a cycle before the read data arrives, so the add starts from a
+  // two-way select. Every write after the grant comes from the buffer as it is in that cycle or
+  // from the sum landing then. Runs that follow each other are of different words, so the sum
+  // landing then is never the one wanted.
+  always_comb begin
+    wait_from_buffer = 1'b0;
+    buffer_sums      = '0;
+    for (int k = 0; k < WB_DEPTH; k++) begin
+      logic [WB_PTR_W-1:0] slot;
+      slot = wb_head_q + WB_PTR_W'(k);
+      if ((WB_COUNT_W'(k) < wb_count_q) && (wb_group_q[slot] == wait_group_q)) begin
+        wait_from_buffer = 1'b1;
+        buffer_sums      = wb_data_q[slot];
+      end
+    end
+  end
+
+  assign base = land_fwd_q ? land_fwd_data_q : sums_t'(sum_rd.rdata);
+
+  always_comb begin
+    for (int l = 0; l < EVT_PER_WORD; l++) begin
+      result[l] = base[l] + land_sums_q[l];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      rmw_q       <= R_IDLE;
-      rmw_group_q <= '0;
-      rmw_add_q   <= '0;
-      rmw_word_q  <= '0;
+      wait_valid_q <= 1'b0;
+      land_valid_q <= 1'b0;
+      land_fwd_q   <= 1'b0;
+      wb_head_q    <= '0;
+      wb_tail_q    <= '0;
+      wb_count_q   <= '0;
     end else begin
-      case (rmw_q)
-        R_IDLE: begin
-          if (handover) begin
-            rmw_q       <= R_READ;
-            rmw_group_q <= collect_group_q;
-            rmw_add_q   <= collect_sums_q;
-          end
-        end
-        R_READ:  if (sum_rd.ready) rmw_q <= R_WAIT;
-        R_WAIT: begin
-          if (sum_rd.rvalid) begin
-            rmw_q <= R_WRITE;
-            for (int l = 0; l < EVT_PER_WORD; l++) begin
-              rmw_word_q[SUM_W*l+:SUM_W] <= sum_rd.rdata[SUM_W*l+:SUM_W] + rmw_add_q[l];
-            end
-          end
-        end
-        R_WRITE: if (sum_wr.ready) rmw_q <= R_IDLE;
-        default: rmw_q <= R_IDLE;
-      endcase
+      wait_valid_q <= hand_pop;
+      land_valid_q <= wait_valid_q;
+      land_fwd_q   <= wait_valid_q && wait_from_buffer;
+      if (land_valid_q) wb_tail_q <= wb_tail_q + 1'b1;
+      if (wb_written) wb_head_q <= wb_head_q + 1'b1;
+      wb_count_q <= wb_count_q + WB_COUNT_W'(land_valid_q) - WB_COUNT_W'(wb_written);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wait_group_q    <= hand_group;
+    wait_sums_q     <= hand_sums;
+    land_group_q    <= wait_group_q;
+    land_sums_q     <= wait_sums_q;
+    land_fwd_data_q <= buffer_sums;
+    if (land_valid_q) begin
+      wb_group_q[wb_tail_q] <= land_group_q;
+      wb_data_q[wb_tail_q]  <= result;
     end
   end
 
@@ -196,10 +329,10 @@ module cmb_merge_sum
     sum_rd.valid = 1'b0;
     sum_rd.bank  = '0;
     sum_rd.addr  = '0;
-    if (rmw_q == R_READ) begin
+    if (sum_read) begin
       sum_rd.valid = 1'b1;
-      sum_rd.bank  = group_bank(rmw_group_q);
-      sum_rd.addr  = group_addr(rmw_group_q);
+      sum_rd.bank  = group_bank(hand_group);
+      sum_rd.addr  = group_addr(hand_group);
     end else if (out_read) begin
       sum_rd.valid = 1'b1;
       sum_rd.bank  = group_bank(read_q[GROUP_W-1:0]);
@@ -215,11 +348,11 @@ module cmb_merge_sum
     sum_wr.bank  = '0;
     sum_wr.addr  = '0;
     sum_wr.wdata = '0;
-    if (rmw_q == R_WRITE) begin
+    if (wb_write) begin
       sum_wr.valid = 1'b1;
-      sum_wr.bank  = group_bank(rmw_group_q);
-      sum_wr.addr  = group_addr(rmw_group_q);
-      sum_wr.wdata = rmw_word_q;
+      sum_wr.bank  = group_bank(wb_group_q[wb_head_q]);
+      sum_wr.addr  = group_addr(wb_group_q[wb_head_q]);
+      sum_wr.wdata = wb_data_q[wb_head_q];
     end else if (clear_write) begin
       sum_wr.valid = 1'b1;
       sum_wr.bank  = group_bank(clear_q[GROUP_W-1:0]);
@@ -235,9 +368,11 @@ module cmb_merge_sum
   always_comb begin
     case (kind_q)
       MJ_CLEAR: finished = (clear_q == groups_q);
-      MJ_SUM:   finished = in_exhausted && !stage_valid_q && !collect_q && (rmw_q == R_IDLE);
-      MJ_OUT:   finished = out_valid && out_ready && out_last;
-      default:  finished = 1'b1;
+      MJ_SUM:
+      finished = in_exhausted && !run_open_q && !close_q && !hand_valid && !wait_valid_q
+                 && !land_valid_q && (wb_count_q == '0);
+      MJ_OUT: finished = out_valid && out_ready && out_last;
+      default: finished = 1'b1;
     endcase
   end
 

@@ -15,6 +15,7 @@ module cmb_merge_chk
     input logic           busy,
     input logic           sum_done,
     input logic [96:0]    params,  // command parameters read by the rescale and output stages
+    input logic [96:0]    copies,  // the merge's own copies of them
     input logic           start,
     input logic           launch,
     input logic           chan_major,
@@ -23,6 +24,7 @@ module cmb_merge_chk
     input logic       [1:0]      a_valid,
     input logic                  a_exhausted,
     input logic       [1:0]      a_pop,
+    input logic       [3:0]      word_pop,
     input logic       [1:0]      b_valid,
     input logic                  b_exhausted,
     input logic       [1:0]      b_pop,
@@ -96,6 +98,9 @@ module cmb_merge_chk
   a_params_stable :
   assert property (busy && $past(busy) |-> $stable(params));
 
+  a_params_copied :
+  assert property (busy |-> (copies == params));
+
   a_wr_held :
   assert property (wr_valid && !wr_ready |=> wr_valid && $stable({wr_bank, wr_addr, wr_wdata}));
 
@@ -116,6 +121,10 @@ module cmb_merge_chk
   // A stream gives up only the events its window shows.
   a_pop_a :
   assert property ((a_pop != '0 |-> a_valid[0]) and (a_pop == 2'd2 |-> a_valid[1]) and (a_pop != 2'd3));
+
+  // The sums take whole words of stream A, never beside the window's pops.
+  a_word_pop_alone :
+  assert property (word_pop != '0 |-> a_pop == '0);
 
   a_pop_b :
   assert property ((b_pop != '0 |-> b_valid[0]) and (b_pop == 2'd2 |-> b_valid[1]) and (b_pop != 2'd3));
@@ -182,12 +191,14 @@ bind cmb_merge cmb_merge_chk u_cmb_merge_chk (
     .sum_done     (sum_done),
     .params       ({ctl.act, ctl.relu6_code, ctl.chan_major, ctl.mult_a, ctl.mult_b, ctl.shift,
                     ctl.channels}),
+    .copies       ({act_q, relu6_code_q, chan_major_q, mult_a_q, mult_b_q, shift_q, channels_q}),
     .start        (start),
     .launch       (launch_q),
-    .chan_major   (ctl.chan_major),
+    .chan_major   (chan_major_q),
     .a_valid      (a_valid),
     .a_exhausted  (a_exhausted),
     .a_pop        (a_pop),
+    .word_pop     (sum_pop),
     .b_valid      (b_valid),
     .b_exhausted  (b_exhausted),
     .b_pop        (b_pop),
