@@ -966,8 +966,9 @@ class LayerDesc:
 
     # CAPACITY
     def ibuf_events(self):
+        """Events an input buffer holds. In DW mode the limit applies to each PE's region of each slice."""
         if self.mode == MODE_DW:
-            return 1024
+            return EVENTS_PER_WORD * (BANK_WORDS // 2 // self.slices)
         return (1 << self.ibuf_banks_log2) * BANK_WORDS * EVENTS_PER_WORD
 
 
@@ -1360,9 +1361,11 @@ class Layer:
                 top, bottom = d.input_rows(tile)
                 block = codes[max(top, 0):max(bottom + 1, 0), max(left, 0):max(right + 1, 0), :]
                 if d.mode == MODE_DW:
-                    # Each PE has its own bank, so the limit applies per bank.
-                    for pe in range(NUM_PE):
-                        largest = max(largest, int(np.count_nonzero(block[:, :, pe::NUM_PE])))
+                    # Each PE bank holds one region per slice, so the limit applies per PE and slice.
+                    for first in range(0, d.out_c, SLICE_CH):
+                        region = block[:, :, first:first + SLICE_CH]
+                        for pe in range(NUM_PE):
+                            largest = max(largest, int(np.count_nonzero(region[:, :, pe::NUM_PE])))
                 else:
                     largest = max(largest, int(np.count_nonzero(block)))
         return largest

@@ -2,12 +2,13 @@ import numpy as np
 
 import gen_cases_more as more
 from cmb_model import (
-    ACT_NONE, ACT_RELU, ACT_RELU6, ERR_NONE, ID_VALUE, IRQ_CMD,
+    ACT_NONE, ACT_RELU, ACT_RELU6, ERR_NONE, EVENTS_PER_WORD, ID_VALUE, IRQ_CMD,
     MAX_TILE_COLS, MAX_TILE_ROWS, MODE_CONV, MODE_DW, MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_3X3,
     POOL_NONE, REG_CNT_LAYERS, REG_ID, REG_RING_TAIL, REG_STATUS, SLICE_CH, ceil_div, depthwise_sums,
 )
 
-DW_BANK_EVENTS = 1024
+DW_HALF_WORDS = 128
+REGION_CHANNELS = SLICE_CH // NUM_PE
 
 # Filled in by cases() with the module that defines Case and the shared helpers.
 base = None
@@ -40,6 +41,11 @@ def dw_single(case, density=0.4, inputs=None, **settings):
 
 
 # TILING RULE
+def region_channels(channels):
+    """Channels of the fullest PE region of a slice."""
+    return min(ceil_div(channels, NUM_PE), REGION_CHANNELS)
+
+
 def dense_positions(desc):
     """Input positions inside the layer of the largest input tile."""
     largest = 0
@@ -55,11 +61,11 @@ def dense_positions(desc):
 def dw_tiling(*, in_w, in_h, channels, stride=1, pad=1, pool=POOL_NONE, **settings):
     """The tiling a driver picks for a depthwise layer: carry tiling when the layer allows it, then the fewest
     strips and of those the fewest tiles whose accumulator words fit and whose largest input tile stays within
-    the bank limit even when every input position holds an event in every channel. Strips and tiles are then
-    evened out over the layer."""
-    bank_channels = ceil_div(channels, NUM_PE)
-    positions = DW_BANK_EVENTS // bank_channels
-    carry = ceil_div(channels, SLICE_CH) == 1 and pool != POOL_3X3
+    the limit of its bank region even when every input position holds an event in every channel. Strips and
+    tiles are then evened out over the layer."""
+    slices = ceil_div(channels, SLICE_CH)
+    positions = EVENTS_PER_WORD * (DW_HALF_WORDS // slices) // region_channels(channels)
+    carry = slices == 1 and pool != POOL_3X3
     step = 2 if pool != POOL_NONE else 1
     probe = dw_desc(in_w=in_w, in_h=in_h, channels=channels, tile_w=1, tile_h=1, stride=stride, pad=pad,
                     pool=pool)
@@ -128,7 +134,9 @@ def case_dw_c960_s1(case):
 
 
 def case_dw_c960_s2(case):
-    dw_single(case, density=0.3, in_w=9, in_h=8, channels=960, tile_w=5, tile_h=2, stride=2, act=ACT_NONE)
+    # Each input tile has up to 45 positions, so a density of 0.2 keeps the 36 channels of a region well below
+    # their 512 events.
+    dw_single(case, density=0.2, in_w=9, in_h=8, channels=960, tile_w=5, tile_h=2, stride=2, act=ACT_NONE)
 
 
 def case_dw_multistrip_halo(case):
@@ -508,11 +516,12 @@ def case_dw_random(case):
         desc.param_base = desc.weight_words
         if desc.check() == ERR_NONE:
             break
-    # Keep the fullest event bank well inside its 1,024 events.
+    # Keep the fullest bank region well inside its limit.
     positions = max((min(bottom, in_h) - max(top, 0)) * (min(right, in_w - 1) - max(left, 0) + 1)
                     for top, bottom in (desc.owned_rows(t) for t in range(desc.tiles))
                     for left, right in (desc.input_cols(j) for j in range(desc.strips)))
-    density = min(float(rng.uniform(0.05, 0.6)), 700 / (positions * ceil_div(channels, NUM_PE)),
+    budget = 700 * desc.ibuf_events() // 1024
+    density = min(float(rng.uniform(0.05, 0.6)), budget / (positions * region_channels(channels)),
                   12000 / (in_w * in_h * channels))
     case.script.append("note " + " ".join(f"{key} {value}" for key, value in settings.items())
                        + f" density {density:.2f}")

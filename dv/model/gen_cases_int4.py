@@ -3,7 +3,7 @@ import numpy as np
 import gen_cases_dw as dw
 import gen_cases_more as more
 from cmb_model import (
-    ACT_NONE, ACT_RELU, ACT_RELU6, ERR_NONE, FC_INT4_NEURONS, MODE_CONV, MODE_PW, NUM_PE, POOL_2X2,
+    ACT_NONE, ACT_RELU, ACT_RELU6, ERR_NONE, FC_INT4_NEURONS, MODE_CONV, MODE_PW, POOL_2X2,
     POOL_3X3, POOL_NONE, ceil_div, depthwise_sums, dw_weight_words, fc_neuron_place,
     param_words,
 )
@@ -53,7 +53,7 @@ def case_int4_dw_s1(case):
 def case_int4_dw_s2(case):
     # 960 channels: slices of nine and six groups, so G9 is odd and the second slice leaves whole words empty.
     desc = dw.dw_desc(in_w=9, in_h=8, channels=960, tile_w=5, tile_h=2, stride=2, act=ACT_RELU)
-    more.single(case, int4_dw_layer(case, desc, density=0.3))
+    more.single(case, int4_dw_layer(case, desc, density=0.2))
 
 
 def case_int4_dw_s2_pool(case):
@@ -115,7 +115,8 @@ def case_int4_dw_random(case):
     positions = max((min(bottom, in_h) - max(top, 0)) * (min(right, in_w - 1) - max(left, 0) + 1)
                     for top, bottom in (desc.owned_rows(t) for t in range(desc.tiles))
                     for left, right in (desc.input_cols(j) for j in range(desc.strips)))
-    density = min(float(rng.uniform(0.05, 0.6)), 700 / (positions * ceil_div(channels, NUM_PE)),
+    budget = 700 * desc.ibuf_events() // 1024
+    density = min(float(rng.uniform(0.05, 0.6)), budget / (positions * dw.region_channels(channels)),
                   12000 / (in_w * in_h * channels))
     case.script.append("note INT4 DW " + " ".join(f"{key} {value}" for key, value in settings.items())
                        + f" density {density:.2f}")
