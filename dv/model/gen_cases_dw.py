@@ -2,7 +2,7 @@ import numpy as np
 
 import gen_cases_more as more
 from cmb_model import (
-    ACT_NONE, ACT_RELU, ACT_RELU6, ERR_NONE, EVENTS_PER_WORD, ID_VALUE, IRQ_CMD,
+    ACT_NONE, ACT_RELU, ACT_RELU6, ERR_IBUF_OVERFLOW, ERR_NONE, EVENTS_PER_WORD, ID_VALUE, IRQ_CMD,
     MAX_TILE_COLS, MAX_TILE_ROWS, MODE_CONV, MODE_DW, MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_3X3,
     POOL_NONE, REG_CNT_LAYERS, REG_ID, REG_RING_TAIL, REG_STATUS, SLICE_CH, ceil_div, depthwise_sums,
 )
@@ -284,6 +284,77 @@ def case_dw_bank_full(case):
 
 def case_dw_bank_overflow(case):
     error_and_clear(case, bank_limit_case(case, True))
+
+
+# SLICE REGIONS
+def case_dw_c1200_s1(case):
+    # Slices of 576, 576 and 48 channels, read from a list of three slices. Each bank half holds three regions
+    # of 42 words.
+    layer = dw_single(case, density=0.25, in_w=6, in_h=5, channels=1200, tile_w=6, tile_h=3, in_slices=3,
+                      out_band=1)
+    if layer.layout.slices != 3:
+        raise ValueError(f"{case.name}: the output must have three slices")
+
+
+def case_dw_c1200_s2(case):
+    dw_single(case, density=0.15, in_w=9, in_h=8, channels=1200, tile_w=5, tile_h=2, stride=2, act=ACT_NONE)
+
+
+def fullest_pe(desc, inputs):
+    """Most events that one PE bank takes from any input tile, all slices together."""
+    largest = 0
+    for strip in range(desc.strips):
+        left, right = desc.input_cols(strip)
+        for tile in range(desc.tiles):
+            top, bottom = desc.input_rows(tile)
+            block = inputs[max(top, 0):max(bottom + 1, 0), max(left, 0):max(right + 1, 0), :]
+            largest = max(largest, *(int(np.count_nonzero(block[:, :, pe::NUM_PE])) for pe in range(NUM_PE)))
+    return largest
+
+
+def region_limit_layer(case, overflow):
+    """Sixteen of PE 3's 24 channels in slice 1 fill tile 1's four input rows and eight columns: 512 events,
+    exactly one region of a two-slice layer. Slice 0 stays sparse, so no PE bank comes near 1,024 events in
+    total. One more event overflows the region."""
+    channels, in_w, in_h = 960, 8, 8
+    inputs = base.random_codes(case.rng, (in_h, in_w, channels), 0.1)
+    region = [channel for channel in pe_channels(channels, 3) if channel >= SLICE_CH]
+    inputs[:, :, region] = 0
+    inputs[1:5, :, region[:16]] = base.random_codes(case.rng, (4, in_w, 16), 1.0)
+    if overflow:
+        inputs[2, 3, region[16]] = -9
+    desc = dw_desc(in_w=in_w, in_h=in_h, channels=channels, tile_w=in_w, tile_h=2, act=ACT_NONE)
+    layer = dw_layer(case, desc, inputs=inputs, check=not overflow)
+    largest = layer.max_tile_events(inputs)
+    if desc.ibuf_events() != 512 or largest != 512 + int(overflow):
+        raise ValueError(f"{case.name}: the fullest region holds {largest} events")
+    if fullest_pe(desc, inputs) >= 1024:
+        raise ValueError(f"{case.name}: a PE bank holds 1,024 events or more")
+    return layer
+
+
+def case_dw_region_overflow(case):
+    """The first layer overflows its slice-1 region and stops, and after CLEAR a layer that fills the region
+    exactly runs to the end."""
+    failing = region_limit_layer(case, True)
+    clean = region_limit_layer(case, False)
+    case.program()
+    case.push(OP_LAYER, failing)
+    case.push(OP_LAYER, clean)
+    case.push(OP_INTERRUPT)
+    case.script.append("mark")
+    case.go()
+    case.wait_irq("error")
+    if case.block.err_cause & 0xFF != ERR_IBUF_OVERFLOW:
+        raise ValueError(f"{case.name}: the model reports cause {case.block.err_cause & 0xFF:x}")
+    more.expect_chip_error(case, "error")
+    case.script.append("axi_idle")
+    case.clear()
+    case.wait_irq("after_clear")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(clean, "clean")
+    case.counters("clean", base.outcome_of(case, clean))
 
 
 # DESCRIPTOR CHECKS
@@ -622,6 +693,9 @@ CASES = {
     "dw_dma_write_error": (628, case_dw_dma_write_error),
     "dw_reset_mid_traffic": (629, case_dw_reset_mid_traffic),
     "dw_abort_mid_layer": (637, case_dw_abort_mid_layer),
+    "dw_c1200_s1": (638, case_dw_c1200_s1),
+    "dw_c1200_s2": (639, case_dw_c1200_s2),
+    "dw_region_overflow": (640, case_dw_region_overflow),
     "dw_between_pw_conv": (630, case_dw_between_pw_conv),
     "dw_after_dw": (631, case_dw_after_dw),
     "target_dw": (650, case_target_dw),

@@ -165,6 +165,9 @@ TOP_CASES := \
 	dw_abort_mid_layer \
 	dw_between_pw_conv \
 	dw_after_dw \
+	dw_c1200_s1 \
+	dw_c1200_s2 \
+	dw_region_overflow \
 	$(addprefix dw_random_,1 2 3 4 5 6 7 8) \
 	target_dw \
 	target_dw_s2 \
