@@ -1780,6 +1780,7 @@ class Block:
             for slice_index in range(layout.slices):
                 for row in sorted(used_rows):
                     entry_address = desc.in_ptab + 16 * layout.entry_index(strip, slice_index, row)
+                    ranges.append((CHAN_PTR_RD, entry_address, entry_address + 16))
                     entry = self.memory.read(entry_address, 16)
                     words = (int.from_bytes(entry[8:10], "little") + int.from_bytes(entry[10:14], "little")
                              + int.from_bytes(entry[14:16], "little"))
