@@ -92,6 +92,10 @@ module cmb_cov #(
   int unsigned     reads_open[16];
   int unsigned     writes_open[16];
   logic            rst_seen;
+  longint unsigned irq_at;  // last rise of irq
+  bit              irq_high;
+  bit              trace;  // +COV_TRACE prints the samples
+  bit              stalled[80];
 
   // SAMPLED FIELDS
   int unsigned     mode;
@@ -283,6 +287,9 @@ module cmb_cov #(
     kept_cause = 0;
     last_slot  = 0;
     rst_seen   = 1'b0;
+    irq_at     = 0;
+    irq_high   = 1'b0;
+    trace      = $test$plusargs("COV_TRACE");
     foreach (error_at[id]) error_at[id] = 0;
     if ($value$plusargs("CASE=%s", case_dir)) begin
       fd = $fopen({case_dir, "/case.txt"}, "r");
@@ -417,15 +424,21 @@ module cmb_cov #(
 
     cause_phase = (cause << 3) | phase;
     error_cov.sample();
+    if (trace) $display("COVERAGE error cause %02h phase %s", cause, phase.name());
   endfunction
 
   // ABORT AND RESET
-  // A layer without traffic is computing until an interrupt follows its descriptor fetch.
+  // A layer without traffic is computing until an interrupt follows its descriptor fetch. The interrupt is
+  // tracked here, because the testbench drops its own record at the reset edge that this is sampled on.
   function automatic bit running();
     if (!commands.exists(last_slot) || !commands[last_slot].decoded) return 1'b0;
-    foreach (tb_top.irq_rises[rise])
-      if (tb_top.irq_rises[rise] > commands[last_slot].descriptor_at) return 1'b0;
-    return 1'b1;
+    return irq_at <= commands[last_slot].descriptor_at;
+  endfunction
+
+  function automatic void sample_stop_phase(stop_phase_e phase);
+    stop_phase = phase;
+    stop_cov.sample();
+    if (trace) $display("COVERAGE stop %s %s", stop_kind == 0 ? "abort" : "reset", phase.name());
   endfunction
 
   function automatic void sample_stop(int unsigned kind);
@@ -439,34 +452,35 @@ module cmb_cov #(
     stop_kind = kind;
 
     if (halted) begin
-      stop_phase = STOP_HALTED;
-      stop_cov.sample();
+      sample_stop_phase(STOP_HALTED);
       return;
     end
     if (merge && (reads != 0 || writes != 0)) begin
-      stop_phase = STOP_MERGE;
-      stop_cov.sample();
+      sample_stop_phase(STOP_MERGE);
       return;
     end
     if (reads_open[0] != 0) begin
-      stop_phase = STOP_FETCH;
-      stop_cov.sample();
+      sample_stop_phase(STOP_FETCH);
       placed = 1'b1;
     end
     if (reads != 0) begin
-      stop_phase = STOP_LOAD;
-      stop_cov.sample();
+      sample_stop_phase(STOP_LOAD);
       placed = 1'b1;
     end
     if (writes != 0) begin
-      stop_phase = STOP_STORE;
-      stop_cov.sample();
+      sample_stop_phase(STOP_STORE);
       placed = 1'b1;
     end
     if (!placed) begin
-      stop_phase = running() ? STOP_COMPUTE : STOP_IDLE;
-      stop_cov.sample();
+      sample_stop_phase(running() ? STOP_COMPUTE : STOP_IDLE);
     end
+  endfunction
+
+  function automatic void sample_backpressure(int unsigned stalled_channel);
+    channel = stalled_channel;
+    backpressure_cov.sample();
+    if (trace && !stalled[channel]) $display("COVERAGE stall on channel %0d", channel);
+    stalled[channel] = 1'b1;
   endfunction
 
   // MONITOR
@@ -488,6 +502,8 @@ module cmb_cov #(
       halted     = 1'b0;
       kept_cause = 0;
     end else begin
+      if (tb_top.irq === 1'b1 && !irq_high) irq_at = tb_top.cycle;
+      irq_high = tb_top.irq === 1'b1;
 
       // APB
       if (psel && penable && pready && pwrite) begin
@@ -570,24 +586,19 @@ module cmb_cov #(
 
       // BACK-PRESSURE
       if (m_axi_arvalid && !m_axi_arready) begin
-        channel = 32'(m_axi_arid);
-        backpressure_cov.sample();
+        sample_backpressure(32'(m_axi_arid));
       end
       if (m_axi_awvalid && !m_axi_awready) begin
-        channel = 16 + 32'(m_axi_awid);
-        backpressure_cov.sample();
+        sample_backpressure(16 + 32'(m_axi_awid));
       end
       if (m_axi_wvalid && !m_axi_wready) begin
-        channel = 32;
-        backpressure_cov.sample();
+        sample_backpressure(32);
       end
       if (m_axi_rvalid && !m_axi_rready) begin
-        channel = 48 + 32'(m_axi_rid);
-        backpressure_cov.sample();
+        sample_backpressure(48 + 32'(m_axi_rid));
       end
       if (m_axi_bvalid && !m_axi_bready) begin
-        channel = 64 + 32'(m_axi_bid);
-        backpressure_cov.sample();
+        sample_backpressure(64 + 32'(m_axi_bid));
       end
     end
   end

@@ -474,6 +474,23 @@ module tb_top #(
     end
   endtask
 
+  // A stretch with no AXI request pending or outstanding, as while a layer computes.
+  task automatic wait_quiet(int unsigned cycles, longint unsigned limit);
+    longint unsigned start = cycle;
+    int unsigned     quiet = 0;
+    while (quiet < cycles) begin
+      @(posedge clk);
+      if (u_mem.reads_outstanding() == 0 && u_mem.writes_outstanding() == 0 && !m_axi_arvalid && !m_axi_awvalid)
+        quiet++;
+      else
+        quiet = 0;
+      if (cycle - start > limit) begin
+        fail($sformatf("never saw %0d cycles without AXI traffic", cycles));
+        finish_case();
+      end
+    end
+  endtask
+
   // OUTPUT COMPARE
   typedef struct {
     longint unsigned addr;
@@ -1252,6 +1269,12 @@ module tb_top #(
           wait_traffic(32'(a), 32'(b), c);
           $display("%t %0d reads and %0d writes outstanding", $time, u_mem.reads_outstanding(),
                    u_mem.writes_outstanding());
+        end
+
+        "wait_quiet": begin
+          if ($sscanf(text, "%s %d %d", word, a, b) != 3) fail($sformatf("line %0d: %s", number, text));
+          wait_quiet(32'(a), b);
+          $display("%t %0d cycles without AXI traffic", $time, a);
         end
 
         "wait_cycles": begin
