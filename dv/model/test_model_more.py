@@ -409,6 +409,14 @@ class CaseTest(unittest.TestCase):
                 self.assertEqual(len(failed), 1)
                 self.assertIn(failed[0].error, (m.ERR_AXI_SLVERR, m.ERR_AXI_DECERR))
 
+    def test_pointer_entry_errors(self):
+        # Pointer entries are read on ID 2 and written on ID 9, and an error on either stops the layer.
+        for name, expected in (("ptr_read_decerr", 0x202), ("ptr_write_slverr", 0x901)):
+            with self.subTest(case=name):
+                case = gen_cases.build(name)
+                causes = [line.split()[2] for line in case.script if line.endswith(" error.ERR_CAUSE")]
+                self.assertEqual(int(causes[0], 16) & 0xFFFF, expected)
+
 
 if __name__ == "__main__":
     unittest.main()

@@ -5,7 +5,7 @@ TOP_DIR      := $(BUILD)/top
 TOP_TB_F     := dv/tb/top_tb.f
 TOP_MODEL    := dv/model/cmb_model.py dv/model/gen_cases.py dv/model/gen_cases_more.py dv/model/gen_cases_dw.py \
 		dv/model/gen_cases_st.py dv/model/gen_cases_pf.py dv/model/gen_cases_int4.py dv/model/gen_cases_ho.py \
-		dv/model/gen_cases_lsb.py dv/model/gen_cases_net.py dv/model/cmb_reads.py
+		dv/model/gen_cases_lsb.py dv/model/gen_cases_net.py dv/model/gen_cases_err.py dv/model/cmb_reads.py
 TOP_MEASURED := target_56x56 target_pw_64x160 target_dw target_dw_s2 target_dw_c16 target_reads_strips \
 		pf_target_56x56_chain pf_target_pw_64x160_chain target_dw_c256 time_dw_c960 target_ingest target_merge \
 		target_network
@@ -50,6 +50,16 @@ TOP_CASES := \
 	abort_mid_layer \
 	abort_halted \
 	abort_idle \
+	cmd_descriptor_slverr \
+	cmd_slot_decerr \
+	ptr_read_decerr \
+	ptr_write_slverr \
+	pf_bad_opcode \
+	abort_fetch \
+	abort_compute \
+	reset_fetch \
+	reset_compute \
+	reset_idle_halted \
 	registers \
 	$(addprefix random_conv_,1 2 3 4 5 6 7 8 9 10 11 12) \
 	target_56x56 \
