@@ -1376,6 +1376,18 @@ MERGE_ADD = 0
 MERGE_GAP_EVENTS = 1
 MERGE_GAP_DENSE = 2
 MAX_CHANNELS = 4096
+MERGE_TILE_EVENTS = {MERGE_ADD: 8192, MERGE_GAP_EVENTS: 16384, MERGE_GAP_DENSE: 16384}
+
+
+def largest_storage_tile(codes, layout):
+    """Most events that one storage tile of a list holds."""
+    largest = 0
+    for strip in range(layout.strips):
+        first = strip * layout.strip_w
+        for low, high in layout.slice_bounds:
+            counts = np.count_nonzero(codes[:, first:first + layout.strip_w, low:high], axis=(1, 2))
+            largest = max(largest, int(counts.max(initial=0)))
+    return largest
 
 
 @dataclass
@@ -1712,6 +1724,9 @@ class Block:
                         return self.axi_error(outcome, injection, channel)
 
         inputs = [read_list(self.memory, layout, table) for table in tables]
+        if max(largest_storage_tile(codes_in, layout) for codes_in in inputs) > MERGE_TILE_EVENTS[desc.op]:
+            outcome.error = ERR_IBUF_OVERFLOW
+            return outcome
         codes = merge.evaluate(*inputs)
         outcome.events = sum(int(np.count_nonzero(codes_in)) for codes_in in inputs)
         outcome.macs = outcome.events if desc.op == MERGE_ADD else desc.channels

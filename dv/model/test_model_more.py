@@ -393,6 +393,23 @@ class DepthwiseRegionTest(unittest.TestCase):
         self.assertEqual(layer.max_tile_events(codes), 24)
 
 
+class MergeTileTest(unittest.TestCase):
+    def test_storage_tile_events(self):
+        # One row of one strip and one slice is a storage tile. Row 0 holds 250 events in three tiles, and row 1
+        # holds 121 in strip 1, one of them in slice 1.
+        layout = m.ListLayout(2, 10, 40, 5, 1, m.slice_bounds(40, 24))
+        codes = np.zeros((2, 10, 40), dtype=np.int64)
+        codes[0, 0:5, 0:24] = 1
+        codes[0, 5:10, 0:10] = 1
+        codes[0, 0:5, 24:40] = 1
+        codes[1, 5:10, 0:24] = -4
+        codes[1, 5, 24] = 5
+        self.assertEqual(m.largest_storage_tile(codes, layout), 120)
+        codes[0, 0, 0] = 0
+        codes[1, 9, 23] = 0
+        self.assertEqual(m.largest_storage_tile(codes, layout), 119)
+
+
 class CaseTest(unittest.TestCase):
     def test_every_case_checks_something(self):
         for name in gen_cases_more.CASES:
