@@ -217,6 +217,7 @@ module cmb_cov #(
       bins desc_merge_fetch = {(32'h1a << 3) | PHASE_FETCH};
       bins param_fire = {(32'h1b << 3) | PHASE_FIRE};
       bins ibuf_load = {(32'h20 << 3) | PHASE_LOAD};
+      bins ibuf_merge = {(32'h20 << 3) | PHASE_MERGE};
       bins out_store = {(32'h21 << 3) | PHASE_STORE};
       bins out_merge = {(32'h21 << 3) | PHASE_MERGE};
     }
