@@ -3,9 +3,9 @@ from dataclasses import dataclass
 import numpy as np
 
 from cmb_model import (
-    ACT_NONE, ACT_RELU, ACT_RELU6, CHAN_DENSE_RD, CHAN_DENSE_WR, CHAN_EVT_RD, CHAN_EVT_WR, ERR_NONE, ID_VALUE,
-    IRQ_CMD, MERGE_ADD, MERGE_GAP_DENSE, MERGE_GAP_EVENTS, MODE_CONV, MODE_PW, MULTIPLIERS, OP_INTERRUPT, OP_LAYER,
-    OP_MERGE, POOL_2X2, POOL_3X3, POOL_NONE, REG_CNT_LAYERS, REG_CTRL, REG_ERR_ADDR_HI, REG_ERR_ADDR_LO,
+    ACT_NONE, ACT_RELU, ACT_RELU6, CHAN_DENSE_RD, CHAN_DENSE_WR, CHAN_EVT_RD, CHAN_EVT_WR, ERR_IBUF_OVERFLOW, ERR_NONE,
+    ID_VALUE, IRQ_CMD, MERGE_ADD, MERGE_GAP_DENSE, MERGE_GAP_EVENTS, MODE_CONV, MODE_PW, MULTIPLIERS, OP_INTERRUPT,
+    OP_LAYER, OP_MERGE, POOL_2X2, POOL_3X3, POOL_NONE, REG_CNT_LAYERS, REG_CTRL, REG_ERR_ADDR_HI, REG_ERR_ADDR_LO,
     REG_ERR_CAUSE, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_LAST_TAG, REG_RING_HEAD, REG_RING_SIZE,
     REG_RING_TAIL, REG_STATUS, RESP_DECERR, RESP_SLVERR, Layer, LayerDesc, ListLayout, Merge, MergeDesc, align16,
     conv_sums, dense_image, hex_lines, slice_bounds, store_list,
@@ -656,6 +656,17 @@ def case_dense_ibuf_overflow(case):
     compare_all(case, [("clean", clean)])
 
 
+def case_dense_one_bank(case):
+    """Every byte of 16-byte pixels is nonzero, so each R beat gives two buffer words, and one bank takes a word
+    a cycle. The memory offers the beats back to back, so the block has to hold back R."""
+    in_w, in_h = 16, 6
+    case.axi = (20, 40, 10, 30, 0, 0, 0, 0, 0)
+    inputs = base.random_codes(case.rng, (in_h, in_w, 16), 1.0)
+    desc = dense_desc(in_w=in_w, in_h=in_h, in_c=16, out_c=16, tile_w=16, tile_h=1, pixel_bytes=16,
+                      row_stride=16 * in_w, ibuf_banks_log2=0)
+    single(case, place_layer(case, desc, inputs=inputs))
+
+
 def case_target_ingest(case):
     """A 120-column frame of 8 channels in 8-byte pixels, so a beat carries 16 events when no byte is zero. Even
     carry tiles have no zero byte and odd ones have random zeros. The memory offers read beats back to back."""
@@ -869,6 +880,34 @@ def case_desc_error_merge(case):
     compare_all(case, [("clean", clean)])
 
 
+def case_merge_ibuf_overflow(case):
+    """Row 1 of input A is one storage tile of 8 columns and 1,040 channels with every event present, 8,320
+    against the 8,192 of a residual add. After CLEAR a merge of sparser lists runs clean."""
+    shape, bounds = (3, 8, 1040), slice_bounds(1040, 1040)
+    dense = base.random_codes(case.rng, shape, 0.2)
+    dense[1] = base.random_codes(case.rng, shape[1:], 1.0)
+    sparse = base.random_codes(case.rng, shape, 0.2)
+    full = place_merge(case, MERGE_ADD, place_list(case, dense, 8, 0, bounds),
+                       place_list(case, sparse, 8, 0, bounds), act=ACT_RELU)
+    a, b = two_lists(case, shape, 8, 0, bounds, density=0.2)
+    clean = place_merge(case, MERGE_ADD, a, b, act=ACT_RELU)
+    case.program()
+    case.push(OP_MERGE, full)
+    case.push(OP_MERGE, clean)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("overflow")
+    if case.block.err_cause & 0xFF != ERR_IBUF_OVERFLOW:
+        raise ValueError(f"{case.name}: the input tile must overflow")
+    expect_chip_error(case, "overflow")
+    case.script.append("axi_idle")
+    case.clear()
+    case.wait_irq("after_clear")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    compare_all(case, [("clean", clean)])
+
+
 def case_merge_out_overflow(case):
     a, b = two_lists(case, (6, 16, 32), 16, 0, slice_bounds(32, 32), density=0.4)
     full = place_merge(case, MERGE_ADD, a, b, act=ACT_NONE, region_bytes=lambda used: align16(used // 2))
@@ -1040,6 +1079,7 @@ CASES = {
     "dense_padded_channels": (333, case_dense_padded_channels),
     "dense_zero_tile": (334, case_dense_zero_tile),
     "dense_ibuf_overflow": (335, case_dense_ibuf_overflow),
+    "dense_one_bank": (336, case_dense_one_bank),
     "merge_add_relu": (341, case_merge_add_relu),
     "merge_add_saturate": (342, case_merge_add_saturate),
     "merge_add_relu6": (343, case_merge_add_relu6),
@@ -1050,6 +1090,7 @@ CASES = {
     "merge_gap_chan_major": (348, case_merge_gap_chan_major),
     "desc_error_merge": (349, case_desc_error_merge),
     "merge_out_overflow": (350, case_merge_out_overflow),
+    "merge_ibuf_overflow": (360, case_merge_ibuf_overflow),
     "dma_error_dense_load": (351, case_dma_error_dense_load),
     "dma_error_dense_store": (352, case_dma_error_dense_store),
     "dma_error_merge": (353, case_dma_error_merge),

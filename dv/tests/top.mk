@@ -118,6 +118,7 @@ TOP_CASES := \
 	dense_padded_channels \
 	dense_zero_tile \
 	dense_ibuf_overflow \
+	dense_one_bank \
 	merge_add_relu \
 	merge_add_saturate \
 	merge_add_relu6 \
@@ -128,6 +129,7 @@ TOP_CASES := \
 	merge_gap_chan_major \
 	desc_error_merge \
 	merge_out_overflow \
+	merge_ibuf_overflow \
 	dma_error_dense_load \
 	dma_error_dense_store \
 	dma_error_merge \
