@@ -966,8 +966,9 @@ class LayerDesc:
 
     # CAPACITY
     def ibuf_events(self):
+        """Events an input buffer holds. In DW mode the limit applies to each PE's region of each slice."""
         if self.mode == MODE_DW:
-            return 1024
+            return EVENTS_PER_WORD * (BANK_WORDS // 2 // self.slices)
         return (1 << self.ibuf_banks_log2) * BANK_WORDS * EVENTS_PER_WORD
 
 
@@ -1360,9 +1361,11 @@ class Layer:
                 top, bottom = d.input_rows(tile)
                 block = codes[max(top, 0):max(bottom + 1, 0), max(left, 0):max(right + 1, 0), :]
                 if d.mode == MODE_DW:
-                    # Each PE has its own bank, so the limit applies per bank.
-                    for pe in range(NUM_PE):
-                        largest = max(largest, int(np.count_nonzero(block[:, :, pe::NUM_PE])))
+                    # Each PE bank holds one region per slice, so the limit applies per PE and slice.
+                    for first in range(0, d.out_c, SLICE_CH):
+                        region = block[:, :, first:first + SLICE_CH]
+                        for pe in range(NUM_PE):
+                            largest = max(largest, int(np.count_nonzero(region[:, :, pe::NUM_PE])))
                 else:
                     largest = max(largest, int(np.count_nonzero(block)))
         return largest
@@ -1373,6 +1376,18 @@ MERGE_ADD = 0
 MERGE_GAP_EVENTS = 1
 MERGE_GAP_DENSE = 2
 MAX_CHANNELS = 4096
+MERGE_TILE_EVENTS = {MERGE_ADD: 8192, MERGE_GAP_EVENTS: 16384, MERGE_GAP_DENSE: 16384}
+
+
+def largest_storage_tile(codes, layout):
+    """Most events that one storage tile of a list holds."""
+    largest = 0
+    for strip in range(layout.strips):
+        first = strip * layout.strip_w
+        for low, high in layout.slice_bounds:
+            counts = np.count_nonzero(codes[:, first:first + layout.strip_w, low:high], axis=(1, 2))
+            largest = max(largest, int(counts.max(initial=0)))
+    return largest
 
 
 @dataclass
@@ -1709,6 +1724,9 @@ class Block:
                         return self.axi_error(outcome, injection, channel)
 
         inputs = [read_list(self.memory, layout, table) for table in tables]
+        if max(largest_storage_tile(codes_in, layout) for codes_in in inputs) > MERGE_TILE_EVENTS[desc.op]:
+            outcome.error = ERR_IBUF_OVERFLOW
+            return outcome
         codes = merge.evaluate(*inputs)
         outcome.events = sum(int(np.count_nonzero(codes_in)) for codes_in in inputs)
         outcome.macs = outcome.events if desc.op == MERGE_ADD else desc.channels
@@ -1777,6 +1795,7 @@ class Block:
             for slice_index in range(layout.slices):
                 for row in sorted(used_rows):
                     entry_address = desc.in_ptab + 16 * layout.entry_index(strip, slice_index, row)
+                    ranges.append((CHAN_PTR_RD, entry_address, entry_address + 16))
                     entry = self.memory.read(entry_address, 16)
                     words = (int.from_bytes(entry[8:10], "little") + int.from_bytes(entry[10:14], "little")
                              + int.from_bytes(entry[14:16], "little"))
