@@ -307,6 +307,7 @@ module cmb_dispatch
   assign dw_layer.tile_h      = job_info.tile_h;
   assign dw_layer.tile_w3     = job_info.tile_w3;
   assign dw_layer.group_words = geom.group_words;
+  assign dw_layer.slices      = cmb_pkg::DW_SLICES_W'(geom.slices);
 
   assign dw_job_take          = dw_run && dw_job_ready;
 

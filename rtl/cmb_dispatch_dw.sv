@@ -16,7 +16,7 @@ module cmb_dispatch_dw
   output logic                                    idle,
 
   // PE BANKS
-  input  logic [1:0][NUM_PE-1:0][cmb_pkg::EVT_AW-1:0] bank_words,   // words loaded, per half
+  input  logic [1:0][NUM_PE-1:0][cmb_pkg::DW_REGIONS-1:0][cmb_pkg::EVT_AW-1:0] bank_words,  // words loaded, per half and region
   input  logic [1:0]                                  bank_loaded,  // the half's load is over
   output logic [NUM_PE-1:0]                          rd_valid,
   input  logic [NUM_PE-1:0]                          rd_ready,

@@ -1,4 +1,4 @@
-// Depthwise event stream of one PE: reads the PE's own bank, computes one lane's targets and issues to that PE.
+// Depthwise event stream of one PE: reads its slice's region of the PE's own bank, computes one lane's targets and issues to that PE.
 module cmb_dispatch_dw_stream
   import cmb_dispatch_pkg::*;
 (
@@ -14,7 +14,7 @@ module cmb_dispatch_dw_stream
   output logic    idle,
 
   // PE BANK
-  input  logic [1:0][cmb_pkg::EVT_AW-1:0] bank_words,   // words loaded, per half
+  input  logic [1:0][cmb_pkg::DW_REGIONS-1:0][cmb_pkg::EVT_AW-1:0] bank_words,  // words loaded, per half and region
   input  logic [1:0]                      bank_loaded,  // the half's load is over
   output logic                           rd_valid,
   input  logic                           rd_ready,
@@ -97,7 +97,8 @@ module cmb_dispatch_dw_stream
   // JOB CONTROL
   state_e                   state_q;
   dw_job_t                  job_q;
-  logic    [   EV_CHAN_W:0] chan_last_q;  // last channel of the job's slice
+  logic    [DW_REGION_W-1:0] region_q;  // the job's slice
+  logic    [   EVT_AW-2:0] region_base_q;  // first word of its region in the half
   logic                     word_held_q;
   logic                     run_end;  // every word of the job's load has been popped
   logic                     s0_valid;
@@ -127,8 +128,9 @@ module cmb_dispatch_dw_stream
 
   always_ff @(posedge clk) begin
     if ((state_q == ST_IDLE) && job_present) begin
-      job_q       <= job;
-      chan_last_q <= {1'b0, job.chan_first} + (EV_CHAN_W + 1)'(DW_SLICE_CH - 1);
+      job_q         <= job;
+      region_q      <= dw_region(job.chan_first);
+      region_base_q <= (EVT_AW - 1)'(dw_region(job.chan_first) * DW_REGION_WORDS[layer.slices]);
     end
   end
 
@@ -137,7 +139,7 @@ module cmb_dispatch_dw_stream
 
   // BANK READS
   // A stream may start while its tile is still loading. It requests only the words below the
-  // loader's count for its half, so that no word is read before it is written. The counts come
+  // loader's count for its half and region, so that no word is read before it is written. The counts come
   // from the DMA and are registered here first, which only delays a read by a cycle because
   // they never fall while a job runs. Four words ahead keep up with words dropped at one a cycle.
   localparam int AHEAD = 4;
@@ -158,7 +160,7 @@ module cmb_dispatch_dw_stream
   logic                       push;
 
   always_ff @(posedge clk) begin
-    loaded_words_q <= bank_words[job_q.buffer_b];
+    loaded_words_q <= bank_words[job_q.buffer_b][region_q];
     loaded_q       <= bank_loaded[job_q.buffer_b];
   end
 
@@ -185,7 +187,7 @@ module cmb_dispatch_dw_stream
   end
 
   always_ff @(posedge clk) begin
-    if (load) req_word_q <= next_word_q[HALF_AW-1:0];
+    if (load) req_word_q <= region_base_q + next_word_q[HALF_AW-1:0];
   end
 
   always_ff @(posedge clk) begin
@@ -229,9 +231,9 @@ module cmb_dispatch_dw_stream
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // EVENTS OF THE SLICE
-  // The bank holds the events of every slice of the tile. A word keeps the events of the job's
-  // slice only, and a word without any of them is dropped while the held word is still issuing.
+  // EVENTS OF THE WORD
+  // The region holds the job's slice only. The null events that fill its last word are skipped,
+  // and a word of them alone is dropped while the held word is still issuing.
   logic [EVT_PER_WORD-1:0] word_keep;
   logic [  EVT_WORD_W-1:0] held_data_q;
   logic [EVT_PER_WORD-1:0] held_keep_q;
@@ -241,13 +243,7 @@ module cmb_dispatch_dw_stream
   logic                    held_load;
 
   for (genvar i = 0; i < EVT_PER_WORD; i++) begin : g_keep
-    logic [          7:0] word_value;
-    logic [EV_CHAN_W-1:0] word_chan;
-
-    assign word_value   = word_data[32*i+VALUE_LSB+:8];
-    assign word_chan    = word_data[32*i+CHAN_LSB+:EV_CHAN_W];
-    assign word_keep[i] = (word_value != '0) && (word_chan >= job_q.chan_first)
-        && ({1'b0, word_chan} <= chan_last_q);
+    assign word_keep[i] = (word_data[32*i+VALUE_LSB+:8] != '0);
   end
 
   always_comb begin

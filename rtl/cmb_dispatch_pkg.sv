@@ -104,6 +104,7 @@ package cmb_dispatch_pkg;
     logic [LOCAL_W-1:0]         tile_h;
     logic [cmb_pkg::ACC_AW-1:0] tile_w3;
     logic [cmb_pkg::ACC_AW-1:0] group_words;
+    logic [cmb_pkg::DW_SLICES_W-1:0] slices;  // one bank region each
   } dw_layer_t;
 
   // A buffer word in a PW group queue. Slot data is the same for every group and the mask picks

@@ -278,6 +278,7 @@ module cmb_dma
       .stop          (halt),
       .chan_major    (merge.active ? merge.chan_major : desc.ctrl.in_chan_major),
       .depthwise     (!merge.active && (desc.ctrl.mode == MODE_DW)),
+      .out_c         (desc.out_c),
       .start         (eload_start),
       .job           (job),
       .job_ready     (eload_job_ready),

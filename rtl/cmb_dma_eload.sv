@@ -10,6 +10,7 @@ module cmb_dma_eload
     input logic stop,
     input logic chan_major,
     input logic depthwise,   // the layer's tiles go to the per-PE banks
+    input logic [15:0] out_c,
 
     // JOB
     input  logic          start,
@@ -52,8 +53,8 @@ module cmb_dma_eload
     output logic [PE_BANKS-1:0][    EVT_AW-1:0] pe_wr_addr,
     output logic [PE_BANKS-1:0][EVT_WORD_W-1:0] pe_wr_data,
     output logic [PE_BANKS-1:0][          10:0] pe_events,
-    output logic [         1:0][PE_BANKS-1:0][EVT_AW-1:0] pe_words,   // words written, per half
-    output logic [         1:0]                           pe_loaded   // the half holds its whole tile
+    output logic [         1:0][PE_BANKS-1:0][DW_REGIONS-1:0][EVT_AW-1:0] pe_words,  // words written, per half and region
+    output logic [         1:0]                                           pe_loaded  // the half holds its whole tile
 );
 
   localparam int UNPACK_LANES = 16;
@@ -77,6 +78,7 @@ module cmb_dma_eload
     logic                  dw;
     logic [EVT_BANK_W-1:0] buf_bank;
     logic [2:0]            buf_banks_log2;
+    logic [DW_SLICES_W-1:0] slices;
   } job_rec_t;
 
   logic signed   [            15:0]       frame_row_q;  // of the job in the pointer reader
@@ -126,6 +128,8 @@ module cmb_dma_eload
   logic                                   scatter_overflow;
   logic          [            15:0]       scatter_events;
   logic          [    PE_BANKS-1:0][10:0] scatter_bank_events;
+  logic          [    PE_BANKS-1:0][DW_REGION_W-1:0] pe_wr_region;
+  logic          [ DW_SLICES_W-1:0]       job_slices;
 
   // JOBS IN FLIGHT
   logic                                   pending_q;  // taken, waiting for the pointer reader
@@ -320,6 +324,7 @@ module cmb_dma_eload
       .stop       (stop),
       .start      (write_start && head.dw),
       .half       (head.buf_bank[0]),
+      .slices     (head.slices),
       .complete   (scatter_complete),
       .drained    (scatter_drained),
       .overflow   (scatter_overflow),
@@ -333,7 +338,8 @@ module cmb_dma_eload
       .wr_valid   (pe_wr_valid),
       .wr_ready   (pe_wr_ready),
       .wr_addr    (pe_wr_addr),
-      .wr_data    (pe_wr_data)
+      .wr_data    (pe_wr_data),
+      .wr_region  (pe_wr_region)
   );
 
   // Events of the next job wait in the unpacker until its writer has been started.
@@ -352,8 +358,17 @@ module cmb_dma_eload
           tag: job.tag,
           dw: depthwise,
           buf_bank: job.buf_bank,
-          buf_banks_log2: job.buf_banks_log2
+          buf_banks_log2: job.buf_banks_log2,
+          slices: job_slices
       };
+
+  // Slices of the layer, ceil(out_c / 576) up to DW_REGIONS
+  always_comb begin
+    job_slices = DW_SLICES_W'(1);
+    for (int s = 1; s < DW_REGIONS; s++) begin
+      if (out_c > 16'(s * DW_SLICE_CHANS)) job_slices = DW_SLICES_W'(s + 1);
+    end
+  end
 
   // verilator lint_off PINCONNECTEMPTY
   cmb_fifo #(
@@ -441,9 +456,9 @@ module cmb_dma_eload
 
   // LOAD PROGRESS
   // The streams of a depthwise tile may start while it loads, and read only the words counted
-  // here. A half's counts restart when its next load is taken, which the command processor
-  // does only after every stream has left the half.
-  logic [1:0][PE_BANKS-1:0][EVT_AW-1:0] words_q;
+  // here for their region. A half's counts restart when its next load is taken, which the
+  // command processor does only after every stream has left the half.
+  logic [1:0][PE_BANKS-1:0][DW_REGIONS-1:0][EVT_AW-1:0] words_q;
   logic [1:0]                           loaded_q;
 
   always_ff @(posedge clk) begin
@@ -458,7 +473,7 @@ module cmb_dma_eload
         end else begin
           for (int b = 0; b < PE_BANKS; b++) begin
             if (pe_wr_valid[b] && pe_wr_ready[b] && (pe_wr_addr[b][EVT_AW-1] == 1'(h))) begin
-              words_q[h][b] <= words_q[h][b] + 1'b1;
+              words_q[h][b][pe_wr_region[b]] <= words_q[h][b][pe_wr_region[b]] + 1'b1;
             end
           end
           if (finish && head_complete && head.dw && (head.buf_bank[0] == 1'(h))) begin

@@ -1,4 +1,4 @@
-// Depthwise input tile writer: sorts events by channel into the per-PE banks, eight to a word.
+// Depthwise input tile writer: sorts events by channel into the per-PE banks and their slice regions, eight to a word.
 module cmb_dma_scatter
   import cmb_pkg::*;
 #(
@@ -15,6 +15,7 @@ module cmb_dma_scatter
     // JOB
     input  logic                                start,
     input  logic                                half,        // 0 for buffer A, 1 for B
+    input  logic [DW_SLICES_W-1:0]              slices,      // 1 to DW_REGIONS
     output logic                                complete,    // every event written
     output logic                                drained,     // no word waits for its bank
     output logic                                overflow,
@@ -29,74 +30,96 @@ module cmb_dma_scatter
     input  logic                      in_end,
 
     // PER-PE BANKS
-    output logic [BANKS-1:0]                 wr_valid,
-    input  logic [BANKS-1:0]                 wr_ready,
-    output logic [BANKS-1:0][    EVT_AW-1:0] wr_addr,
-    output logic [BANKS-1:0][EVT_WORD_W-1:0] wr_data
+    output logic [BANKS-1:0]                  wr_valid,
+    input  logic [BANKS-1:0]                  wr_ready,
+    output logic [BANKS-1:0][     EVT_AW-1:0] wr_addr,
+    output logic [BANKS-1:0][ EVT_WORD_W-1:0] wr_data,
+    output logic [BANKS-1:0][DW_REGION_W-1:0] wr_region
 );
 
   localparam int BANK_W = $clog2(BANKS);
   localparam int PICK = 4;  // events a bank takes per cycle
   localparam int PICK_W = $clog2(PICK + 1);
-  localparam int SLOTS = PICK + EVT_PER_WORD;  // carry of up to 7 plus a full pick
-  localparam int HAVE_W = $clog2(SLOTS + 1);
+  localparam int CARRY = EVT_PER_WORD - 1;  // events a region holds short of a word
+  localparam int HAVE_W = $clog2(EVT_PER_WORD);
+  localparam int JOIN_W = $clog2(CARRY + PICK + 1);
+  localparam int SLOTS = CARRY + PICK;
   localparam int WORD_W = EVT_AW - 1;  // words within one half
-  localparam int BANK_LIMIT = EVT_DEPTH / 2 * EVT_PER_WORD;  // 1,024 events per half
+  localparam int POINTER_W = EVT_AW;  // up to 128 words of a region
 
   typedef struct packed {
-    logic [EVT_AW-1:0]     addr;
-    logic [EVT_WORD_W-1:0] data;
+    logic [DW_REGION_W-1:0] region;
+    logic [EVT_AW-1:0]      addr;
+    logic [EVT_WORD_W-1:0]  data;
   } eword_t;
 
+  typedef cmb_event_t [CARRY-1:0] carry_t;
+
   // BEAT STAGE
-  logic                                         beat_valid_q;
-  logic                                         beat_end_q;
-  cmb_event_t [LANES_IN-1:0]                    beat_events_q;
-  logic       [LANES_IN-1:0]                    beat_left_q;  // lanes not yet picked
-  logic       [LANES_IN-1:0][       BANK_W-1:0] beat_bank_q;
-  logic       [LANES_IN-1:0][      COUNT_W-1:0] lane_rank;
-  logic       [LANES_IN-1:0]                    lane_pick;
-  logic       [LANES_IN-1:0]                    left_next;
-  logic                                         beat_last;  // this pick empties the beat
-  logic                                         beat_ready;
-  logic                                         ended_q;  // the end record has been taken
+  logic                                          beat_valid_q;
+  logic                                          beat_end_q;
+  cmb_event_t [   LANES_IN-1:0]                  beat_events_q;
+  logic       [   LANES_IN-1:0]                  beat_left_q;  // lanes not yet picked
+  logic       [   LANES_IN-1:0][     BANK_W-1:0] beat_bank_q;
+  logic       [   LANES_IN-1:0][DW_REGION_W-1:0] beat_region_q;
+  logic       [   LANES_IN-1:0][    COUNT_W-1:0] lane_rank;
+  logic       [   LANES_IN-1:0]                  lane_after;  // behind a lane of its bank in another region
+  logic       [   LANES_IN-1:0]                  lane_pick;
+  logic       [   LANES_IN-1:0]                  left_next;
+  logic                                          beat_last;  // this pick empties the beat
+  logic                                          beat_ready;
+  logic                                          ended_q;  // the end record has been taken
 
   // PICK STAGE
-  cmb_event_t [   BANKS-1:0][         PICK-1:0] picked;
-  logic       [   BANKS-1:0][       PICK_W-1:0] picked_count;
-  logic                                         pick_valid_q;
-  logic                                         pick_end_q;
-  cmb_event_t [   BANKS-1:0][         PICK-1:0] pick_events_q;
-  logic       [   BANKS-1:0][       PICK_W-1:0] pick_count_q;
-  logic       [ COUNT_W-1:0]                    pick_total_q;
-  logic                                         pick_ready;
+  cmb_event_t [      BANKS-1:0][       PICK-1:0] picked;
+  logic       [      BANKS-1:0][     PICK_W-1:0] picked_count;
+  logic       [      BANKS-1:0][DW_REGION_W-1:0] picked_region;
+  logic                                          pick_valid_q;
+  logic                                          pick_end_q;
+  cmb_event_t [      BANKS-1:0][       PICK-1:0] pick_events_q;
+  logic       [      BANKS-1:0][     PICK_W-1:0] pick_count_q;
+  logic       [      BANKS-1:0][DW_REGION_W-1:0] pick_region_q;
+  logic       [    COUNT_W-1:0]                  pick_total_q;
+  logic                                          pick_ready;
+
+  // REGIONS OF THE JOB
+  logic                                          half_q;
+  logic       [     EVT_AW-1:0]                  region_words_q;
+  logic       [ DW_REGIONS-1:0][     WORD_W-1:0] region_base_q;
+  logic       [ DW_REGIONS-1:0]                  region_used_q;  // below the layer's slice count
 
   // STAGING
-  logic                                         half_q;
-  cmb_event_t [   BANKS-1:0][        SLOTS-1:0] slot_q;
-  cmb_event_t [   BANKS-1:0][        SLOTS-1:0] slot_next;
-  logic       [   BANKS-1:0][       HAVE_W-1:0] have_q;
-  logic       [   BANKS-1:0][       HAVE_W-1:0] have_after;
-  logic       [   BANKS-1:0][       WORD_W-1:0] word_q;
-  logic       [   BANKS-1:0][BANK_EVENTS_W-1:0] count_q;
-  logic       [   BANKS-1:0]                    fits;
-  logic       [   BANKS-1:0]                    over;
-  logic                                         final_q;
-  logic                                         overflow_q;
-  logic       [        15:0]                    events_q;
-  logic                                         take;
+  // Each region of a bank carries up to seven events short of a word, in a small RAM per bank.
+  logic       [      BANKS-1:0][ DW_REGIONS-1:0][HAVE_W-1:0] have_q;
+  logic       [      BANKS-1:0][ DW_REGIONS-1:0][POINTER_W-1:0] word_q;
+  logic       [      BANKS-1:0][BANK_EVENTS_W-1:0] count_q;
+  logic       [      BANKS-1:0][DW_REGION_W-1:0] stage_region;
+  logic       [      BANKS-1:0][DW_REGION_W-1:0] flush_region;
+  logic       [      BANKS-1:0]                  flush_any;
+  logic       [      BANKS-1:0]                  carry_we;
+  carry_t     [      BANKS-1:0]                  carry_rdata;
+  carry_t     [      BANKS-1:0]                  carry_wdata;
+  logic       [      BANKS-1:0][     HAVE_W-1:0] have_now;
+  logic       [      BANKS-1:0][      JOIN_W-1:0] have_sum;
+  logic       [      BANKS-1:0]                  full;
+  logic       [      BANKS-1:0]                  fits;
+  logic       [      BANKS-1:0]                  over;
+  logic                                          final_q;
+  logic                                          overflow_q;
+  logic       [           15:0]                  events_q;
+  logic                                          take;
 
   // WORDS OUT
-  logic       [   BANKS-1:0]                    word_ready;
-  logic       [   BANKS-1:0]                    emit;
-  logic       [   BANKS-1:0]                    fifo_in_ready;
-  logic       [   BANKS-1:0]                    fifo_out_valid;
-  eword_t     [   BANKS-1:0]                    fifo_in;
-  eword_t     [   BANKS-1:0]                    fifo_out;
+  logic       [      BANKS-1:0]                  emit;
+  logic       [      BANKS-1:0]                  flush_emit;
+  logic       [      BANKS-1:0]                  fifo_in_ready;
+  logic       [      BANKS-1:0]                  fifo_out_valid;
+  eword_t     [      BANKS-1:0]                  fifo_in;
+  eword_t     [      BANKS-1:0]                  fifo_out;
 
   // BEAT
   // A beat stays until every bank has picked its events, at most PICK of them
-  // a cycle, so a beat crowded into one bank takes several cycles.
+  // a cycle and all of one region, so a crowded beat takes several cycles.
   assign beat_ready = !beat_valid_q || (pick_ready && beat_last);
   assign in_ready   = beat_ready && !ended_q && !overflow_q;
 
@@ -107,6 +130,7 @@ module cmb_dma_scatter
       beat_events_q <= '0;
       beat_left_q   <= '0;
       beat_bank_q   <= '0;
+      beat_region_q <= '0;
       ended_q       <= 1'b0;
     end else if (beat_ready) begin
       beat_valid_q <= in_valid && in_ready;
@@ -115,8 +139,9 @@ module cmb_dma_scatter
         beat_events_q <= in_events;
         ended_q       <= in_end;
         for (int j = 0; j < LANES_IN; j++) begin
-          beat_left_q[j] <= (COUNT_W'(j) < in_count);
-          beat_bank_q[j] <= in_events[j].chan[BANK_W-1:0];
+          beat_left_q[j]   <= (COUNT_W'(j) < in_count);
+          beat_bank_q[j]   <= in_events[j].chan[BANK_W-1:0];
+          beat_region_q[j] <= dw_region(in_events[j].chan);
         end
       end
     end else if (pick_ready) begin
@@ -125,24 +150,30 @@ module cmb_dma_scatter
   end
 
   // PICK
+  // A bank picks the leading lanes of its first region only, so that each pick
+  // lands in one region.
   always_comb begin
-    picked       = '0;
-    picked_count = '0;
+    picked        = '0;
+    picked_count  = '0;
+    picked_region = '0;
     for (int j = 0; j < LANES_IN; j++) begin
-      lane_rank[j] = '0;
+      lane_rank[j]  = '0;
+      lane_after[j] = 1'b0;
       for (int i = 0; i < j; i++) begin
         if (beat_left_q[i] && (beat_bank_q[i] == beat_bank_q[j])) begin
           lane_rank[j] = lane_rank[j] + 1'b1;
+          if (beat_region_q[i] != beat_region_q[j]) lane_after[j] = 1'b1;
         end
       end
-      lane_pick[j] = beat_left_q[j] && (lane_rank[j] < COUNT_W'(PICK));
+      lane_pick[j] = beat_left_q[j] && !lane_after[j] && (lane_rank[j] < COUNT_W'(PICK));
     end
     for (int b = 0; b < BANKS; b++) begin
       for (int k = 0; k < PICK; k++) begin
         for (int j = 0; j < LANES_IN; j++) begin
           if (lane_pick[j] && (beat_bank_q[j] == BANK_W'(b)) && (lane_rank[j] == COUNT_W'(k))) begin
-            picked[b][k]    = picked[b][k] | beat_events_q[j];
-            picked_count[b] = PICK_W'(k + 1);
+            picked[b][k]     = picked[b][k] | beat_events_q[j];
+            picked_count[b]  = PICK_W'(k + 1);
+            picked_region[b] = picked_region[b] | beat_region_q[j];
           end
         end
       end
@@ -159,6 +190,7 @@ module cmb_dma_scatter
       pick_end_q    <= 1'b0;
       pick_events_q <= '0;
       pick_count_q  <= '0;
+      pick_region_q <= '0;
       pick_total_q  <= '0;
     end else if (pick_ready) begin
       pick_valid_q <= beat_valid_q;
@@ -166,27 +198,108 @@ module cmb_dma_scatter
         pick_end_q    <= beat_end_q && beat_last;
         pick_events_q <= picked;
         pick_count_q  <= picked_count;
+        pick_region_q <= picked_region;
         pick_total_q  <= COUNT_W'($countones(lane_pick));
       end
     end
   end
 
+  // REGIONS OF THE JOB
+  // Region r of every bank starts at word r floor(128 / S) of the half. A
+  // region at or above S holds nothing, so any event of it overflows.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      half_q         <= 1'b0;
+      region_words_q <= '0;
+      region_base_q  <= '0;
+      region_used_q  <= '0;
+    end else if (start) begin
+      half_q         <= half;
+      region_words_q <= DW_REGION_WORDS[slices];
+      for (int r = 0; r < DW_REGIONS; r++) begin
+        region_base_q[r] <= WORD_W'(r * DW_REGION_WORDS[slices]);
+        region_used_q[r] <= (DW_SLICES_W'(r) < slices);
+      end
+    end
+  end
+
   // WORD OUT
-  // Bank b writes its word i at i in buffer A and 128 + i in B. A bank that
-  // would pass 1,024 events stops the tile before any of that input is placed.
+  // A pick joins the events its region carries. Eight of them make a word at
+  // the region's pointer, and the rest stay behind. After the last pick the
+  // regions with events left write their last words, filled with null events.
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    assign word_ready[b] = !overflow_q && !stop
-                           && ((have_q[b] >= HAVE_W'(EVT_PER_WORD)) || (final_q && (have_q[b] != '0)));
-    assign emit[b] = word_ready[b] && fifo_in_ready[b];
-    assign have_after[b] = emit[b] ? ((have_q[b] > HAVE_W'(EVT_PER_WORD)) ? have_q[b] - HAVE_W'(EVT_PER_WORD) : '0)
-                                   : have_q[b];
-    assign fits[b] = (have_after[b] + HAVE_W'(pick_count_q[b]) <= HAVE_W'(SLOTS));
-    assign over[b] = (count_q[b] + BANK_EVENTS_W'(pick_count_q[b]) > BANK_EVENTS_W'(BANK_LIMIT));
+    cmb_event_t [SLOTS-1:0] joined;
+    logic       [HAVE_W-1:0] flush_have;
 
     always_comb begin
-      fifo_in[b].addr = {half_q, word_q[b]};
+      flush_any[b]    = 1'b0;
+      flush_region[b] = '0;
+      for (int r = DW_REGIONS - 1; r >= 0; r--) begin
+        if (have_q[b][r] != '0) begin
+          flush_any[b]    = 1'b1;
+          flush_region[b] = DW_REGION_W'(r);
+        end
+      end
+    end
+
+    assign stage_region[b] = final_q ? flush_region[b] : pick_region_q[b];
+    assign have_now[b]     = have_q[b][pick_region_q[b]];
+    assign flush_have      = have_q[b][flush_region[b]];
+    assign have_sum[b]     = JOIN_W'(have_now[b]) + JOIN_W'(pick_count_q[b]);
+    assign full[b]         = (have_sum[b] >= JOIN_W'(EVT_PER_WORD));
+    assign fits[b]         = !full[b] || fifo_in_ready[b];
+    assign over[b]         = (pick_count_q[b] != '0)
+        && (({word_q[b][pick_region_q[b]], have_now[b]} + BANK_EVENTS_W'(pick_count_q[b]))
+            > (region_used_q[pick_region_q[b]] ? BANK_EVENTS_W'({region_words_q, 3'b000}) : '0));
+
+    always_comb begin
+      for (int i = 0; i < SLOTS; i++) begin
+        joined[i] = NULL_EVENT;
+        if (i < CARRY && HAVE_W'(i) < have_now[b]) begin
+          joined[i] = carry_rdata[b][i];
+        end
+        for (int k = 0; k < PICK; k++) begin
+          if ((k < int'(pick_count_q[b])) && (JOIN_W'(have_now[b]) + JOIN_W'(k) == JOIN_W'(i))) begin
+            joined[i] = pick_events_q[b][k];
+          end
+        end
+      end
+    end
+
+    always_comb begin
+      for (int i = 0; i < CARRY; i++) begin
+        carry_wdata[b][i] = full[b] ? ((i + EVT_PER_WORD < SLOTS) ? joined[i+EVT_PER_WORD] : NULL_EVENT)
+                                    : joined[i];
+      end
+    end
+
+    assign carry_we[b] = take && (pick_count_q[b] != '0);
+
+    cmb_ram_1r1w #(
+        .WIDTH($bits(carry_t)),
+        .DEPTH(DW_REGIONS)
+    ) u_carry (
+        .clk  (clk),
+        .we   (carry_we[b]),
+        .waddr(pick_region_q[b]),
+        .wdata(carry_wdata[b]),
+        .re   (1'b1),
+        .raddr(stage_region[b]),
+        .rdata(carry_rdata[b])
+    );
+
+    assign flush_emit[b] = final_q && flush_any[b] && fifo_in_ready[b] && !overflow_q && !stop;
+    assign emit[b]       = (take && full[b]) || flush_emit[b];
+
+    always_comb begin
+      fifo_in[b].region = stage_region[b];
+      fifo_in[b].addr   = {half_q, region_base_q[stage_region[b]] + WORD_W'(word_q[b][stage_region[b]])};
       for (int e = 0; e < EVT_PER_WORD; e++) begin
-        fifo_in[b].data[32*e+:32] = (HAVE_W'(e) < have_q[b]) ? slot_q[b][e] : NULL_EVENT;
+        if (final_q) begin
+          fifo_in[b].data[32*e+:32] = (e < CARRY && HAVE_W'(e) < flush_have) ? carry_rdata[b][e] : NULL_EVENT;
+        end else begin
+          fifo_in[b].data[32*e+:32] = joined[e];
+        end
       end
     end
 
@@ -210,40 +323,19 @@ module cmb_dma_scatter
 
     // A word already queued is written even after an error, because the banks
     // expect a request to stay until granted. The job ends once they drain.
-    assign wr_valid[b] = fifo_out_valid[b];
-    assign wr_addr[b]  = fifo_out[b].addr;
-    assign wr_data[b]  = fifo_out[b].data;
+    assign wr_valid[b]  = fifo_out_valid[b];
+    assign wr_addr[b]   = fifo_out[b].addr;
+    assign wr_data[b]   = fifo_out[b].data;
+    assign wr_region[b] = fifo_out[b].region;
   end
 
   // STAGING
+  // A pick is taken in every bank at once, and a bank whose region fills a word
+  // needs room in its output register.
   assign take = pick_valid_q && (&fits) && !(|over) && !final_q && !overflow_q && !stop;
-
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        slot_next[b][s] = (emit[b] && (s + EVT_PER_WORD < SLOTS)) ? slot_q[b][s+EVT_PER_WORD]
-                        : (emit[b] ? NULL_EVENT : slot_q[b][s]);
-      end
-      if (take) begin
-        for (int s = 0; s < SLOTS; s++) begin
-          for (int k = 0; k < PICK; k++) begin
-            if ((k < int'(pick_count_q[b])) && (have_after[b] + HAVE_W'(k) == HAVE_W'(s))) begin
-              slot_next[b][s] = pick_events_q[b][k];
-            end
-          end
-        end
-      end
-    end
-  end
-
-  // Slots at or above have_q are never read, so they take no reset.
-  always_ff @(posedge clk) begin
-    slot_q <= slot_next;
-  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || start) begin
-      half_q     <= start ? half : 1'b0;
       have_q     <= '0;
       word_q     <= '0;
       count_q    <= '0;
@@ -252,14 +344,16 @@ module cmb_dma_scatter
       events_q   <= '0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
-        if (emit[b]) begin
-          word_q[b] <= word_q[b] + 1'b1;
-        end
-        if (take) begin
-          have_q[b]  <= have_after[b] + HAVE_W'(pick_count_q[b]);
+        if (take && (pick_count_q[b] != '0)) begin
+          have_q[b][pick_region_q[b]] <= HAVE_W'(full[b] ? have_sum[b] - JOIN_W'(EVT_PER_WORD) : have_sum[b]);
           count_q[b] <= count_q[b] + BANK_EVENTS_W'(pick_count_q[b]);
-        end else begin
-          have_q[b] <= have_after[b];
+        end
+        if (take && full[b]) begin
+          word_q[b][pick_region_q[b]] <= word_q[b][pick_region_q[b]] + 1'b1;
+        end
+        if (flush_emit[b]) begin
+          have_q[b][flush_region[b]] <= '0;
+          word_q[b][flush_region[b]] <= word_q[b][flush_region[b]] + 1'b1;
         end
       end
       if (take) begin

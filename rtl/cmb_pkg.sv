@@ -45,6 +45,25 @@ package cmb_pkg;
   localparam int MAX_TILE_COLS = 1 << EV_COL_W;          // 128 input columns per tile
   localparam int MAX_CHANNELS  = 1 << EV_CHAN_W;         // 4096
 
+  // DEPTHWISE BANK REGIONS
+  // A DW layer of S slices gives slice s words s floor(128 / S) on of each half of a per-PE bank.
+  localparam int DW_SLICE_CHANS = CH_PER_PE * NUM_PE;   // 576
+  localparam int DW_REGIONS     = (MAX_CHANNELS + DW_SLICE_CHANS - 1) / DW_SLICE_CHANS;
+  localparam int DW_REGION_W    = $clog2(DW_REGIONS);
+  localparam int DW_SLICES_W    = $clog2(DW_REGIONS + 1);
+  // Words of a region, floor(128 / S), indexed by S. The table is padded to a power of two so
+  // that no slice count reads past its end.
+  localparam logic [EVT_AW-1:0] DW_REGION_WORDS[1 << DW_SLICES_W] = '{
+      8'd0, 8'd128, 8'd64, 8'd42, 8'd32, 8'd25, 8'd21, 8'd18, 8'd16, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0
+  };
+
+  function automatic logic [DW_REGION_W-1:0] dw_region(logic [EV_CHAN_W-1:0] chan);
+    dw_region = '0;
+    for (int s = 1; s < DW_REGIONS; s++) begin
+      if (chan >= EV_CHAN_W'(s * DW_SLICE_CHANS)) dw_region = DW_REGION_W'(s);
+    end
+  endfunction
+
   typedef struct packed {
     logic signed [EV_VALUE_W-1:0] value;                 // never zero in a real event
     logic [EV_CHAN_W-1:0]         chan;

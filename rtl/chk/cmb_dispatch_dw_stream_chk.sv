@@ -9,6 +9,7 @@ module cmb_dispatch_dw_stream_chk (
   input logic [cmb_pkg::EVT_AW-1:0] rd_addr,
   input logic                       buffer_b,
   input logic [cmb_pkg::EVT_AW-1:0] loaded_words,
+  input logic [cmb_pkg::EVT_AW-2:0] region_base,
   input logic                       loaded,
   input logic                       push,
   input logic                       push_ready
@@ -20,12 +21,17 @@ module cmb_dispatch_dw_stream_chk (
   default disable iff (!rst_n || flush);
 
   // BANK READS
-  // A request names a word of the job's half that the loader has already written. The half's
-  // count only grows while a job reads it, and stops once the half is loaded, so the next load
-  // of the half never starts under a running stream.
+  // A request names a word of the job's region that the loader has already written. The
+  // region's count only grows while a job reads it, and stops once the half is loaded, so the
+  // next load of the half never starts under a running stream.
+  logic [cmb_pkg::EVT_AW-1:0] rd_offset;
+
+  assign rd_offset = {1'b0, rd_addr[cmb_pkg::EVT_AW-2:0]} - {1'b0, region_base};
+
   a_read_written :
   assert property (rd_valid |-> (rd_addr[cmb_pkg::EVT_AW-1] == buffer_b)
-                                && ({1'b0, rd_addr[cmb_pkg::EVT_AW-2:0]} < loaded_words));
+                                && (rd_addr[cmb_pkg::EVT_AW-2:0] >= region_base)
+                                && (rd_offset < loaded_words));
 
   a_read_held :
   assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_addr));
@@ -52,6 +58,7 @@ bind cmb_dispatch_dw_stream cmb_dispatch_dw_stream_chk u_cmb_dispatch_dw_stream_
   .rd_addr     (rd_addr),
   .buffer_b    (job_q.buffer_b),
   .loaded_words(loaded_words_q),
+  .region_base (region_base_q),
   .loaded      (loaded_q),
   .push        (push),
   .push_ready  (u_words.in_ready)

@@ -24,8 +24,11 @@ module cmb_dma_eload_chk
     input logic [PE_BANKS-1:0]                                   pe_wr_valid,
     input logic [PE_BANKS-1:0]                                   pe_wr_ready,
     input logic [PE_BANKS-1:0][cmb_pkg::EVT_AW-1:0]              pe_wr_addr,
-    input logic [         1:0][      PE_BANKS-1:0][cmb_pkg::EVT_AW-1:0] pe_words,
+    input logic [PE_BANKS-1:0][cmb_pkg::DW_REGION_W-1:0]         pe_wr_region,
+    input logic [         1:0][PE_BANKS-1:0][cmb_pkg::DW_REGIONS-1:0][cmb_pkg::EVT_AW-1:0] pe_words,
     input logic [         1:0]                                   pe_loaded,
+    input logic [cmb_pkg::DW_REGIONS-1:0][cmb_pkg::EVT_AW-2:0]   region_base,
+    input logic [cmb_pkg::EVT_AW-1:0]                            region_words,
 
     // POINTER READER
     input logic ptr_start,
@@ -115,17 +118,21 @@ module cmb_dma_eload_chk
   assert property (done_valid && !dw_q[0] |-> (pe_events == '0));
 
   // LOAD PROGRESS
-  // The streams read the words below a half's count while the half loads, so each bank's words
-  // are written in address order, exactly at the count, and never once the half is loaded.
+  // The streams read the words below a region's count while the half loads, so each region's
+  // words are written in address order, exactly at the count, inside the region, and never once
+  // the half is loaded.
   for (genvar b = 0; b < PE_BANKS; b++) begin : g_progress
-    logic half;
+    logic                        half;
+    logic [cmb_pkg::EVT_AW-1:0] count;
 
-    assign half = pe_wr_addr[b][cmb_pkg::EVT_AW-1];
+    assign half  = pe_wr_addr[b][cmb_pkg::EVT_AW-1];
+    assign count = pe_words[half][b][pe_wr_region[b]];
 
     a_write_at_count :
     assert property (pe_wr_valid[b] && pe_wr_ready[b]
-                     |-> (pe_wr_addr[b][cmb_pkg::EVT_AW-2:0] == pe_words[half][b][cmb_pkg::EVT_AW-2:0])
-                         && !pe_words[half][b][cmb_pkg::EVT_AW-1] && !pe_loaded[half]);
+                     |-> (pe_wr_addr[b][cmb_pkg::EVT_AW-2:0]
+                          == region_base[pe_wr_region[b]] + count[cmb_pkg::EVT_AW-2:0])
+                         && (count < region_words) && !pe_loaded[half]);
   end
 
   // A loaded half holds the counts of its completed load until its next load is taken.
@@ -179,8 +186,11 @@ bind cmb_dma_eload cmb_dma_eload_chk #(
     .pe_wr_valid (pe_wr_valid),
     .pe_wr_ready (pe_wr_ready),
     .pe_wr_addr  (pe_wr_addr),
+    .pe_wr_region(pe_wr_region),
     .pe_words    (pe_words),
     .pe_loaded   (pe_loaded),
+    .region_base (u_scatter.region_base_q),
+    .region_words(u_scatter.region_words_q),
     .ptr_start   (ptr_start),
     .ptr_busy    (ptr_busy),
     .ptr_ar_valid(ptr_ar_valid),

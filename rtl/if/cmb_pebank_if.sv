@@ -18,8 +18,9 @@ interface cmb_pebank_if #(
   logic [NUM_PE-1:0][EVT_WORD_W-1:0] wr_data;
 
   // LOADER PROGRESS
-  // Words are written in address order, so the words below the count of a half are final.
-  logic [       1:0][NUM_PE-1:0][EVT_AW-1:0] wr_words;  // words written to half h of bank p
+  // Each region's words are written in address order from its first, so the words below its
+  // count are final.
+  logic [       1:0][NUM_PE-1:0][DW_REGIONS-1:0][EVT_AW-1:0] wr_words;  // half h, bank p, region r
   logic [       1:0]                          wr_done;   // half h holds its whole tile
 
   modport disp (
