@@ -232,25 +232,33 @@ module cmb_dispatch_dw_tb;
 
   // LOADER
   // Queues a job's events for its buffer of every PE bank: rows ascending, then columns, then
-  // channels, events of channel c into bank c mod 16, the last word filled with nulls. The
-  // words are written later, at a random rate, while the job may already run. The job's half
-  // starts over with no word written, as when its load is taken.
+  // channels, events of channel c into bank c mod 16 and region c div 576, the last word of a
+  // region filled with nulls. Region r of S starts at word r floor(128 / S) of the half. The
+  // words are written later, at a random rate and with the regions of a bank interleaved,
+  // while the job may already run. The job's half starts over with no word written, as when
+  // its load is taken.
   typedef struct {
     int                    half;
+    int                    region;
     int                    word;
     logic [EVT_WORD_W-1:0] data;
   } pending_t;
 
   pending_t              pending_writes[NUM_PE][$];
   int                    writes_left   [2];
-  logic [1:0][NUM_PE-1:0][EVT_AW-1:0] words_written;
+  logic [1:0][NUM_PE-1:0][DW_REGIONS-1:0][EVT_AW-1:0] words_written;
   logic [1:0]                         half_loaded;
   bit                    written       [NUM_PE][EVT_DEPTH];
 
+  function automatic int region_words();
+    return 128 / slices;
+  endfunction
+
   task automatic load_job(int j);
     job_t        jb;
-    logic [31:0] list[NUM_PE][$];
+    logic [31:0] list[NUM_PE][DW_REGIONS][$];
     int          h;
+    int          most;
     jb = jobs[j];
     h  = j % 2;
     for (int y = jb.row_first; y <= jb.row_last; y++) begin
@@ -259,7 +267,7 @@ module cmb_dispatch_dw_tb;
           int v;
           v = value_at(y, x, c);
           if (v == 0) continue;
-          list[c%16].push_back({8'(v), 12'(c), 5'(y - jb.frame_row), 7'(x - jb.frame_col)});
+          list[c%16][c/576].push_back({8'(v), 12'(c), 5'(y - jb.frame_row), 7'(x - jb.frame_col)});
         end
       end
     end
@@ -267,16 +275,24 @@ module cmb_dispatch_dw_tb;
     words_written[h] = '0;
     half_loaded[h]   = 1'b0;
     for (int p = 0; p < NUM_PE; p++) begin
-      if (list[p].size() > 1024) fail($sformatf("PE %0d: %0d events over the buffer", p, list[p].size()));
+      most = 0;
       for (int w = 0; w < 128; w++) written[p][h*128+w] = 1'b0;
-      for (int w = 0; w < ceil_div(list[p].size(), 8); w++) begin
-        logic [EVT_WORD_W-1:0] word;
-        word = '0;
-        for (int k = 0; k < 8; k++) begin
-          if (8 * w + k < list[p].size()) word[32*k+:32] = list[p][8*w+k];
+      for (int r = 0; r < slices; r++) begin
+        if (list[p][r].size() > 8 * region_words())
+          fail($sformatf("PE %0d region %0d: %0d events over the region", p, r, list[p][r].size()));
+        if (ceil_div(list[p][r].size(), 8) > most) most = ceil_div(list[p][r].size(), 8);
+      end
+      for (int w = 0; w < most; w++) begin
+        for (int r = 0; r < slices; r++) begin
+          logic [EVT_WORD_W-1:0] word;
+          if (8 * w >= list[p][r].size()) continue;
+          word = '0;
+          for (int k = 0; k < 8; k++) begin
+            if (8 * w + k < list[p][r].size()) word[32*k+:32] = list[p][r][8*w+k];
+          end
+          pending_writes[p].push_back('{half: h, region: r, word: r * region_words() + w, data: word});
+          writes_left[h]++;
         end
-        pending_writes[p].push_back('{half: h, word: w, data: word});
-        writes_left[h]++;
       end
     end
     if (writes_left[h] == 0) half_loaded[h] = 1'b1;
@@ -300,7 +316,7 @@ module cmb_dispatch_dw_tb;
           wr = pending_writes[p].pop_front();
           bank_mem[p][wr.half*128+wr.word] = wr.data;
           written[p][wr.half*128+wr.word]  = 1'b1;
-          words_written[wr.half][p]        = words_written[wr.half][p] + 1'b1;
+          words_written[wr.half][p][wr.region] = words_written[wr.half][p][wr.region] + 1'b1;
           writes_left[wr.half]--;
           if (writes_left[wr.half] == 0) half_loaded[wr.half] = 1'b1;
         end
@@ -814,6 +830,28 @@ module cmb_dispatch_dw_tb;
     l.tile_h = 3;
     l.tile_w = 3;
     l.density = 15;
+    run(l);
+
+    // Three and eight slices: a region of 42 and of 16 words, streams of each slice in their own
+    // region while the loader interleaves the regions' words slowly.
+    l = base("three_slices");
+    l.channels = 1500;
+    l.in_h = 5;
+    l.in_w = 6;
+    l.tile_h = 3;
+    l.tile_w = 3;
+    l.density = 15;
+    l.write_pct = 20;
+    run(l);
+
+    l = base("eight_slices");
+    l.channels = 4096;
+    l.in_h = 4;
+    l.in_w = 5;
+    l.tile_h = 2;
+    l.tile_w = 3;
+    l.density = 10;
+    l.write_pct = 30;
     run(l);
 
     l = base("backpressure");
