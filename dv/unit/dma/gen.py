@@ -748,6 +748,8 @@ def test_dense_store_starved(t):
 DW_BANKS = 16
 DW_HALF_WORDS = EVT_DEPTH // 2
 DW_BANK_LIMIT = DW_HALF_WORDS * EVT_PER_WORD
+DW_SLICE_CHANS = 576
+DW_MAX_SLICES = 8
 
 
 def dw_banks(events):
@@ -758,15 +760,36 @@ def dw_banks(events):
     return banks
 
 
-def dw_words(events, half):
-    """Bank words of a depthwise tile: each bank dense from the first word of its half."""
+def dw_regions(events, slices):
+    """Events of each region of each per-PE bank in load order: channel c goes to region c div 576."""
+    regions = [[[] for _ in range(slices)] for _ in range(DW_BANKS)]
+    for e in events:
+        chan = (e >> 12) & 0xFFF
+        regions[chan % DW_BANKS][chan // DW_SLICE_CHANS].append(e)
+    return regions
+
+
+def dw_words(events, half, slices=1):
+    """Bank words of a depthwise tile: each region dense from its first word, region r of S at word
+    r floor(128 / S) of the half."""
     words = []
-    for bank, group in enumerate(dw_banks(events)):
-        assert len(group) <= DW_BANK_LIMIT
-        for i in range(0, len(group), EVT_PER_WORD):
-            value = sum(e << (32 * k) for k, e in enumerate(group[i:i + EVT_PER_WORD]))
-            words.append((bank, half * DW_HALF_WORDS + i // EVT_PER_WORD, value))
+    region_words = DW_HALF_WORDS // slices
+    for bank, groups in enumerate(dw_regions(events, slices)):
+        for region, group in enumerate(groups):
+            assert len(group) <= region_words * EVT_PER_WORD
+            for i in range(0, len(group), EVT_PER_WORD):
+                value = sum(e << (32 * k) for k, e in enumerate(group[i:i + EVT_PER_WORD]))
+                words.append((bank, half * DW_HALF_WORDS + region * region_words + i // EVT_PER_WORD, value))
     return words
+
+
+def region_counts(events, slices):
+    """Words of every region of every bank, in the order of the loader's progress counts."""
+    counts = []
+    for groups in dw_regions(events, slices):
+        counts += [(len(groups[r]) + EVT_PER_WORD - 1) // EVT_PER_WORD if r < slices else 0
+                   for r in range(DW_MAX_SLICES)]
+    return counts
 
 
 def dw_load(t, tag, lst, half, **kw):
@@ -774,12 +797,13 @@ def dw_load(t, tag, lst, half, **kw):
     return events, [len(group) for group in dw_banks(events)]
 
 
-def check_dw(t, tag, lst, half, **kw):
+def check_dw(t, tag, lst, half, slices=1, **kw):
     events, counts = dw_load(t, tag, lst, half, **kw)
     t.say("wait")
     t.say("expect_done", tag, len(events), 0)
     t.say("expect_pe_events", tag, *counts)
-    t.expect_file("pe", dw_words(events, half))
+    t.say("expect_region_words", half, *region_counts(events, slices))
+    t.expect_file("pe", dw_words(events, half, slices))
     t.say("clear")
     return counts
 
@@ -900,6 +924,90 @@ def test_dw_rate(t):
     check_dw(t, 1, lst, 0, row_first=0, row_last=13, strip_first=0, join=1, left=0, right=0,
              frame_row=0, frame_col=0)
     t.say("pkt_rate_end", 950)
+
+
+def fill_region(t, lst, bank, region, count):
+    """Gives one region of one bank exactly count events over the whole list, in list order."""
+    left = count
+    for key in sorted(lst.values):
+        values = lst.values[key]
+        for col in range(values.shape[0]):
+            for c in range(values.shape[1]):
+                chan = key[1] * lst.slice_chans + c
+                if chan % DW_BANKS == bank and chan // DW_SLICE_CHANS == region:
+                    values[col, c] = t.rng.integers(1, 256) if left > 0 else 0
+                    left -= values[col, c] != 0
+    assert left <= 0
+
+
+def test_dw_regions(t):
+    # Layers of 2, 3, 5 and 8 slices. The events of a position cross the slices, so every bank
+    # switches regions within a beat, and each region must keep its own partial word.
+    t.say("dw", 1)
+    t.say("latency", 20, 90)
+    t.say("rgap", 5)
+    t.say("pe_stall", 20)
+    region = 0x100000
+    tag = 1
+    for chans, width, rows, density, chan_major in ((1000, 6, 3, 0.3, False), (1500, 5, 4, 0.25, False),
+                                                    (2600, 4, 2, 0.2, True), (4096, 3, 2, 0.2, False)):
+        slices = (chans + DW_SLICE_CHANS - 1) // DW_SLICE_CHANS
+        t.say("out_c", chans)
+        t.say("chan_major", int(chan_major))
+        lst = dw_list(t, chans, density, rows=rows, width=width, chan_major=chan_major)
+        table = region + 0x800
+        region = lst.place(t.mem, region + 0x1000, table)
+        region = (region + 0xFFF) & ~0xFFF
+        events = lst.load(0, rows - 1, 0, 1, 0, 0, 0, 0)
+        assert sum(len(g) > EVT_PER_WORD for g in dw_regions(events, slices)[3]) >= slices - 1
+        check_dw(t, tag, lst, tag % 2, slices=slices, row_first=0, row_last=rows - 1, strip_first=0, join=1,
+                 left=0, right=0, frame_row=0, frame_col=0)
+        tag += 1
+    t.say("expect_no_error")
+
+
+def test_dw_region_full(t):
+    # One region of a three-slice layer filled to its limit of 8 x 42 events exactly, the
+    # regions on either side of it partly.
+    t.say("dw", 1)
+    t.say("latency", 10, 60)
+    t.say("pe_stall", 10)
+    t.say("out_c", 1500)
+    lst = dw_list(t, 1500, 0.05, rows=4, width=12)
+    fill_region(t, lst, 6, 1, 8 * 42)
+    lst.place(t.mem, 0x200000, 0x1FF000)
+    events = lst.load(0, 3, 0, 1, 0, 0, 0, 0)
+    assert len(dw_regions(events, 3)[6][1]) == 8 * 42
+    check_dw(t, 1, lst, 1, slices=3, row_first=0, row_last=3, strip_first=0, join=1, left=0, right=0,
+             frame_row=0, frame_col=0)
+    t.say("expect_no_error")
+
+
+def test_dw_region_overflow(t):
+    # One event over the limit of one region of a three-slice layer stops the tile, although its
+    # bank holds far fewer than 1,024 events. A clean tile of the same layer follows the flush.
+    t.say("dw", 1)
+    t.say("latency", 10, 60)
+    t.say("pe_stall", 10)
+    t.say("out_c", 1500)
+    lst = dw_list(t, 1500, 0.05, rows=4, width=12)
+    fill_region(t, lst, 9, 2, 8 * 42 + 1)
+    lst.place(t.mem, 0x300000, 0x2FF000)
+    events, counts = dw_load(t, 1, lst, 0, row_first=0, row_last=3, strip_first=0, join=1, left=0, right=0,
+                             frame_row=0, frame_col=0)
+    regions = dw_regions(events, 3)
+    assert len(regions[9][2]) == 8 * 42 + 1 and counts[9] < DW_BANK_LIMIT
+    assert all(len(g) <= 8 * 42 for b, groups in enumerate(regions) for r, g in enumerate(groups) if (b, r) != (9, 2))
+    t.say("wait")
+    t.say("expect_error", ERR_IBUF_OVERFLOW, CHAN_NONE, 0)
+    t.say("expect_done", 1, "x", 1)
+    t.say("expect_drained")
+    t.say("flush")
+    t.say("clear")
+    # the region's events all lie in rows 0 and 1
+    check_dw(t, 2, lst, 1, slices=3, row_first=2, row_last=3, strip_first=0, join=1, left=0, right=0,
+             frame_row=2, frame_col=0)
+    t.say("expect_no_error")
 
 
 # TWO JOBS IN FLIGHT
@@ -1149,6 +1257,9 @@ TESTS = {
     "dw_two_overflow": test_dw_two_overflow,
     "dw_two_reset": test_dw_two_reset,
     "dw_stop_plain": test_dw_stop_plain,
+    "dw_regions": test_dw_regions,
+    "dw_region_full": test_dw_region_full,
+    "dw_region_overflow": test_dw_region_overflow,
     "ahead": test_ahead,
 }
 

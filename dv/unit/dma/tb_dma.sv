@@ -769,6 +769,22 @@ module tb_dma
           void'($fscanf(script, "%h", v[0]));
           desc.ctrl.mode = v[0][0] ? MODE_DW : MODE_CONV;
         end
+        "out_c": begin
+          void'($fscanf(script, "%h", v[0]));
+          desc.out_c = 16'(v[0]);
+        end
+        "expect_region_words": begin
+          void'($fscanf(script, "%h", v[0]));
+          for (int bank = 0; bank < DW_BANKS; bank++) begin
+            for (int region = 0; region < DW_REGIONS; region++) begin
+              void'($fscanf(script, "%h", v[1]));
+              if (pe_wr.wr_words[v[0][0]][bank][region] !== EVT_AW'(v[1]))
+                fail($sformatf("half %0d bank %0d region %0d: %0d words counted, expected %0d", v[0][0], bank,
+                               region, pe_wr.wr_words[v[0][0]][bank][region], v[1]));
+            end
+          end
+          if (pe_wr.wr_done[v[0][0]] !== 1'b1) fail($sformatf("half %0d not loaded", v[0][0]));
+        end
         "pe_stall": begin
           void'($fscanf(script, "%h", v[0]));
           pe_stall = int'(v[0]);
