@@ -12,7 +12,6 @@ module cmb_cmdproc
            cmb_fire_if.seq                fire,
            cmb_merge_if.seq               merge,
     input  logic                    [8:0] stage_macs,      // FC entries the weight stager applied
-    input  cmb_pkg::cmb_pe_counts_t       done_pe_events,  // per-bank counts of a DW load
     output cmb_desc_t                     desc,
     output cmb_geom_t                     geom,
     output logic                          flush,
@@ -200,7 +199,6 @@ module cmb_cmdproc
       .job           (seq_job),
       .done_valid    (own_done_valid),
       .done          (dma.done),
-      .done_pe_events(done_pe_events),
       .tile          (tile),
       .fire          (fire)
   );

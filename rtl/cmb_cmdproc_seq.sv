@@ -29,9 +29,6 @@ module cmb_cmdproc_seq
     // Dones are matched by kind, so the tag is not read.
     // verilator lint_off UNUSEDSIGNAL
     input  cmb_dma_done_t           done,
-    // The depthwise streams follow the loader's live counts, so the per-bank counts of a load's
-    // done are not needed here.
-    input  cmb_pkg::cmb_pe_counts_t done_pe_events,
     // verilator lint_on UNUSEDSIGNAL
 
     cmb_tile_if.seq tile,
@@ -551,7 +548,6 @@ module cmb_cmdproc_seq
         tile_job_q.buf_bank       <= dispatch_bank;
         tile_job_q.buf_banks_log2 <= buf_banks_log2;
         tile_job_q.events         <= is_dw ? '0 : dispatch_tile.events;
-        tile_job_q.pe_events      <= '0;
         tile_job_q.frame_row      <= dispatch_tile.frame_row;
         tile_job_q.frame_col      <= dispatch_tile.frame_col;
         tile_job_q.out_row        <= dispatch_tile.out_row;

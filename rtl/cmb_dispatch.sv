@@ -87,9 +87,6 @@ module cmb_dispatch
 
   // DEPTHWISE
   logic                                        mode_dw;
-  // verilator lint_off UNUSEDSIGNAL
-  dw_counts_t                                  dw_pe_events;  // the streams follow the loader's counts instead
-  // verilator lint_on UNUSEDSIGNAL
   logic                                        dw_buffer_b;
   logic        [           7:0]                dw_slice;
   logic                                        dw_run;
@@ -149,7 +146,6 @@ module cmb_dispatch
     .pw_info         (pw_info),
     .fc_info         (fc_info),
     .pw_members      (pw_members),
-    .dw_pe_events    (dw_pe_events),
     .dw_buffer_b     (dw_buffer_b),
     .dw_slice        (dw_slice),
     .dw_run          (dw_run),

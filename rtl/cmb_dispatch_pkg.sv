@@ -22,7 +22,6 @@ package cmb_dispatch_pkg;
   localparam int TAKE_W = 9;  // operations queued in one cycle for one half
   localparam int FC_INDEX_W = 24;  // (y in_w + x) in_c + c below 4096 x 4096
   localparam int DW_JOBS = 2;  // tile jobs open at once in DW mode
-  localparam int DW_EVENTS_W = 11;  // events of one PE bank buffer, 0 to 1024
   localparam int DW_SLICE_CH = 576;
 
   // STAGE RECORDS
@@ -91,9 +90,6 @@ package cmb_dispatch_pkg;
     logic [LIMIT_W-1:0]            row_limit;
     logic [LIMIT_W-1:0]            col_limit;
   } dw_job_t;
-
-  // Events in each PE bank's buffer, for the job.
-  typedef logic [cmb_pkg::NUM_PE-1:0][DW_EVENTS_W-1:0] dw_counts_t;
 
   // DW values of the layer.
   typedef struct packed {

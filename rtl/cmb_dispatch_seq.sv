@@ -24,7 +24,6 @@ module cmb_dispatch_seq
   output disp_fc_t                                        fc_info,
   output logic                   [GROUPS-1:0][NUM_PE-1:0] pw_members,    // PEs of each PW group
   output logic                                            dw_run,        // a DW job waits for a table slot
-  output dw_counts_t                                      dw_pe_events,
   output logic                                            dw_buffer_b,   // buffer B of the PE banks
   output logic                   [       7:0]             dw_slice,
 
@@ -268,7 +267,6 @@ module cmb_dispatch_seq
 
   assign dw_mode          = (job_info.mode == MODE_DW);
   assign dw_run           = (phase_q == PH_RUN) && dw_mode;
-  assign dw_pe_events     = job_q.pe_events;
   assign dw_buffer_b      = job_q.buf_bank[0];
   assign dw_slice         = job_q.slice;
   assign fetch_start      = (phase_q == PH_START) && !dw_mode;

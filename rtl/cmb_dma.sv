@@ -18,9 +18,7 @@ module cmb_dma
           cmb_seg_if.dma     seg,
           cmb_dense_if.dma   dense,
           cmb_merge_if.dma   merge,
-          cmb_pebank_if.load pe_wr,
-
-    output logic [cmb_pkg::NUM_PE-1:0][10:0] done_pe_events  // with an event load's completion
+          cmb_pebank_if.load pe_wr
 );
 
   import cmb_pkg::*;
@@ -267,8 +265,6 @@ module cmb_dma
   );
 
   // EVENT LOAD
-  logic [NUM_PE-1:0][10:0] eload_pe_events;
-
   cmb_dma_eload #(
       .PE_BANKS(NUM_PE)
   ) u_eload (
@@ -310,7 +306,6 @@ module cmb_dma
       .pe_wr_ready   (pe_wr.wr_ready),
       .pe_wr_addr    (pe_wr.wr_addr),
       .pe_wr_data    (pe_wr.wr_data),
-      .pe_events     (eload_pe_events),
       .pe_words      (pe_wr.wr_words),
       .pe_loaded     (pe_wr.wr_done)
   );
@@ -473,27 +468,18 @@ module cmb_dma
     end
   end
 
-  // Banks past NUM_PE report zero, so the counts are 16 wide at any size.
-  logic [cmb_pkg::NUM_PE-1:0][10:0] done_pe_events_q;
-
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      done_valid_q     <= 1'b0;
-      done_q           <= '0;
-      done_pe_events_q <= '0;
+      done_valid_q <= 1'b0;
+      done_q       <= '0;
     end else begin
-      done_valid_q     <= |done_req;
-      done_q           <= done_pick;
-      done_pe_events_q <= '0;
-      if (done_grant[2]) begin
-        done_pe_events_q[NUM_PE-1:0] <= eload_pe_events;
-      end
+      done_valid_q <= |done_req;
+      done_q       <= done_pick;
     end
   end
 
   assign ctl.done_valid = done_valid_q;
   assign ctl.done       = done_q;
-  assign done_pe_events = done_pe_events_q;
 
   // ERRORS
   // The first error wins. It is shown once every read and write in flight has

@@ -52,7 +52,6 @@ module cmb_dma_eload
     input  logic [PE_BANKS-1:0]                 pe_wr_ready,
     output logic [PE_BANKS-1:0][    EVT_AW-1:0] pe_wr_addr,
     output logic [PE_BANKS-1:0][EVT_WORD_W-1:0] pe_wr_data,
-    output logic [PE_BANKS-1:0][          10:0] pe_events,
     output logic [         1:0][PE_BANKS-1:0][DW_REGIONS-1:0][EVT_AW-1:0] pe_words,  // words written, per half and region
     output logic [         1:0]                                           pe_loaded  // the half holds its whole tile
 );
@@ -127,7 +126,6 @@ module cmb_dma_eload
   logic                                   scatter_drained;
   logic                                   scatter_overflow;
   logic          [            15:0]       scatter_events;
-  logic          [    PE_BANKS-1:0][10:0] scatter_bank_events;
   logic          [    PE_BANKS-1:0][DW_REGION_W-1:0] pe_wr_region;
   logic          [ DW_SLICES_W-1:0]       job_slices;
 
@@ -149,7 +147,6 @@ module cmb_dma_eload
   logic                                   finish;
   logic                                   done_valid_q;
   cmb_dma_done_t                          done_q;
-  logic          [    PE_BANKS-1:0][10:0] done_pe_events_q;
 
   // POINTER TABLE
   cmb_dma_ptr u_ptr (
@@ -329,7 +326,6 @@ module cmb_dma_eload
       .drained    (scatter_drained),
       .overflow   (scatter_overflow),
       .events     (scatter_events),
-      .bank_events(scatter_bank_events),
       .in_valid   (unpack_valid && writing_q && head.dw),
       .in_ready   (scatter_ready),
       .in_events  (unpack_events),
@@ -423,7 +419,6 @@ module cmb_dma_eload
       writing_q        <= 1'b0;
       done_valid_q     <= 1'b0;
       done_q           <= '0;
-      done_pe_events_q <= '0;
     end else begin
       if (finish) begin
         writing_q <= 1'b0;
@@ -442,7 +437,6 @@ module cmb_dma_eload
             err_chan: CHAN_NONE,
             err_addr: '0
         };
-        done_pe_events_q <= (writing_q && head.dw) ? scatter_bank_events : '0;
       end else if (done_ready) begin
         done_valid_q <= 1'b0;
       end
@@ -452,7 +446,6 @@ module cmb_dma_eload
   assign busy       = head_valid || done_valid_q;
   assign done_valid = done_valid_q;
   assign done       = done_q;
-  assign pe_events  = done_pe_events_q;
 
   // LOAD PROGRESS
   // The streams of a depthwise tile may start while it loads, and read only the words counted

@@ -20,7 +20,6 @@ module cmb_dma_scatter
     output logic                                drained,     // no word waits for its bank
     output logic                                overflow,
     output logic [     15:0]                    events,
-    output logic [BANKS-1:0][BANK_EVENTS_W-1:0] bank_events,
 
     // EVENTS
     input  logic                      in_valid,
@@ -92,7 +91,6 @@ module cmb_dma_scatter
   // Each region of a bank carries up to seven events short of a word, in a small RAM per bank.
   logic       [      BANKS-1:0][ DW_REGIONS-1:0][HAVE_W-1:0] have_q;
   logic       [      BANKS-1:0][ DW_REGIONS-1:0][POINTER_W-1:0] word_q;
-  logic       [      BANKS-1:0][BANK_EVENTS_W-1:0] count_q;
   logic       [      BANKS-1:0][DW_REGION_W-1:0] stage_region;
   logic       [      BANKS-1:0][DW_REGION_W-1:0] flush_region;
   logic       [      BANKS-1:0]                  flush_any;
@@ -338,7 +336,6 @@ module cmb_dma_scatter
     if (!rst_n || clear || start) begin
       have_q     <= '0;
       word_q     <= '0;
-      count_q    <= '0;
       final_q    <= 1'b0;
       overflow_q <= 1'b0;
       events_q   <= '0;
@@ -346,7 +343,6 @@ module cmb_dma_scatter
       for (int b = 0; b < BANKS; b++) begin
         if (take && (pick_count_q[b] != '0)) begin
           have_q[b][pick_region_q[b]] <= HAVE_W'(full[b] ? have_sum[b] - JOIN_W'(EVT_PER_WORD) : have_sum[b]);
-          count_q[b] <= count_q[b] + BANK_EVENTS_W'(pick_count_q[b]);
         end
         if (take && full[b]) begin
           word_q[b][pick_region_q[b]] <= word_q[b][pick_region_q[b]] + 1'b1;
@@ -370,6 +366,5 @@ module cmb_dma_scatter
   assign drained     = (fifo_out_valid == '0);
   assign overflow    = overflow_q;
   assign events      = events_q;
-  assign bank_events = count_q;
 
 endmodule

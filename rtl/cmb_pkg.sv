@@ -467,7 +467,6 @@ package cmb_pkg;
     logic [15:0]       in_strips;                        // storage strips of the input list
   } cmb_geom_t;
 
-  typedef logic [NUM_PE-1:0][10:0] cmb_pe_counts_t;      // events per PE bank of a DW input tile
 
   // Tile job from the sequencer to the dispatcher
   typedef struct packed {
@@ -485,7 +484,6 @@ package cmb_pkg;
     logic [7:0]        slice;
     logic [3:0]        groups;                           // filter groups in this slice
     logic              spill;                            // carry into the next half allowed
-    logic [NUM_PE-1:0][10:0] pe_events;                  // DW: events in each PE bank's buffer
     // streamed weights
     logic              wsub;                             // sub-bank that holds this job's weights
     logic [11:0]       block_first;                      // first input channel of the resident block

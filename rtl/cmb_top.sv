@@ -89,7 +89,6 @@ module cmb_top
   cmb_geom_t  geom;
   logic       flush;
   logic [8:0] stage_macs;
-  logic [NUM_PE-1:0][10:0] dma_pe_events;  // per-bank counts of a depthwise load, 16 banks at any size
 
   // AXI PORTS
   assign m_axi_awid    = axi.awid;
@@ -146,7 +145,6 @@ module cmb_top
     .fire    (fire_job),
     .merge   (merge_ctl),
     .stage_macs(stage_macs),
-    .done_pe_events(dma_pe_events),
     .desc    (desc),
     .geom    (geom),
     .flush   (flush),
@@ -171,8 +169,7 @@ module cmb_top
     .seg     (seg),
     .dense   (dense),
     .merge   (merge_ctl),
-    .pe_wr   (pe_bank),
-    .done_pe_events (dma_pe_events)
+    .pe_wr   (pe_bank)
   );
 
   // DENSE INGEST

@@ -18,7 +18,6 @@ module cmb_dma_eload_chk
     input logic                               done_valid,
     input logic                               done_ready,
     input cmb_dma_done_t                      done,
-    input logic          [PE_BANKS-1:0][10:0] pe_events,
 
     // PER-PE BANK WRITES AND LOAD PROGRESS
     input logic [PE_BANKS-1:0]                                   pe_wr_valid,
@@ -43,9 +42,8 @@ module cmb_dma_eload_chk
 
   default disable iff (!rst_n || clear);
 
-  // Tags and modes of the jobs taken and not yet completed, oldest first.
+  // Tags of the jobs taken and not yet completed, oldest first.
   logic [1:0][3:0] tag_q;
-  logic [1:0]      dw_q;
   logic [1:0]      open_q;
   logic            done_take;
 
@@ -54,16 +52,13 @@ module cmb_dma_eload_chk
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       tag_q  <= '0;
-      dw_q   <= '0;
       open_q <= '0;
     end else begin
       if (done_take) begin
         tag_q[0] <= tag_q[1];
-        dw_q[0]  <= dw_q[1];
       end
       if (start) begin
         tag_q[1'(open_q-2'(done_take))] <= start_tag;
-        dw_q[1'(open_q-2'(done_take))]  <= depthwise;
       end
       open_q <= open_q + 2'(start) - 2'(done_take);
     end
@@ -88,8 +83,7 @@ module cmb_dma_eload_chk
   assert property (busy && $past(busy) |-> $stable(chan_major));
 
   // COMPLETIONS
-  // Completions come in the order of the jobs, and a depthwise load reports as many events as
-  // its banks received.
+  // Completions come in the order of the jobs.
   a_done_open :
   assert property (done_valid |-> (open_q != '0));
 
@@ -100,22 +94,7 @@ module cmb_dma_eload_chk
   assert property (done_valid |-> (done.tag == tag_q[0]));
 
   a_done_held :
-  assert property (done_valid && !done_ready |=> done_valid && $stable({done, pe_events}));
-
-  logic [15:0] bank_sum;
-
-  always_comb begin
-    bank_sum = '0;
-    for (int b = 0; b < PE_BANKS; b++) begin
-      bank_sum = bank_sum + 16'(pe_events[b]);
-    end
-  end
-
-  a_bank_events :
-  assert property (done_valid && !done.error && dw_q[0] |-> (bank_sum == done.events));
-
-  a_no_bank_events :
-  assert property (done_valid && !dw_q[0] |-> (pe_events == '0));
+  assert property (done_valid && !done_ready |=> done_valid && $stable(done));
 
   // LOAD PROGRESS
   // The streams read the words below a region's count while the half loads, so each region's
@@ -182,7 +161,6 @@ bind cmb_dma_eload cmb_dma_eload_chk #(
     .done_valid  (done_valid),
     .done_ready  (done_ready),
     .done        (done),
-    .pe_events   (pe_events),
     .pe_wr_valid (pe_wr_valid),
     .pe_wr_ready (pe_wr_ready),
     .pe_wr_addr  (pe_wr_addr),

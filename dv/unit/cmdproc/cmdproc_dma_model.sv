@@ -9,7 +9,6 @@ module cmdproc_dma_model
     input  logic              flush,
     input  logic              store_release,  // fire handed the store its last record
     output logic              store_active,   // a store job is held, so fire may hand over records
-    output cmb_pe_counts_t    done_pe_events, // per-bank counts, with an event load's done
            cmb_dma_ctl_if.dma dma
 );
 
@@ -21,7 +20,6 @@ module cmdproc_dma_model
     cmb_dma_job_t   job;
     longint         cycle;
     logic [15:0]    events;      // event count returned by an event load
-    cmb_pe_counts_t pe_events;   // and its per-bank counts
     longint         done_cycle;  // cycle in which the DUT sees the done, or -1
   } job_entry_t;
 
@@ -31,7 +29,6 @@ module cmdproc_dma_model
     int             delay;
     int             beat;
     logic [15:0]    events;
-    cmb_pe_counts_t pe_events;
     logic           released;  // store only: fire has handed over its records
     logic           fail;
     int             entry;     // index in the log
@@ -43,7 +40,6 @@ module cmdproc_dma_model
   int unsigned max_delay = 12;
   int unsigned beat_gap_percent = 20;
   int unsigned max_events = 300;  // events of an event load
-  int unsigned max_pe_events = 64;  // events of one bank in an event load, up to 1024
   int unsigned store_delay = 0;  // longest store write-back after fire's records, 0 for max_delay
 
   // LOG
@@ -94,7 +90,6 @@ module cmdproc_dma_model
   slot_t                      stores                                   [    $];
   slot_t                      loads                                    [    $];
   cmb_dma_done_t              done_list                                [    $];
-  cmb_pe_counts_t               done_counts                              [    $];
   int                         done_entry                               [    $];
   logic                       error_pending;
   logic                       error_shown;
@@ -111,7 +106,6 @@ module cmdproc_dma_model
   logic                       fetch_last_q;
   logic                       done_valid_q;
   cmb_dma_done_t              done_out_q;
-  cmb_pe_counts_t               done_counts_q;
 
   assign dma.job_ready   = ready_q && !busy_q[int'(dma.job.kind)];
   assign dma.fetch_valid = fetch_valid_q;
@@ -125,7 +119,6 @@ module cmdproc_dma_model
   assign dma.error_addr  = error_q ? fail_addr : '0;
   assign dma.idle        = idle_q;
   assign store_active    = store_active_q;
-  assign done_pe_events  = done_counts_q;
 
   function automatic void clear_slots();
     foreach (slots[k]) begin
@@ -136,7 +129,6 @@ module cmdproc_dma_model
     stores.delete();
     loads.delete();
     done_list.delete();
-    done_counts.delete();
     done_entry.delete();
     error_pending = 1'b0;
   endfunction
@@ -155,7 +147,6 @@ module cmdproc_dma_model
       done.err_addr  = fail_addr;
     end
     done_list.push_back(done);
-    done_counts.push_back((kind == JOB_ELOAD) ? slot.pe_events : '0);
     done_entry.push_back(slot.entry);
   endfunction
 
@@ -170,7 +161,6 @@ module cmdproc_dma_model
     entry.job = job;
     entry.cycle = cycle;
     entry.events = 16'($urandom_range(0, max_events));
-    foreach (entry.pe_events[p]) entry.pe_events[p] = 11'($urandom_range(0, max_pe_events));
     entry.done_cycle = -1;
     slot.busy = 1'b1;
     slot.job = job;
@@ -178,7 +168,6 @@ module cmdproc_dma_model
         1, ((job.kind == JOB_ESTORE) && (store_delay != 0)) ? store_delay : max_delay);
     slot.beat = 0;
     slot.events = entry.events;
-    slot.pe_events = entry.pe_events;
     slot.released = 1'b0;
     slot.fail = 1'b0;
     slot.entry = log_q.size();
@@ -202,7 +191,6 @@ module cmdproc_dma_model
     logic                       beat_last;
     logic                       show_done;
     cmb_dma_done_t              done_next;
-    cmb_pe_counts_t               counts_next;
     logic                       unreleased;
 
     cycle++;
@@ -211,7 +199,6 @@ module cmdproc_dma_model
     beat_last  = 1'b0;
     show_done  = 1'b0;
     done_next  = '0;
-    counts_next = '0;
 
     if (!rst_n) begin
       clear_slots();
@@ -312,7 +299,6 @@ module cmdproc_dma_model
       if ((done_list.size() > 0) && ($urandom_range(99) < done_percent)) begin
         show_done = 1'b1;
         done_next = done_list.pop_front();
-        counts_next = done_counts.pop_front();
         log_q[done_entry.pop_front()].done_cycle = cycle + 1;
         if (done_next.kind == JOB_ESTORE) last_store_done_cycle = cycle + 1;
       end
@@ -323,7 +309,6 @@ module cmdproc_dma_model
     fetch_last_q  <= beat_last;
     done_valid_q  <= show_done;
     done_out_q    <= done_next;
-    done_counts_q <= counts_next;
     unreleased = 1'b0;
     foreach (stores[i]) unreleased |= !stores[i].released;
     for (int k = 0; k < KINDS; k++) busy_q[k] <= slots[k].busy;

@@ -121,7 +121,6 @@ module tb_cmdproc;
   logic            store_active;
   logic            fire_records;
   logic      [8:0] stage_macs;
-  cmb_pe_counts_t  done_pe_events;
 
   cmb_cmdproc dut (
       .clk       (clk),
@@ -132,7 +131,6 @@ module tb_cmdproc;
       .fire      (fire),
       .merge     (merge),
       .stage_macs(stage_macs),
-      .done_pe_events(done_pe_events),
       .desc      (desc),
       .geom      (geom),
       .flush     (flush),
@@ -145,7 +143,6 @@ module tb_cmdproc;
       .flush        (flush),
       .store_release(fire_records),
       .store_active (store_active),
-      .done_pe_events(done_pe_events),
       .dma          (dma)
   );
 
@@ -944,9 +941,8 @@ module tb_cmdproc;
       longint        given;
       t        = e.unit_tile[u];
       x        = e.tile_q[u];
-      // A DW job carries no counts, because its streams follow the loader's own.
+      // A DW job carries no event count, because its streams follow the loader's own.
       x.events = e.dw ? '0 : load_events[t];
-      x.pe_events = '0;
       given    = u_disp.log_q[u].cycle;
       if (u_disp.log_q[u].job !== x) begin
         check(0, $sformatf("tile job %0d: got %p, expected %p", u, u_disp.log_q[u].job, x));
@@ -2719,7 +2715,7 @@ module tb_cmdproc;
     l.weight_words = 15;
     run_layer(l, 16'hD00A, DESC_AREA + 40'h180);
 
-    // 3x3 max pooling in channel-major order, with full banks of 1,024 events
+    // 3x3 max pooling in channel-major order
     l = dw_layer();
     l.carry = 0;
     l.pool = 2;
@@ -2729,9 +2725,7 @@ module tb_cmdproc;
     l.in_strip_w = 4;
     l.in_band = 2;
     l.ring_log2 = 0;
-    u_dma.max_pe_events = 1024;
     run_layer(l, 16'hD003, DESC_AREA + 40'h200);
-    u_dma.max_pe_events = 64;
 
     // a fast fire lets the next job in while the streams still run the last one
     u_fire.max_delay = 2;

@@ -801,7 +801,6 @@ def check_dw(t, tag, lst, half, slices=1, **kw):
     events, counts = dw_load(t, tag, lst, half, **kw)
     t.say("wait")
     t.say("expect_done", tag, len(events), 0)
-    t.say("expect_pe_events", tag, *counts)
     t.say("expect_region_words", half, *region_counts(events, slices))
     t.expect_file("pe", dw_words(events, half, slices))
     t.say("clear")
@@ -909,7 +908,6 @@ def test_dw_error(t):
     t.say("dw", 0)
     check_eload(t, 3, lst, row_first=0, row_last=3, strip_first=0, join=1, left=0, right=0,
                 frame_row=0, frame_col=0, buf_bank=8, buf_log2=3)
-    t.say("expect_pe_events", 3, *[0] * DW_BANKS)
     t.say("expect_no_error")
 
 
@@ -1055,8 +1053,8 @@ def test_dw_two_tiles(t):
     t.say("pkt_rate_end", 850)
     t.say("expect_done", 1, len(first), 0)
     t.say("expect_done", 2, len(second), 0)
-    t.say("expect_pe_events", 1, *first_counts)
-    t.say("expect_pe_events", 2, *second_counts)
+    t.say("expect_region_words", 0, *region_counts(first, 1))
+    t.say("expect_region_words", 1, *region_counts(second, 1))
     t.expect_file("pe", dw_words(first, 0) + dw_words(second, 1))
     t.say("clear")
     # a third tile into the first half once both are done
@@ -1110,7 +1108,7 @@ def test_dw_two_overflow(t):
     t.say("wait")
     t.say("expect_error", ERR_IBUF_OVERFLOW, CHAN_NONE, 0)
     t.say("expect_done", 1, len(first), 0)
-    t.say("expect_pe_events", 1, *first_counts)
+    t.say("expect_region_words", 0, *region_counts(first, 1))
     t.say("expect_done", 2, "x", 1)
     t.say("expect_drained")
     t.say("flush")
@@ -1140,8 +1138,8 @@ def test_dw_two_reset(t):
     t.say("wait")
     t.say("expect_done", 3, len(first), 0)
     t.say("expect_done", 4, len(second), 0)
-    t.say("expect_pe_events", 3, *first_counts)
-    t.say("expect_pe_events", 4, *second_counts)
+    t.say("expect_region_words", 1, *region_counts(first, 1))
+    t.say("expect_region_words", 0, *region_counts(second, 1))
     t.expect_file("pe", dw_words(first, 1) + dw_words(second, 0))
     t.say("expect_no_error")
 

@@ -10,7 +10,6 @@ module tb_dma
 
   localparam longint unsigned TIMEOUT = 400_000;
   localparam int DW_BANKS = NUM_PE;
-  localparam int COUNTED_BANKS = cmb_pkg::NUM_PE;  // the completion counts 16 banks at any size
 
   logic      clk;
   logic      rst_n;
@@ -37,8 +36,6 @@ module tb_dma
   cmb_ebank_if ingest_wr_odd ();
   cmb_pebank_if #(.NUM_PE(NUM_PE)) pe_wr ();
 
-  logic [COUNTED_BANKS-1:0][10:0] done_pe_events;
-
   cmb_dma #(
       .NUM_PE(NUM_PE)
   ) dut (
@@ -56,8 +53,7 @@ module tb_dma
       .seg   (seg),
       .dense (dense),
       .merge (merge),
-      .pe_wr (pe_wr),
-      .done_pe_events(done_pe_events)
+      .pe_wr (pe_wr)
   );
 
   cmb_ingest u_ingest (
@@ -284,7 +280,6 @@ module tb_dma
   int unsigned   jobs_taken;
   int unsigned   dones;
   cmb_dma_done_t done_seen  [logic [3:0]];
-  logic [COUNTED_BANKS-1:0][10:0] pe_events_seen[logic [3:0]];
   logic          error_seen;
 
   // A job is active from its hand-over to its completion, and the DMA must
@@ -310,7 +305,6 @@ module tb_dma
       if (done_seen.exists(ctl.done.tag))
         fail($sformatf("second completion for tag %0d", ctl.done.tag));
       done_seen[ctl.done.tag] = ctl.done;
-      pe_events_seen[ctl.done.tag] = done_pe_events;
       dones++;
     end
     if (rst_n && ctl.error) error_seen = 1'b1;
@@ -410,18 +404,6 @@ module tb_dma
     if (pe_written.size() != rows)
       fail($sformatf("%s: %0d PE bank words written, expected %0d", name, pe_written.size(), rows));
     else if (bad == 0) $display("%s: %0d PE bank words match", name, rows);
-  endtask
-
-  task automatic expect_pe_events(logic [3:0] tag, logic [COUNTED_BANKS-1:0][10:0] counts);
-    if (!pe_events_seen.exists(tag)) begin
-      fail($sformatf("no completion for tag %0d", tag));
-      return;
-    end
-    for (int b = 0; b < COUNTED_BANKS; b++) begin
-      if (pe_events_seen[tag][b] !== counts[b])
-        fail($sformatf("tag %0d: PE bank %0d has %0d events, expected %0d", tag, b,
-                       pe_events_seen[tag][b], counts[b]));
-    end
   endtask
 
   task automatic check_wgt(string name, int rows);
@@ -568,7 +550,6 @@ module tb_dma
     wgt_written.delete();
     fetched.delete();
     done_seen.delete();
-    pe_events_seen.delete();
     pe_written.delete();
     jobs_taken = 0;
     dones      = 0;
@@ -788,15 +769,6 @@ module tb_dma
         "pe_stall": begin
           void'($fscanf(script, "%h", v[0]));
           pe_stall = int'(v[0]);
-        end
-        "expect_pe_events": begin
-          logic [COUNTED_BANKS-1:0][10:0] counts;
-          void'($fscanf(script, "%h", v[0]));
-          for (int bank = 0; bank < COUNTED_BANKS; bank++) begin
-            void'($fscanf(script, "%h", v[1]));
-            counts[bank] = 11'(v[1]);
-          end
-          expect_pe_events(4'(v[0]), counts);
         end
         "pkt_rate_begin": begin
           pkt_beats = 0;
