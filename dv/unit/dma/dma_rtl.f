@@ -11,3 +11,4 @@ rtl/if/cmb_pebank_if.sv
 rtl/chk/cmb_fifo_chk.sv
 rtl/chk/cmb_dma_chk.sv
 rtl/chk/cmb_dma_eload_chk.sv
+rtl/chk/cmb_dma_scatter_chk.sv
