@@ -10,6 +10,7 @@ module cmb_dma_eload
     input logic stop,
     input logic chan_major,
     input logic depthwise,   // the layer's tiles go to the per-PE banks
+    input logic [15:0] out_c,
 
     // JOB
     input  logic          start,
@@ -51,9 +52,8 @@ module cmb_dma_eload
     input  logic [PE_BANKS-1:0]                 pe_wr_ready,
     output logic [PE_BANKS-1:0][    EVT_AW-1:0] pe_wr_addr,
     output logic [PE_BANKS-1:0][EVT_WORD_W-1:0] pe_wr_data,
-    output logic [PE_BANKS-1:0][          10:0] pe_events,
-    output logic [         1:0][PE_BANKS-1:0][EVT_AW-1:0] pe_words,   // words written, per half
-    output logic [         1:0]                           pe_loaded   // the half holds its whole tile
+    output logic [         1:0][PE_BANKS-1:0][DW_REGIONS-1:0][EVT_AW-1:0] pe_words,  // words written, per half and region
+    output logic [         1:0]                                           pe_loaded  // the half holds its whole tile
 );
 
   localparam int UNPACK_LANES = 16;
@@ -77,6 +77,7 @@ module cmb_dma_eload
     logic                  dw;
     logic [EVT_BANK_W-1:0] buf_bank;
     logic [2:0]            buf_banks_log2;
+    logic [DW_SLICES_W-1:0] slices;
   } job_rec_t;
 
   logic signed   [            15:0]       frame_row_q;  // of the job in the pointer reader
@@ -125,7 +126,8 @@ module cmb_dma_eload
   logic                                   scatter_drained;
   logic                                   scatter_overflow;
   logic          [            15:0]       scatter_events;
-  logic          [    PE_BANKS-1:0][10:0] scatter_bank_events;
+  logic          [    PE_BANKS-1:0][DW_REGION_W-1:0] pe_wr_region;
+  logic          [ DW_SLICES_W-1:0]       job_slices;
 
   // JOBS IN FLIGHT
   logic                                   pending_q;  // taken, waiting for the pointer reader
@@ -145,7 +147,6 @@ module cmb_dma_eload
   logic                                   finish;
   logic                                   done_valid_q;
   cmb_dma_done_t                          done_q;
-  logic          [    PE_BANKS-1:0][10:0] done_pe_events_q;
 
   // POINTER TABLE
   cmb_dma_ptr u_ptr (
@@ -320,11 +321,11 @@ module cmb_dma_eload
       .stop       (stop),
       .start      (write_start && head.dw),
       .half       (head.buf_bank[0]),
+      .slices     (head.slices),
       .complete   (scatter_complete),
       .drained    (scatter_drained),
       .overflow   (scatter_overflow),
       .events     (scatter_events),
-      .bank_events(scatter_bank_events),
       .in_valid   (unpack_valid && writing_q && head.dw),
       .in_ready   (scatter_ready),
       .in_events  (unpack_events),
@@ -333,7 +334,8 @@ module cmb_dma_eload
       .wr_valid   (pe_wr_valid),
       .wr_ready   (pe_wr_ready),
       .wr_addr    (pe_wr_addr),
-      .wr_data    (pe_wr_data)
+      .wr_data    (pe_wr_data),
+      .wr_region  (pe_wr_region)
   );
 
   // Events of the next job wait in the unpacker until its writer has been started.
@@ -352,8 +354,17 @@ module cmb_dma_eload
           tag: job.tag,
           dw: depthwise,
           buf_bank: job.buf_bank,
-          buf_banks_log2: job.buf_banks_log2
+          buf_banks_log2: job.buf_banks_log2,
+          slices: job_slices
       };
+
+  // Slices of the layer, ceil(out_c / 576) up to DW_REGIONS
+  always_comb begin
+    job_slices = DW_SLICES_W'(1);
+    for (int s = 1; s < DW_REGIONS; s++) begin
+      if (out_c > 16'(s * DW_SLICE_CHANS)) job_slices = DW_SLICES_W'(s + 1);
+    end
+  end
 
   // verilator lint_off PINCONNECTEMPTY
   cmb_fifo #(
@@ -408,7 +419,6 @@ module cmb_dma_eload
       writing_q        <= 1'b0;
       done_valid_q     <= 1'b0;
       done_q           <= '0;
-      done_pe_events_q <= '0;
     end else begin
       if (finish) begin
         writing_q <= 1'b0;
@@ -427,7 +437,6 @@ module cmb_dma_eload
             err_chan: CHAN_NONE,
             err_addr: '0
         };
-        done_pe_events_q <= (writing_q && head.dw) ? scatter_bank_events : '0;
       end else if (done_ready) begin
         done_valid_q <= 1'b0;
       end
@@ -437,13 +446,12 @@ module cmb_dma_eload
   assign busy       = head_valid || done_valid_q;
   assign done_valid = done_valid_q;
   assign done       = done_q;
-  assign pe_events  = done_pe_events_q;
 
   // LOAD PROGRESS
   // The streams of a depthwise tile may start while it loads, and read only the words counted
-  // here. A half's counts restart when its next load is taken, which the command processor
-  // does only after every stream has left the half.
-  logic [1:0][PE_BANKS-1:0][EVT_AW-1:0] words_q;
+  // here for their region. A half's counts restart when its next load is taken, which the
+  // command processor does only after every stream has left the half.
+  logic [1:0][PE_BANKS-1:0][DW_REGIONS-1:0][EVT_AW-1:0] words_q;
   logic [1:0]                           loaded_q;
 
   always_ff @(posedge clk) begin
@@ -458,7 +466,7 @@ module cmb_dma_eload
         end else begin
           for (int b = 0; b < PE_BANKS; b++) begin
             if (pe_wr_valid[b] && pe_wr_ready[b] && (pe_wr_addr[b][EVT_AW-1] == 1'(h))) begin
-              words_q[h][b] <= words_q[h][b] + 1'b1;
+              words_q[h][b][pe_wr_region[b]] <= words_q[h][b][pe_wr_region[b]] + 1'b1;
             end
           end
           if (finish && head_complete && head.dw && (head.buf_bank[0] == 1'(h))) begin

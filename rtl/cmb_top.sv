@@ -95,7 +95,6 @@ module cmb_top
   logic       flush_pe_array;
   logic       flush_fire;
   logic [8:0] stage_macs;
-  logic [NUM_PE-1:0][10:0] dma_pe_events;  // per-bank counts of a depthwise load, 16 banks at any size
 
   // AXI PORTS
   assign m_axi_awid    = axi.awid;
@@ -152,7 +151,6 @@ module cmb_top
     .fire    (fire_job),
     .merge   (merge_ctl),
     .stage_macs(stage_macs),
-    .done_pe_events(dma_pe_events),
     .desc    (desc),
     .geom    (geom),
     .flush_dma     (flush_dma),
@@ -183,8 +181,7 @@ module cmb_top
     .seg     (seg),
     .dense   (dense),
     .merge   (merge_ctl),
-    .pe_wr   (pe_bank),
-    .done_pe_events (dma_pe_events)
+    .pe_wr   (pe_bank)
   );
 
   // DENSE INGEST
