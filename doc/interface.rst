@@ -590,7 +590,7 @@ With pooling, ``tile_h`` and ``tile_w`` must be even. 2x2 pooling gives ``floor(
 Depthwise tiling
 ~~~~~~~~~~~~~~~~
 
-A driver chooses the tiles of a DW layer so that no input tile can overflow an event bank region (section Loading an input tile), whatever the density of its input. With one slice the fullest bank takes ``ceil(out_c / 16)`` channels, so an input tile may cover at most ``floor(1024 / ceil(out_c / 16))`` input positions. With S slices (S above 1) the fullest region takes 36 channels, so the limit is ``floor(8 floor(128 / S) / 36)`` positions. The positions of an input tile are its rows and columns (section Input tile) that lie inside the layer. The driver follows these steps for every DW layer:
+A driver chooses the tiles of a DW layer so that no input tile can overflow an event bank region (section Loading an input tile), whatever the density of its input. With one slice the fullest bank takes ``ceil(out_c / 16)`` channels, so an input tile may cover at most ``floor(1024 / ceil(out_c / 16))`` input positions. With S slices (S above 1) the fullest region takes 36 channels, so the limit is ``floor(8 floor(128 / S) / 36)`` positions. With three slices or more that is 9 positions or fewer, which leaves a stride-1 layer only strips of one column, narrower than two bands of the list it reads. The rule therefore finds a tiling for a DW layer of stride 1 only up to 1,152 channels. The positions of an input tile are its rows and columns (section Input tile) that lie inside the layer. The driver follows these steps for every DW layer:
 
 #. It uses carry tiling when the layer has one output-channel slice and no 3x3 pooling, and halo tiling otherwise. Under carry tiling ``tile_h`` is a multiple of 3, or of 6 with 2x2 pooling.
 #. Of the tile sizes whose sums fit the accumulator (section Accumulator capacity), whose input tiles have at most 32 rows and 128 columns and whose largest input tile stays within the position limit, it takes the one with the fewest strips, and of those the one with the fewest tiles.
