@@ -31,7 +31,7 @@ module cmb_merge_sum
   localparam int GROUP_W = EV_CHAN_W - 3;  // eight channels share a word
   localparam int RD_DEPTH = 2;
   localparam int CREDIT_W = $clog2(RD_DEPTH + 1);
-  localparam int HAND_DEPTH = 3;
+  localparam int HAND_DEPTH = 4;
   localparam int WB_DEPTH = 4;
   localparam int WB_PTR_W = $clog2(WB_DEPTH);
   localparam int WB_COUNT_W = $clog2(WB_DEPTH + 1);
@@ -78,7 +78,6 @@ module cmb_merge_sum
   logic                                 proceed;
   logic                                 finish;
   logic [             3:0]              taken;
-  logic [EVT_PER_WORD-1:0][DELTA_W-1:0] delta;
 
   assign summing = active_q && (kind_q == MJ_SUM);
 
@@ -117,19 +116,6 @@ module cmb_merge_sum
 
   assign in_pop = proceed ? taken : '0;
 
-  // A run can pass from one position to the next and repeat a channel, so a lane adds up every
-  // taken value that names it.
-  always_comb begin
-    for (int l = 0; l < EVT_PER_WORD; l++) begin
-      delta[l] = '0;
-      for (int i = 0; i < EVT_PER_WORD; i++) begin
-        if (chain[i] && (word_lane[i] == 3'(l))) begin
-          delta[l] = delta[l] + DELTA_W'(in_word[i].value);
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n || flush || start) begin
       run_open_q  <= 1'b0;
@@ -143,12 +129,55 @@ module cmb_merge_sum
   end
 
   // COLLECTOR
-  // The taken values reach the sums a cycle later. A closing run leaves for the handover queue
-  // with the sums it has so far, and the new run starts from its first values.
-  logic                                  close_q;
-  logic  [     GROUP_W-1:0]              close_group_q;
-  logic  [EVT_PER_WORD-1:0][DELTA_W-1:0] delta_q;
-  sums_t                                 collect_sums_q;
+  // The taken events are registered, their values added up per lane in the next cycle and the
+  // lane sums added to the run's sums in the one after. A closing run leaves for the handover
+  // queue with the sums it has so far, and the new run starts from its first values.
+  logic                                     take_close_q;
+  logic  [     GROUP_W-1:0]                 take_group_q;
+  logic  [EVT_PER_WORD-1:0]                 take_q;
+  logic  [EVT_PER_WORD-1:0][           2:0] take_lane_q;
+  logic  [EVT_PER_WORD-1:0][EV_VALUE_W-1:0] take_value_q;
+  logic  [EVT_PER_WORD-1:0][   DELTA_W-1:0] delta;
+  logic                                     close_q;
+  logic  [     GROUP_W-1:0]                 close_group_q;
+  logic  [EVT_PER_WORD-1:0][   DELTA_W-1:0] delta_q;
+  sums_t                                    collect_sums_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      take_close_q <= 1'b0;
+      take_group_q <= '0;
+      take_q       <= '0;
+    end else begin
+      take_close_q <= (proceed && new_run) || finish;
+      take_group_q <= run_group_q;
+      take_q       <= proceed ? chain : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < EVT_PER_WORD; i++) begin
+      take_lane_q[i]  <= word_lane[i];
+      take_value_q[i] <= in_word[i].value;
+    end
+  end
+
+  // A run can pass from one position to the next and repeat a channel, so a lane adds up every
+  // taken value that names it, in a tree of pairs.
+  always_comb begin
+    for (int l = 0; l < EVT_PER_WORD; l++) begin
+      logic [EVT_PER_WORD-1:0][DELTA_W-1:0] part;
+      logic [             3:0][DELTA_W-1:0] pair;
+      logic [             1:0][DELTA_W-1:0] quad;
+      for (int i = 0; i < EVT_PER_WORD; i++) begin
+        part[i] = (take_q[i] && (take_lane_q[i] == 3'(l)))
+                  ? DELTA_W'(signed'(take_value_q[i])) : '0;
+      end
+      for (int j = 0; j < 4; j++) pair[j] = part[2*j] + part[2*j+1];
+      for (int j = 0; j < 2; j++) quad[j] = pair[2*j] + pair[2*j+1];
+      delta[l] = quad[0] + quad[1];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || start) begin
@@ -157,9 +186,9 @@ module cmb_merge_sum
       delta_q        <= '0;
       collect_sums_q <= '0;
     end else begin
-      close_q       <= (proceed && new_run) || finish;
-      close_group_q <= run_group_q;
-      delta_q       <= proceed ? delta : '0;
+      close_q       <= take_close_q;
+      close_group_q <= take_group_q;
+      delta_q       <= delta;
       for (int l = 0; l < EVT_PER_WORD; l++) begin
         collect_sums_q[l] <= (close_q ? '0 : collect_sums_q[l]) + SUM_W'(signed'(delta_q[l]));
       end
@@ -173,8 +202,8 @@ module cmb_merge_sum
   sums_t                            hand_sums;
   logic  [$clog2(HAND_DEPTH+1)-1:0] hand_count;
 
-  // A close decided now is pushed in the next cycle, so a place is kept for the one on its way.
-  assign hand_room = (32'(hand_count) + 32'(close_q)) < HAND_DEPTH;
+  // A close decided now is pushed two cycles later, so places are kept for those on their way.
+  assign hand_room = (32'(hand_count) + 32'(take_close_q) + 32'(close_q)) < HAND_DEPTH;
 
   // verilator lint_off PINCONNECTEMPTY
   cmb_fifo #(
@@ -369,7 +398,8 @@ module cmb_merge_sum
     case (kind_q)
       MJ_CLEAR: finished = (clear_q == groups_q);
       MJ_SUM:
-      finished = in_exhausted && !run_open_q && !close_q && !hand_valid && !wait_valid_q
+      finished = in_exhausted && !run_open_q && !take_close_q && !close_q && !hand_valid
+                 && !wait_valid_q
                  && !land_valid_q && (wb_count_q == '0);
       MJ_OUT: finished = out_valid && out_ready && out_last;
       default: finished = 1'b1;
