@@ -121,14 +121,13 @@ module cmb_merge_stream
   end
 
   // WINDOW
-  logic [  EVT_WORD_W-1:0]      cur_q;
-  logic [EVT_PER_WORD-1:0][1:0] cur_seg_q;
-  logic                         cur_valid_q;
-  logic [             2:0]      slot_q;
-  logic [            15:0]      left_q;
-  logic [            15:0]      left_less_one;
-  logic [            15:0]      left_less_two;
-  logic [             3:0]      slot_next;
+  logic [  EVT_WORD_W-1:0]       cur_q;
+  logic [EVT_PER_WORD-1:0][ 1:0] cur_seg_q;
+  logic                          cur_valid_q;
+  logic [             2:0]       slot_q;
+  logic [            15:0]       left_q;
+  logic [  EVT_PER_WORD:0][15:0] left_less;  // remaining count less 0 to 8
+  logic [             3:0]       slot_next;
 
   always_comb begin
     head[0] = cur_q[32*slot_q+:32];
@@ -154,9 +153,10 @@ module cmb_merge_stream
     end
   end
 
-  // Both decrements are formed from the register, so the late pop only selects one of them.
-  assign left_less_one = left_q - 16'd1;
-  assign left_less_two = left_q - 16'd2;
+  // Every decrement is formed from the register, so the late pops only select one of them.
+  always_comb begin
+    for (int k = 0; k <= EVT_PER_WORD; k++) left_less[k] = left_q - 16'(k);
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -171,13 +171,9 @@ module cmb_merge_stream
       left_q      <= events;
     end else begin
       if (word_pop != '0) begin
-        left_q <= left_q - 16'(word_pop);
+        left_q <= left_less[word_pop];
       end else begin
-        case (pop)
-          2'd1:    left_q <= left_less_one;
-          2'd2:    left_q <= left_less_two;
-          default: left_q <= left_q;
-        endcase
+        left_q <= left_less[pop];
       end
       if (fifo_pop) begin
         cur_q       <= fifo_head;
