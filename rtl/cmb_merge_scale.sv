@@ -1,4 +1,4 @@
-// Merge rescaler: a times Ma plus b times Mb, rounded shift and activation clamp, in six stages.
+// Merge rescaler: a times Ma plus b times Mb, rounded shift and activation clamp, in seven stages.
 module cmb_merge_scale
   import cmb_pkg::*;
 #(
@@ -21,8 +21,10 @@ module cmb_merge_scale
     output logic signed [      7:0] out_value
 );
 
-  localparam int STAGES = 6;
+  localparam int STAGES = 7;
   localparam int P_W = 66;  // a Ma, b Mb and the rounding term never overflow
+  localparam int LOW_W = 33;
+  localparam int HIGH_W = P_W - LOW_W;
 
   logic [STAGES-1:0]            valid_q;
   logic [STAGES-1:0][TAG_W-1:0] tag_q;
@@ -110,10 +112,34 @@ module cmb_merge_scale
     inner_q <= ((P_W'(lh_q) + P_W'(hl_q)) <<< 16) + P_W'(bl_q);
   end
 
+  // LOW HALF, THEN HIGH HALF
+  // The three words are added in two steps so that no stage holds a 66-bit carry chain: the low
+  // half with its carry, and the high half kept in carry-save form until the next stage.
+  logic [ LOW_W+1:0] low_q;
+  logic [HIGH_W-1:0] high_sum_q;
+  logic [HIGH_W-1:0] high_carry_q;
+  logic [HIGH_W-1:0] high_outer;
+  logic [HIGH_W-1:0] high_inner;
+  logic [HIGH_W-1:0] high_round;
+  logic [HIGH_W-1:0] high_major;
+
+  assign high_outer = outer_q[P_W-1:LOW_W];
+  assign high_inner = inner_q[P_W-1:LOW_W];
+  assign high_round = round_q[P_W-1:LOW_W];
+  assign high_major = (high_outer & high_inner) | (high_outer & high_round)
+                      | (high_inner & high_round);
+
+  always_ff @(posedge clk) begin
+    low_q <= (LOW_W + 2)'(outer_q[LOW_W-1:0]) + (LOW_W + 2)'(inner_q[LOW_W-1:0])
+             + (LOW_W + 2)'(round_q[LOW_W-1:0]);
+    high_sum_q <= high_outer ^ high_inner ^ high_round;
+    high_carry_q <= {high_major[HIGH_W-2:0], 1'b0};
+  end
+
   logic signed [P_W-1:0] total_q;
 
   always_ff @(posedge clk) begin
-    total_q <= outer_q + inner_q + round_q;
+    total_q <= {high_sum_q + high_carry_q + HIGH_W'(low_q[LOW_W+1:LOW_W]), low_q[LOW_W-1:0]};
   end
 
   // SHIFT AND CLAMP
