@@ -139,9 +139,10 @@ module cmb_dispatch_dw_stream
 
   // BANK READS
   // A stream may start while its tile is still loading. It requests only the words below the
-  // loader's count for its half and region, so that no word is read before it is written. The counts come
-  // from the DMA and are registered here first, which only delays a read by a cycle because
-  // they never fall while a job runs. Four words ahead keep up with words dropped at one a cycle.
+  // loader's count for its half and region, so that no word is read before it is written. The
+  // counts come from the DMA and are registered here first, which only delays a read by a cycle
+  // because they never fall while a job runs. Four words ahead keep up with words dropped at one
+  // a cycle.
   localparam int AHEAD = 4;
   localparam int OWED_W = $clog2(AHEAD + 1);
   localparam int HALF_AW = EVT_AW - 1;

@@ -10,7 +10,7 @@ module cmb_dma_eload
     input logic stop,
     input logic chan_major,
     input logic depthwise,   // the layer's tiles go to the per-PE banks
-    input logic [15:0] out_c,
+    input logic [15:0] out_c,       // sets the slice regions of the per-PE banks
 
     // JOB
     input  logic          start,

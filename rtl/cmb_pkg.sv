@@ -46,11 +46,13 @@ package cmb_pkg;
   localparam int MAX_CHANNELS  = 1 << EV_CHAN_W;         // 4096
 
   // DEPTHWISE BANK REGIONS
-  // A DW layer of S slices gives slice s words s floor(128 / S) on of each half of a per-PE bank.
+  // In a DW layer of S slices, slice s owns floor(128 / S) words of each half of a per-PE bank,
+  // from word s floor(128 / S) on.
   localparam int DW_SLICE_CHANS = CH_PER_PE * NUM_PE;   // 576
   localparam int DW_REGIONS     = (MAX_CHANNELS + DW_SLICE_CHANS - 1) / DW_SLICE_CHANS;
   localparam int DW_REGION_W    = $clog2(DW_REGIONS);
   localparam int DW_SLICES_W    = $clog2(DW_REGIONS + 1);
+
   // Words of a region, floor(128 / S), indexed by S. The table is padded to a power of two so
   // that no slice count reads past its end.
   localparam logic [EVT_AW-1:0] DW_REGION_WORDS[1 << DW_SLICES_W] = '{
