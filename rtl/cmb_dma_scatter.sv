@@ -105,7 +105,8 @@ module cmb_dma_scatter
   logic                                          final_q;
   logic                                          overflow_q;
   logic       [           15:0]                  events_q;
-  logic                                          take;
+  logic                                          leave;  // the pick stage is emptied
+  logic                                          take;  // and its events are placed
 
   // WORDS OUT
   logic       [      BANKS-1:0]                  emit;
@@ -180,7 +181,7 @@ module cmb_dma_scatter
 
   assign left_next  = beat_left_q & ~lane_pick;
   assign beat_last  = (left_next == '0);
-  assign pick_ready = !pick_valid_q || take;
+  assign pick_ready = !pick_valid_q || leave;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || start) begin
@@ -329,8 +330,11 @@ module cmb_dma_scatter
 
   // STAGING
   // A pick is taken in every bank at once, and a bank whose region fills a word
-  // needs room in its output register.
-  assign take = pick_valid_q && (&fits) && !(|over) && !final_q && !overflow_q && !stop;
+  // needs room in its output register. A pick that would overflow its region
+  // still leaves, but places nothing. The overflow check stays off the path to
+  // the input ready for timing, so one more beat may enter before the tile stops.
+  assign leave = pick_valid_q && (&fits) && !final_q && !overflow_q && !stop;
+  assign take  = leave && !(|over);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || start) begin
