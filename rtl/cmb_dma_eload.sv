@@ -453,6 +453,27 @@ module cmb_dma_eload
   // command processor does only after every stream has left the half.
   logic [1:0][PE_BANKS-1:0][DW_REGIONS-1:0][EVT_AW-1:0] words_q;
   logic [1:0]                           loaded_q;
+  logic [PE_BANKS-1:0]                  written_q;
+  logic [PE_BANKS-1:0]                  written_half_q;
+  logic [PE_BANKS-1:0][DW_REGION_W-1:0] written_region_q;
+
+  // The bank grants arrive late in the cycle, so a write is counted in the cycle after it. A
+  // bank is written at most every other cycle, so its count is current at its next write, and
+  // the last write is counted no later than the half is marked loaded.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      written_q <= '0;
+    end else begin
+      written_q <= pe_wr_valid & pe_wr_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < PE_BANKS; b++) begin
+      written_half_q[b]   <= pe_wr_addr[b][EVT_AW-1];
+      written_region_q[b] <= pe_wr_region[b];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -465,8 +486,8 @@ module cmb_dma_eload
           loaded_q[h] <= 1'b0;
         end else begin
           for (int b = 0; b < PE_BANKS; b++) begin
-            if (pe_wr_valid[b] && pe_wr_ready[b] && (pe_wr_addr[b][EVT_AW-1] == 1'(h))) begin
-              words_q[h][b][pe_wr_region[b]] <= words_q[h][b][pe_wr_region[b]] + 1'b1;
+            if (written_q[b] && (written_half_q[b] == 1'(h))) begin
+              words_q[h][b][written_region_q[b]] <= words_q[h][b][written_region_q[b]] + 1'b1;
             end
           end
           if (finish && head_complete && head.dw && (head.buf_bank[0] == 1'(h))) begin
