@@ -186,13 +186,25 @@ module cmb_dma_store_pack
   end
 
   // RUN STAGE
+  // Run starts are found and ranked in one stage and placed in the next, so that the key compare
+  // and the rank count are not followed by the select.
   pkt_key_t   [ITEM_EVENTS-1:0]            comp_keys;
   logic       [ITEM_EVENTS-1:0]            run_start;
-  logic       [     STARTS-1:0][POS_W-1:0] start_at;  // position of the k-th run start
+  logic       [ITEM_EVENTS-1:0][POS_W-1:0] start_rank;  // run starts before each event
   logic       [      POS_W-1:0]            start_count;
+  logic       [     STARTS-1:0][POS_W-1:0] start_at;  // position of the k-th run start
 
   logic                                    prev_valid_q;  // last event of the segment so far
   pkt_key_t                                prev_key_q;
+
+  logic                                    mark_valid_q;
+  cmb_event_t [ITEM_EVENTS-1:0]            mark_events_q;
+  logic       [ITEM_EVENTS-1:0]            mark_start_q;
+  logic       [ITEM_EVENTS-1:0][POS_W-1:0] mark_rank_q;
+  logic       [      POS_W-1:0]            mark_starts_q;
+  logic       [      POS_W-1:0]            mark_count_q;
+  store_tag_t                              mark_tag_q;
+  logic                                    mark_advance;
 
   logic                                    run_valid_q;
   cmb_event_t [ITEM_EVENTS-1:0]            run_events_q;
@@ -209,25 +221,48 @@ module cmb_dma_store_pack
     for (int j = 1; j < ITEM_EVENTS; j++) begin
       run_start[j] = (comp_keys[j] != comp_keys[j-1]) && (POS_W'(j) < comp_count_q);
     end
-    rank     = '0;
-    start_at = {STARTS{comp_count_q}};
+    rank = '0;
     for (int j = 0; j < ITEM_EVENTS; j++) begin
-      for (int k = 0; k < ITEM_EVENTS; k++) begin
-        if (run_start[j] && (rank == POS_W'(k))) begin
-          start_at[k] = POS_W'(j);
-        end
-      end
-      rank = rank + POS_W'(run_start[j]);
+      start_rank[j] = rank;
+      rank          = rank + POS_W'(run_start[j]);
     end
     start_count = rank;
   end
 
-  assign comp_advance = comp_valid_q && (!run_valid_q || run_advance);
+  // The k-th run start is the event of rank k, which is never before event k.
+  always_comb begin
+    logic             found;
+    logic [POS_W-1:0] place;
+    start_at = {STARTS{mark_count_q}};
+    for (int k = 0; k < ITEM_EVENTS; k++) begin
+      found = 1'b0;
+      place = '0;
+      for (int j = k; j < ITEM_EVENTS; j++) begin
+        if (mark_start_q[j] && (mark_rank_q[j] == POS_W'(k))) begin
+          found = 1'b1;
+          place = place | POS_W'(j);
+        end
+      end
+      if (found) begin
+        start_at[k] = place;
+      end
+    end
+  end
+
+  assign comp_advance = comp_valid_q && (!mark_valid_q || mark_advance);
+  assign mark_advance = mark_valid_q && (!run_valid_q || run_advance);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prev_valid_q   <= 1'b0;
       prev_key_q     <= '0;
+      mark_valid_q   <= 1'b0;
+      mark_events_q  <= '0;
+      mark_start_q   <= '0;
+      mark_rank_q    <= '0;
+      mark_starts_q  <= '0;
+      mark_count_q   <= '0;
+      mark_tag_q     <= '0;
       run_valid_q    <= 1'b0;
       run_events_q   <= '0;
       run_start_at_q <= '0;
@@ -242,13 +277,24 @@ module cmb_dma_store_pack
           prev_valid_q <= 1'b0;
         end
       end
-      if (!run_valid_q || run_advance) begin
-        run_valid_q <= comp_valid_q;
+      if (!mark_valid_q || mark_advance) begin
+        mark_valid_q <= comp_valid_q;
         if (comp_valid_q) begin
-          run_events_q   <= comp_events_q;
+          mark_events_q <= comp_events_q;
+          mark_start_q  <= run_start;
+          mark_rank_q   <= start_rank;
+          mark_starts_q <= start_count;
+          mark_count_q  <= comp_count_q;
+          mark_tag_q    <= comp_tag_q;
+        end
+      end
+      if (!run_valid_q || run_advance) begin
+        run_valid_q <= mark_valid_q;
+        if (mark_valid_q) begin
+          run_events_q   <= mark_events_q;
           run_start_at_q <= start_at;
-          run_starts_q   <= start_count;
-          run_tag_q      <= comp_tag_q;
+          run_starts_q   <= mark_starts_q;
+          run_tag_q      <= mark_tag_q;
         end
       end
     end
