@@ -146,17 +146,19 @@ module cmb_dma_ptr
   logic                              rec_pop;
   logic                              write_q;
   logic         [         5:0]       write_addr_q;
-  role_e                             write_role_q;
   logic                              write_fill_q;
   logic                              write_half_q;
   // verilator lint_off UNUSEDSIGNAL
-  logic         [  AXI_DW-1:0]       write_entry_q;  // address bits 63:40 are zero in the format
+  logic         [ START_W-1:0]       write_start_q;  // address bits 63:40 are zero in the format
+  logic         [ WORDS_W-1:0]       write_offset_q;
+  logic         [ WORDS_W-1:0]       write_words_q;
   // verilator lint_on UNUSEDSIGNAL
   segment_t                          write_seg;
-  logic         [ START_W-1:0]       entry_start;
   logic         [        15:0]       entry_left;
   logic         [        31:0]       entry_body;
   logic         [        15:0]       entry_right;
+  logic         [ WORDS_W-1:0]       entry_offset;
+  logic         [ WORDS_W-1:0]       entry_words;
 
   // HALVES
   logic         [         1:0]       claimed_q;
@@ -487,48 +489,54 @@ module cmb_dma_ptr
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      rec_offset_q  <= '0;
-      write_q       <= 1'b0;
-      write_addr_q  <= '0;
-      write_role_q  <= ROLE_WHOLE;
-      write_fill_q  <= 1'b0;
-      write_half_q  <= 1'b0;
-      write_entry_q <= '0;
+      rec_offset_q   <= '0;
+      write_q        <= 1'b0;
+      write_addr_q   <= '0;
+      write_start_q  <= '0;
+      write_offset_q <= '0;
+      write_words_q  <= '0;
+      write_fill_q   <= 1'b0;
+      write_half_q   <= 1'b0;
     end else begin
       write_q <= beat_valid && rec_valid && !stop;
       if (beat_valid && rec_valid && !stop) begin
-        rec_offset_q  <= rec_pop ? '0 : rec_offset_q + 1'b1;
-        write_addr_q  <= half_base(rec.half) + 6'(rec.base + rec_offset_q[4:0]);
-        write_role_q  <= rec.role;
-        write_fill_q  <= rec_pop && rec.chunk_last;
-        write_half_q  <= rec.half;
-        write_entry_q <= beat_data;
+        rec_offset_q   <= rec_pop ? '0 : rec_offset_q + 1'b1;
+        write_addr_q   <= half_base(rec.half) + 6'(rec.base + rec_offset_q[4:0]);
+        write_start_q  <= beat_data[AXI_AW-1:2];
+        write_offset_q <= entry_offset;
+        write_words_q  <= entry_words;
+        write_fill_q   <= rec_pop && rec.chunk_last;
+        write_half_q   <= rec.half;
       end
     end
   end
 
   // ENTRY TO SEGMENT
-  assign entry_start = write_entry_q[AXI_AW-1:2];
-  assign entry_left  = write_entry_q[79:64];
-  assign entry_body  = write_entry_q[111:80];
-  assign entry_right = write_entry_q[127:112];
+  // The segment's length and its offset from the entry's address are formed as the beat arrives,
+  // so that the write stage holds only the one address add.
+  assign entry_left  = beat_data[79:64];
+  assign entry_body  = beat_data[111:80];
+  assign entry_right = beat_data[127:112];
 
   always_comb begin
-    case (write_role_q)
+    case (rec.role)
       ROLE_RIGHT_BAND: begin
-        write_seg.start = entry_start + START_W'(WORDS_W'(entry_left) + WORDS_W'(entry_body));
-        write_seg.words = WORDS_W'(entry_right);
+        entry_offset = WORDS_W'(entry_left) + WORDS_W'(entry_body);
+        entry_words  = WORDS_W'(entry_right);
       end
       ROLE_LEFT_BAND: begin
-        write_seg.start = entry_start;
-        write_seg.words = WORDS_W'(entry_left);
+        entry_offset = '0;
+        entry_words  = WORDS_W'(entry_left);
       end
       default: begin
-        write_seg.start = entry_start;
-        write_seg.words = WORDS_W'(entry_left) + WORDS_W'(entry_body) + WORDS_W'(entry_right);
+        entry_offset = '0;
+        entry_words  = WORDS_W'(entry_left) + WORDS_W'(entry_body) + WORDS_W'(entry_right);
       end
     endcase
   end
+
+  assign write_seg.start = write_start_q + START_W'(write_offset_q);
+  assign write_seg.words = write_words_q;
 
   cmb_ram_1r1w #(
       .WIDTH          ($bits(segment_t)),

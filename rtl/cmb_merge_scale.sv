@@ -121,19 +121,20 @@ module cmb_merge_scale
   logic [HIGH_W-1:0] high_outer;
   logic [HIGH_W-1:0] high_inner;
   logic [HIGH_W-1:0] high_round;
-  logic [HIGH_W-1:0] high_major;
+  logic [HIGH_W-2:0] high_major;  // the carry out of the top bit wraps
 
   assign high_outer = outer_q[P_W-1:LOW_W];
   assign high_inner = inner_q[P_W-1:LOW_W];
   assign high_round = round_q[P_W-1:LOW_W];
-  assign high_major = (high_outer & high_inner) | (high_outer & high_round)
-                      | (high_inner & high_round);
+  assign high_major = (high_outer[HIGH_W-2:0] & high_inner[HIGH_W-2:0])
+                      | (high_outer[HIGH_W-2:0] & high_round[HIGH_W-2:0])
+                      | (high_inner[HIGH_W-2:0] & high_round[HIGH_W-2:0]);
 
   always_ff @(posedge clk) begin
     low_q <= (LOW_W + 2)'(outer_q[LOW_W-1:0]) + (LOW_W + 2)'(inner_q[LOW_W-1:0])
              + (LOW_W + 2)'(round_q[LOW_W-1:0]);
     high_sum_q <= high_outer ^ high_inner ^ high_round;
-    high_carry_q <= {high_major[HIGH_W-2:0], 1'b0};
+    high_carry_q <= {high_major, 1'b0};
   end
 
   logic signed [P_W-1:0] total_q;
