@@ -91,6 +91,12 @@ module cmb_fire_sweep #(
   logic                 pool2_q;
   logic                 pool3_q;
   logic                 word_sweep_q;  // PW words, each of E positions
+  logic                 pw_q;  // the sweep's own copies of the mode
+  logic                 fc_q;
+  logic                 chan_major_q;
+  logic                 conv_pool2_q;
+  logic                 pw_pool2_q;
+  logic                 info_en_q;  // steps of the layer push merger records
   logic [          7:0] rows_q;
   logic [          7:0] cols_q;
   logic [          7:0] row_max_q;  // rows - 1
@@ -142,6 +148,12 @@ module cmb_fire_sweep #(
       pool2_q       <= 1'b0;
       pool3_q       <= 1'b0;
       word_sweep_q  <= 1'b0;
+      pw_q          <= 1'b0;
+      fc_q          <= 1'b0;
+      chan_major_q  <= 1'b0;
+      conv_pool2_q  <= 1'b0;
+      pw_pool2_q    <= 1'b0;
+      info_en_q     <= 1'b0;
       rows_q        <= '0;
       cols_q        <= '0;
       row_max_q     <= '0;
@@ -157,6 +169,12 @@ module cmb_fire_sweep #(
       pool2_q       <= pool2;
       pool3_q       <= pool3;
       word_sweep_q  <= word_sweep;
+      pw_q          <= pw;
+      fc_q          <= fc;
+      chan_major_q  <= chan_major;
+      conv_pool2_q  <= !pw && pool2;
+      pw_pool2_q    <= pw && pool2;
+      info_en_q     <= !pw || chan_major;
       rows_q        <= rows;
       cols_q        <= cols;
       row_max_q     <= rows - 8'd1;
@@ -194,7 +212,7 @@ module cmb_fire_sweep #(
     row_hi = outer_q[7:0];
     col_lo = col_q;
     col_hi = col_q;
-    if (!pw && pool2_q) begin
+    if (conv_pool2_q) begin
       row_lo = top[7:0];
       row_hi = bottom[7:0];
       col_lo = left[7:0];
@@ -206,7 +224,7 @@ module cmb_fire_sweep #(
       col_lo = (left == '0) ? 8'd0 : 8'(left - 9'd1);
       col_hi = (right >= 9'(cols_q)) ? col_max_q : right[7:0];
     end
-    if (pw && pool2_q) begin
+    if (pw_pool2_q) begin
       dr_last = 2'd1;
       dc_last = 2'd1;
     end else begin
@@ -241,10 +259,10 @@ module cmb_fire_sweep #(
   end
 
   always_comb begin
-    if (fc) begin
+    if (fc_q) begin
       step_bank = 4'(slot_q);
       step_addr = fc_word_q;
-    end else if (pw) begin
+    end else if (pw_q) begin
       step_bank = 4'(group_q);
       if (word_sweep_q) begin
         step_addr = pool2_q ? ACC_AW'({outer_q, dr_q[0], dc_q[0]}) : ACC_AW'(outer_q);
@@ -260,7 +278,7 @@ module cmb_fire_sweep #(
   end
 
   assign step_valid = running_q;
-  assign step_slot  = fc ? slot_q : SLOT_W'(group_q);
+  assign step_slot  = fc_q ? slot_q : SLOT_W'(group_q);
   assign step_need  = group_q;
   assign step_first = (dr_q == '0) && (dc_q == '0);
   assign step_end   = last_dr && last_dc;
@@ -275,7 +293,7 @@ module cmb_fire_sweep #(
   assign in_right     = (col_q >= right_start_q);
   assign before_band  = (col_q == band_last_q) || (col_q == right_last_q);
 
-  assign info_push    = step_end && (!pw || chan_major);
+  assign info_push    = step_end && info_en_q;
   assign info_chan    = chan_q;
   assign info_col     = col_q[EV_COL_W-1:0];
   assign info_seg     = in_left ? SEG_LEFT : (in_right ? SEG_RIGHT : SEG_BODY);
@@ -322,7 +340,7 @@ module cmb_fire_sweep #(
       end else if (!last_dr) begin
         dc_q <= '0;
         dr_q <= dr_q + 2'd1;
-      end else if (chan_major) begin
+      end else if (chan_major_q) begin
         dc_q <= '0;
         dr_q <= '0;
         if (!last_col) begin
@@ -332,7 +350,7 @@ module cmb_fire_sweep #(
           if (!last_group) begin
             group_q      <= group_q + 1'b1;
             group_word_q <= group_word_q + group_words;
-            chan_q       <= chan_q + (pw ? EV_CHAN_W'(LANES) : EV_CHAN_W'(NUM_PE * LANES));
+            chan_q       <= chan_q + (pw_q ? EV_CHAN_W'(LANES) : EV_CHAN_W'(NUM_PE * LANES));
           end else begin
             group_q      <= '0;
             group_word_q <= '0;
