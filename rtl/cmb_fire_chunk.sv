@@ -51,7 +51,8 @@ module cmb_fire_chunk #(
   // CHUNK VALUES
   logic [GROUP_CHANS-1:0][SLOTS-1:0][7:0] values_q;
   logic                                   sending_q;
-  logic [  EV_CHAN_W-1:0]                 chunk_chan_q;
+  logic [     CHAN_W-1:0]                 group_chan_q;  // first channel of the chunk in the slice
+  logic [     CHAN_W-1:0]                 lane_base_q;  // PW: slice channel of lane 0 of the pair
   logic [   EV_COL_W-1:0]                 chunk_col_q;  // column of slot zero
   logic [     RING_W-1:0]                 chunk_base_q;  // first word of the segment
   logic [            4:0]                 chunk_words_q;  // words per channel in the segment
@@ -80,7 +81,8 @@ module cmb_fire_chunk #(
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       sending_q       <= 1'b0;
-      chunk_chan_q    <= '0;
+      group_chan_q    <= '0;
+      lane_base_q     <= '0;
       chunk_col_q     <= '0;
       chunk_base_q    <= '0;
       chunk_words_q   <= '0;
@@ -93,7 +95,8 @@ module cmb_fire_chunk #(
       logic [CHAN_W-1:0] left;
       left = chans - CHAN_W'(info_chan - chan_base);
       sending_q <= 1'b1;
-      chunk_chan_q <= info_chan;
+      group_chan_q <= CHAN_W'(info_chan - chan_base);
+      lane_base_q <= CHAN_W'(info_chan - chan_base);
       chunk_col_q <= info_col - EV_COL_W'(info_slot);
       chunk_base_q    <= (info_seg == 2'd0) ? seg_base[0]
                          : ((info_seg == 2'd1) ? seg_base[1] : seg_base[2]);
@@ -110,6 +113,9 @@ module cmb_fire_chunk #(
       end
     end else if (sending_q && out_ready) begin
       index_q <= index_q + INDEX_W'(2);
+      if (index_q[1]) begin
+        lane_base_q <= lane_base_q + CHAN_W'(filters);
+      end
       if (send_done) begin
         sending_q <= 1'b0;
       end
@@ -118,7 +124,8 @@ module cmb_fire_chunk #(
 
   // RING WORDS
   // Two lanes are offered per cycle. A PW lane without a filter, or past the slice, is skipped,
-  // and a single word goes out on the first port.
+  // and a single word goes out on the first port. Pairs start at even lanes, so both lanes of a
+  // pair sit in one PW PE, whose first channel is kept in a register that steps by F.
   logic [INDEX_W-1:0]                 remaining;
   logic [        1:0]                 lane_ok;
   logic [        1:0][    CHAN_W-1:0] lane_chan;  // channel within the slice
@@ -134,16 +141,14 @@ module cmb_fire_chunk #(
   always_comb begin
     for (int w = 0; w < 2; w++) begin
       logic [INDEX_W-1:0] index;
-      logic [ CHAN_W-1:0] group_chan;
       index         = index_q + INDEX_W'(w);
       lane_index[w] = index[INDEX_W-2:0];
-      group_chan    = CHAN_W'(chunk_chan_q - chan_base);
       if (pw) begin
-        lane_chan[w] = CHAN_W'(index >> 2) * CHAN_W'(filters) + group_chan + CHAN_W'(index[1:0]);
-        lane_ok[w]   = (index < count_q) && ((group_chan + CHAN_W'(index[1:0])) < CHAN_W'(filters))
+        lane_chan[w] = lane_base_q + CHAN_W'(index[1:0]);
+        lane_ok[w]   = (index < count_q) && ((group_chan_q + CHAN_W'(index[1:0])) < CHAN_W'(filters))
                        && (lane_chan[w] < chans);
       end else begin
-        lane_chan[w] = group_chan + CHAN_W'(index);
+        lane_chan[w] = group_chan_q + CHAN_W'(index);
         lane_ok[w]   = (index < count_q);
       end
       lane_offset[w] = chunk_base_q + RING_W'(lane_chan[w] * CHAN_W'(chunk_words_q))
