@@ -1,4 +1,4 @@
-// Requantizer of one fire lane: one sum per cycle through a six-stage pipeline.
+// Requantizer of one fire lane: one sum per cycle through a seven-stage pipeline.
 module cmb_fire_requant
   import cmb_pkg::*;
 #(
@@ -19,14 +19,14 @@ module cmb_fire_requant
     output logic signed [      7:0] out_value
 );
 
-  localparam int STAGES = 6;
+  localparam int STAGES = 7;
   localparam int HALF_W = SUM_W / 2;
   localparam int PROD_W = 2 * SUM_W;
   localparam int WINDOW_W = 16;  // product bits that the fine shift can reach
 
   logic        [STAGES-1:0]            valid_q;
   logic        [STAGES-1:0][TAG_W-1:0] tag_q;
-  logic        [       3:0][      5:0] shift_q;  // to the shift stages
+  logic        [       4:0][      5:0] shift_q;  // to the shift stages
 
   // OPERANDS
   // The operands are registered first, because the lane's queue head and lane select come
@@ -52,7 +52,7 @@ module cmb_fire_requant
 
   always_ff @(posedge clk) begin
     tag_q   <= {tag_q[STAGES-2:0], in_tag};
-    shift_q <= {shift_q[2:0], shift_in_q};
+    shift_q <= {shift_q[3:0], shift_in_q};
   end
 
   // PARTIAL PRODUCTS
@@ -87,19 +87,35 @@ module cmb_fire_requant
   logic        [SUM_W-1:0] outer_high_q;
 
   always_ff @(posedge clk) begin
-    middle_q <= (SUM_W + 2)'($signed(high_part_q[0]))
-        + ((SUM_W + 2)'($signed(high_part_q[1])) <<< 8)
-        + (SUM_W + 2)'(low_part_q[2])
-        + ((SUM_W + 2)'(low_part_q[3]) << 8);
-    outer_low_q  <= SUM_W'(low_part_q[0]) + (SUM_W'(low_part_q[1]) << 8);
+    middle_q <= (SUM_W + 2)'($signed(
+        high_part_q[0]
+    )) + ((SUM_W + 2)'($signed(
+        high_part_q[1]
+    )) <<< 8) + (SUM_W + 2)'(low_part_q[2]) + ((SUM_W + 2)'(low_part_q[3]) << 8);
+    outer_low_q <= SUM_W'(low_part_q[0]) + (SUM_W'(low_part_q[1]) << 8);
     outer_high_q <= SUM_W'($signed(high_part_q[2])) + (SUM_W'($signed(high_part_q[3])) << 8);
   end
 
   // FULL PRODUCT
-  logic signed [PROD_W-1:0] product_q;
+  // The low half is added first and its carry joins the high half a stage later, so that no stage
+  // holds a 64-bit carry chain.
+  localparam int MIDDLE_HIGH_W = SUM_W + 2 - HALF_W;
+
+  logic        [          SUM_W:0] low_sum_q;  // with its carry
+  logic        [        SUM_W-1:0] high_outer_q;
+  logic signed [MIDDLE_HIGH_W-1:0] middle_high_q;
+  logic signed [       PROD_W-1:0] product_q;
 
   always_ff @(posedge clk) begin
-    product_q <= {outer_high_q, outer_low_q} + (PROD_W'(middle_q) <<< HALF_W);
+    low_sum_q     <= (SUM_W + 1)'(outer_low_q) + (SUM_W + 1)'({middle_q[HALF_W-1:0], HALF_W'(0)});
+    high_outer_q  <= outer_high_q;
+    middle_high_q <= middle_q[SUM_W+1:HALF_W];
+  end
+
+  always_ff @(posedge clk) begin
+    product_q <= {
+      high_outer_q + SUM_W'(middle_high_q) + SUM_W'(low_sum_q[SUM_W]), low_sum_q[SUM_W-1:0]
+    };
   end
 
   // COARSE SHIFT
@@ -111,13 +127,13 @@ module cmb_fire_requant
   logic                       above_q;  // bits above the window equal the sign
   logic                       coarse_round_q;  // the bit below the byte shift
 
-  assign coarse = product_q >>> {shift_q[2][5:3], 3'b000};
+  assign coarse = product_q >>> {shift_q[3][5:3], 3'b000};
 
   always_ff @(posedge clk) begin
     window_q       <= coarse[WINDOW_W-1:0];
     sign_q         <= product_q[PROD_W-1];
     above_q        <= (coarse[PROD_W-1:WINDOW_W] == {(PROD_W - WINDOW_W) {product_q[PROD_W-1]}});
-    coarse_round_q <= (shift_q[2][5:3] != '0) && product_q[{shift_q[2][5:3], 3'b000}-6'd1];
+    coarse_round_q <= (shift_q[3][5:3] != '0) && product_q[{shift_q[3][5:3], 3'b000}-6'd1];
   end
 
   // FINE SHIFT, ROUND AND CLAMP
@@ -131,7 +147,7 @@ module cmb_fire_requant
   logic signed [       9:0] upper;
   logic signed [       7:0] value_q;
 
-  assign fine      = shift_q[3][2:0];
+  assign fine      = shift_q[4][2:0];
   assign quotient  = $signed({sign_q, window_q}) >>> fine;
   assign round_bit = (fine != '0) ? window_q[4'(fine)-4'd1] : coarse_round_q;
 
