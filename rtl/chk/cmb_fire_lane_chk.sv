@@ -30,7 +30,7 @@ module cmb_fire_lane_chk #(
     input logic                                                rq_valid,
     input logic [         TAG_W-1:0]                           rq_tag,
     input logic                                                out_has_value,
-    input logic [               7:0]                           rq_value,
+    input logic signed [        7:0]                           rq_value,
     input logic [cmb_pkg::LANES-1:0][7:0]                      final_values_q,
     input logic                                                result_valid,
     input logic [cmb_pkg::LANES-1:0][7:0]                      result_values
