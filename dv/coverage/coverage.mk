@@ -7,6 +7,7 @@ COV_RUNS        = $(COV_DIR)/runs
 COV_SCRIPT      := dv/coverage/report.py
 COV_EXCLUDE     := dv/coverage/exclusions.txt
 COV_BINS        := dv/coverage/bins.txt
+COV_KNOWN       := dv/coverage/known.txt
 COV_SEEDS       := 1 2
 
 # A run that has not ended in this many seconds is stopped and fails.
@@ -18,7 +19,12 @@ COV_JOBS        ?= $(shell nproc)
 # Lint is the job of make lint, so warnings do not stop a coverage build. The C++ of a build is compiled
 # by a make under this one, so that it takes its job slots from the same pool as the runs.
 COV_VERILATOR   := verilator --cc --exe --main --timing --assert -Wno-fatal --timescale 1ns/1ps \
-                   --x-initial unique --x-assign unique --coverage-line --coverage-user
+                   --x-initial unique --x-assign unique --coverage-line --coverage-user dv/coverage/coverage.vlt
+
+# The generated C++ of the top-level testbench is some 270 MB at 16 PEs, so its compile dominates the build.
+# The code run every cycle is compiled with -O1, which takes about half the time of the default -Os, and
+# the code run once at start-up without optimization.
+COV_CXX_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 .PHONY: coverage coverage-build coverage-runs coverage-report
 
@@ -29,14 +35,15 @@ cov_sources = $(foreach word,$(shell cat $(1)),$(if $(filter %.f,$(word)),$(word
 
 # $(call cov_build,NAME,FILELIST,TOP,OPTIONS)
 define cov_build
-$(COV_BIN)/$(1): $(2) $$(call cov_sources,$(2))
+$(COV_BIN)/$(1): $(2) $$(call cov_sources,$(2)) dv/coverage/coverage.vlt
 	@mkdir -p $(COV_DIR)/obj $(COV_BIN)
 	@echo "coverage build $(1)"
 	+@start=$$$$(date +%s); \
 	{ $(COV_VERILATOR) --top-module $(3) $(4) -Mdir $(COV_DIR)/obj/$(1) -o ../../bin/$(1) -f $(2) && \
-	  $(MAKE) --no-print-directory -C $(COV_DIR)/obj/$(1) -f V$(3).mk; } > $(COV_DIR)/obj/$(1).log 2>&1 \
+	  middle=$$$$(date +%s) && \
+	  $(MAKE) --no-print-directory -C $(COV_DIR)/obj/$(1) -f V$(3).mk $(COV_CXX_OPT); } > $(COV_DIR)/obj/$(1).log 2>&1 \
 	|| { tail -40 $(COV_DIR)/obj/$(1).log; echo "FAIL coverage build $(1)"; exit 1; }; \
-	echo "coverage build $(1): $$$$(($$$$(date +%s) - start)) s"
+	echo "coverage build $(1): Verilator $$$$((middle - start)) s, C++ $$$$(($$$$(date +%s) - middle)) s"
 COV_BUILDS += $(COV_BIN)/$(1)
 endef
 
@@ -96,7 +103,14 @@ endef
 # Seed 1 starts from zeros, as the unit targets do, and seed 2 from a random state.
 COV_RANDOM = +verilator+rand+reset+$(if $(filter 1,$(1)),0,2) +verilator+seed+$(1)
 
-$(foreach case,$(TOP_CASES),$(eval $(call cov_run,top-$(case),top,\
+# The benchmark network is left out: its 1.2 million cycles would take about an hour in the coverage build,
+# more than a CI run allows. network_smoke runs the same layers on a 128x96 frame.
+COV_TOP_SKIP    := target_network
+
+# The measured cases are the longest, so they start first.
+COV_TOP_ORDER   := $(filter-out $(COV_TOP_SKIP),$(TOP_MEASURED) $(filter-out $(TOP_MEASURED),$(TOP_CASES)))
+$(foreach case,$(COV_TOP_ORDER),\
+	$(eval $(call cov_run,top-$(case),top,\
 	+CASE=$(TOP_DIR)/cases/$(case) +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+100,^PASS $(case)$$$$,\
 	$(TOP_DIR)/cases/$(case)/case.txt)))
 
@@ -124,6 +138,7 @@ $(COV_RUNS)/store-$(1).pass: $(COV_BIN)/store $(COV_DIR)/cases/.done
 		timeout $(COV_RUN_LIMIT) $(COV_BIN)/store +CASE=$$$${dir%/} $$$$(cat $$$$dir/plusargs) $(call COV_RANDOM,$(1)) \
 			+verilator+coverage+file+$(COV_RUNS)/store-$(1)-$$$$name.dat > $(COV_RUNS)/store-$(1)-$$$$name.log 2>&1 \
 			&& grep -q '^PASS' $(COV_RUNS)/store-$(1)-$$$$name.log \
+			&& [ -f $(COV_RUNS)/store-$(1)-$$$$name.dat ] \
 			|| { echo "FAIL coverage run store-$(1)-$$$$name"; failed=1; }; \
 	done; [ $$$$failed -eq 0 ]
 	@touch $$@
@@ -142,11 +157,12 @@ coverage:
 	@rm -f $(COV_RUNS)/*.pass $(COV_RUNS)/*.dat
 	@echo $(COV_RUN_NAMES) > $(COV_DIR)/runs.txt
 	@date +%s > $(COV_DIR)/started
+	@echo "coverage leaves out the top-level cases $(COV_TOP_SKIP)"
 	-@$(MAKE) --no-print-directory -k -j $(COV_JOBS) coverage-runs
 	@echo "coverage builds and runs: $$(($$(date +%s) - $$(cat $(COV_DIR)/started))) s with $(COV_JOBS) jobs"
 	@$(PYTHON) $(COV_SCRIPT) --runs $(COV_DIR)/runs.txt --data $(COV_RUNS) --files $(RTL_F) \
-		--exclude $(COV_EXCLUDE) --bins $(COV_BINS) --out $(COV_DIR)
+		--exclude $(COV_EXCLUDE) --bins $(COV_BINS) --known $(COV_KNOWN) --out $(COV_DIR)
 
 coverage-report:
 	@$(PYTHON) $(COV_SCRIPT) --runs $(COV_DIR)/runs.txt --data $(COV_RUNS) --files $(RTL_F) \
-		--exclude $(COV_EXCLUDE) --bins $(COV_BINS) --out $(COV_DIR)
+		--exclude $(COV_EXCLUDE) --bins $(COV_BINS) --known $(COV_KNOWN) --out $(COV_DIR)

@@ -51,18 +51,22 @@ def design_files(file_list):
 
 
 def read_points(path):
-    """Yields the keys and count of every point of a coverage data file."""
+    """Yields the keys and count of every point of a coverage data file, and raises ValueError on a line
+    that is neither a comment nor a point."""
     with open(path, encoding="utf-8", errors="replace") as handle:
-        for text in handle:
-            if not text.startswith("C '"):
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if text.startswith("#"):
                 continue
-            body, count = text.rstrip("\n").rsplit(" ", 1)
+            match = re.fullmatch(r"C '(.*)' (\d+)", text)
+            if not match:
+                raise ValueError(f"{path}:{number}: not a coverage point: {text[:80]}")
             keys = {}
-            for field in body[3:-1].split("\x01"):
+            for field in match.group(1).split("\x01"):
                 if "\x02" in field:
                     key, value = field.split("\x02", 1)
                     keys[key] = value
-            yield keys, int(count)
+            yield keys, int(match.group(2))
 
 
 def line_range(text):
@@ -141,6 +145,19 @@ def reason_of(entries, group, point, name):
     return None
 
 
+def read_known(path, units):
+    """Entries of the form 'scope measure reason', scope being design or a unit and measure lines or
+    branches: thresholds that are known to be missed."""
+    known = {}
+    errors = []
+    for number, text, parts in table_lines(path):
+        if len(parts) < 3 or parts[0] not in units | {"design"} or parts[1] not in ("lines", "branches"):
+            errors.append(f"{path}:{number}: not 'design|UNIT lines|branches reason': {text}")
+            continue
+        known[(parts[0], parts[1])] = {"reason": parts[2], "where": f"{path}:{number}", "used": False}
+    return known, errors
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -152,6 +169,7 @@ def main():
     parser.add_argument("--files", required=True, help="file list of the design")
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--bins", required=True, help="reasons of the functional coverage bins left empty")
+    parser.add_argument("--known", required=True, help="thresholds known to be missed, with their reasons")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
     failures = []
@@ -167,7 +185,14 @@ def main():
         failures.append(f"{len(failed)} runs failed")
 
     # MERGE
-    data = sorted(glob.glob(os.path.join(args.data, "*.dat")))
+    # A run writes its own data file, or one per case named after the run.
+    data = []
+    for run in runs:
+        files = glob.glob(os.path.join(args.data, run + ".dat")) or \
+            glob.glob(os.path.join(args.data, glob.escape(run) + "-*.dat"))
+        if not files:
+            failures.append(f"run {run} left no coverage data in {args.data}")
+        data.extend(files)
     if not data:
         print("FAIL coverage: no coverage data")
         return 1
@@ -185,7 +210,12 @@ def main():
     branches = defaultdict(dict)
     bins = defaultdict(dict)
     arm_lines = defaultdict(dict)
-    for keys, count in read_points(merged):
+    try:
+        points = list(read_points(merged))
+    except ValueError as error:
+        print(f"FAIL coverage: {error}")
+        return 1
+    for keys, count in points:
         path = os.path.relpath(keys.get("f", ""))
         kind = keys.get("t", "")
         if kind == "covergroup":
@@ -250,6 +280,20 @@ def main():
             failures.append(f"{entry['where']}: {entry['file']}:{entry['line']} {entry['kind']} matches no point")
 
     # CODE COVERAGE
+    known, errors = read_known(args.known, {unit for unit, _ in UNITS} | {"shared"})
+    failures.extend(errors)
+    known_misses = []
+
+    def check(scope, measure, value, target):
+        entry = known.get((scope, measure))
+        if value >= target:
+            return
+        if entry:
+            entry["used"] = True
+            known_misses.append(f"known miss: {scope} {measure} {value:.1f} %, below {target} %: {entry['reason']}")
+        else:
+            failures.append(f"{scope}: {value:.1f} % of {measure}, below {target} %")
+
     print()
     print(f"{'unit':<10} {'lines':<15} {'%':>6}  {'branches':<15} {'%':>6}")
     whole = [0, 0, 0, 0]
@@ -259,17 +303,20 @@ def main():
         line_percent = percent(figures[0], figures[1])
         print(f"{unit:<10} {f'{figures[0]}/{figures[1]}':<15} {line_percent:>6.1f}  {f'{figures[2]}/{figures[3]}':<15} "
               f"{percent(figures[2], figures[3]):>6.1f}")
-        if line_percent < UNIT_LINE_TARGET:
-            failures.append(f"unit {unit}: {line_percent:.1f} % of lines, below {UNIT_LINE_TARGET} %")
+        check(unit, "lines", line_percent, UNIT_LINE_TARGET)
     line_percent = percent(whole[0], whole[1])
     branch_percent = percent(whole[2], whole[3])
     print(f"{'design':<10} {f'{whole[0]}/{whole[1]}':<15} {line_percent:>6.1f}  {f'{whole[2]}/{whole[3]}':<15} "
           f"{branch_percent:>6.1f}")
     print(f"excluded: {sum(entry['used'] for entry in entries)} entries of {args.exclude}")
-    if line_percent < LINE_TARGET:
-        failures.append(f"design: {line_percent:.1f} % of lines, below {LINE_TARGET} %")
-    if branch_percent < BRANCH_TARGET:
-        failures.append(f"design: {branch_percent:.1f} % of branches, below {BRANCH_TARGET} %")
+    check("design", "lines", line_percent, LINE_TARGET)
+    check("design", "branches", branch_percent, BRANCH_TARGET)
+    for miss in known_misses:
+        print(miss)
+    # A known miss whose threshold is met again is only noted, so that its line can be removed.
+    for (scope, measure), entry in sorted(known.items()):
+        if not entry["used"]:
+            print(f"note: {entry['where']}: {scope} {measure} meets its threshold")
     missed_path = os.path.join(args.out, "missed.txt")
     with open(missed_path, "w", encoding="ascii") as handle:
         handle.write("\n".join(missed) + "\n")
