@@ -49,13 +49,13 @@ endef
 
 $(eval $(call cov_build,top,$(TOP_TB_F),tb_top,rtl/lint.vlt dv/tb/tb_top.vlt +define+CMB_COVERAGE dv/tb/cmb_cov.sv))
 $(COV_BIN)/top: dv/tb/cmb_cov.sv
+# The accumulator and stream testbenches are built at 2 PEs only: at 16 PEs each is nearly as much C++ as
+# the top-level testbench, whose cases run the 16-PE array.
 $(eval $(call cov_build,spad,dv/unit/spad/spad.f,tb_spad,))
 $(eval $(call cov_build,spad_pe2,dv/unit/spad/spad.f,tb_spad,-GNUM_PE=2))
 $(eval $(call cov_build,cmdproc,dv/unit/cmdproc/cmdproc.f,tb_cmdproc,))
-$(eval $(call cov_build,acc,dv/unit/acc/acc.f,cmb_acc_tb,))
 $(eval $(call cov_build,acc_pe2,dv/unit/acc/acc.f,cmb_acc_tb,-GNUM_PE=2))
 $(eval $(call cov_build,acc_small,dv/unit/acc/acc.f,cmb_acc_tb,-GNUM_PE=2 -GACC_DEPTH=4))
-$(eval $(call cov_build,stream,dv/unit/acc/acc.f,cmb_stream_tb,))
 $(eval $(call cov_build,stream_pe2,dv/unit/acc/acc.f,cmb_stream_tb,-GNUM_PE=2))
 $(eval $(call cov_build,wstage,dv/unit/acc/acc.f,cmb_wstage_tb,))
 $(eval $(call cov_build,wstage_pe2,dv/unit/acc/acc.f,cmb_wstage_tb,-GNUM_PE=2))
@@ -117,7 +117,7 @@ $(foreach case,$(COV_TOP_ORDER),\
 $(foreach seed,$(COV_SEEDS),$(eval $(call cov_run,spad-$(seed),spad,$(call COV_RANDOM,$(seed)),^PASS)))
 $(foreach seed,$(COV_SEEDS),$(eval $(call cov_run,spad_pe2-$(seed),spad_pe2,$(call COV_RANDOM,$(seed)),^PASS)))
 $(foreach seed,$(COV_SEEDS),$(eval $(call cov_run,cmdproc-$(seed),cmdproc,$(call COV_RANDOM,$(seed)),^PASS)))
-$(foreach build,acc acc_pe2 acc_small stream stream_pe2 wstage wstage_pe2 fire fire_pe2 dispatch dispatch_pe2 \
+$(foreach build,acc_pe2 acc_small stream_pe2 wstage wstage_pe2 fire fire_pe2 dispatch dispatch_pe2 \
 	dispatch_dw ingest,$(foreach seed,$(COV_SEEDS),$(eval $(call cov_run,$(build)-$(seed),$(build),\
 	$(call COV_RANDOM,$(seed)),^PASS))))
 
