@@ -13,7 +13,11 @@ TOP_JOBS     ?= $(shell nproc)
 
 # Cases that fail against the model or miss their target, each listed in the README under Known
 # issues.
-TOP_KNOWN    := target_dw target_dw_s2 target_dw_c256 target_network
+TOP_KNOWN    := target_dw target_dw_s2 target_dw_c256
+
+# Cases left out of top-regress for their run time alone, each run by its own target for the README:
+# the benchmark network's full frame takes about 12 minutes in the simulator.
+TOP_LONG     := target_network
 
 TOP_CASES := \
 	conv3x3_s1_p1_relu \
@@ -296,7 +300,7 @@ endef
 $(foreach case,$(TOP_CASES),$(eval $(call top_case_rule,$(case))))
 
 # Every case, in parallel, then one summary line. top-regress leaves out the
-# known failures.
+# known failures and the long cases.
 define top_summary
 	@mkdir -p $(TOP_DIR)
 	@rm -f $(foreach case,$(1),$(TOP_DIR)/$(case).pass)
@@ -315,7 +319,7 @@ top-all:
 	$(call top_summary,$(TOP_CASES))
 
 top-regress:
-	$(call top_summary,$(filter-out $(TOP_KNOWN),$(TOP_CASES)))
+	$(call top_summary,$(filter-out $(TOP_KNOWN) $(TOP_LONG),$(TOP_CASES)))
 
 # VERILATOR
 # The same testbench built by Verilator, which later measures coverage.
