@@ -30,15 +30,20 @@ module cmb_fire_requant
 
   // OPERANDS
   // The operands are registered first, because the lane's queue head and lane select come
-  // straight from its FIFO.
-  logic signed [ SUM_W-1:0]            x_q;
-  logic        [ SUM_W-2:0]            mult_q;
+  // straight from its FIFO. Each operand is registered twice, one copy for the low and one for
+  // the high multiplier bytes, so that no operand bit drives all eight multipliers.
+  (* keep *)logic signed [ SUM_W-1:0]            x_low_bytes_q;
+  (* keep *)logic signed [ SUM_W-1:0]            x_high_bytes_q;
+  (* keep *)logic        [ SUM_W-2:0]            mult_low_q;  // to the x_low products
+  (* keep *)logic        [ SUM_W-2:0]            mult_high_q;  // to the x_high products
   logic        [       5:0]            shift_in_q;
 
   always_ff @(posedge clk) begin
-    x_q        <= in_x;
-    mult_q     <= in_mult;
-    shift_in_q <= in_shift;
+    x_low_bytes_q  <= in_x;
+    x_high_bytes_q <= in_x;
+    mult_low_q     <= in_mult;
+    mult_high_q    <= in_mult;
+    shift_in_q     <= in_shift;
   end
 
   // CONTROL PIPE
@@ -62,20 +67,27 @@ module cmb_fire_requant
   localparam int LOW_PART_W = HALF_W + 8;
   localparam int HIGH_PART_W = HALF_W + 9;
 
-  logic signed [HALF_W-1:0]                  x_high;
-  logic        [HALF_W-1:0]                  x_low;
-  logic        [ BYTES-1:0][            7:0] mult_byte;
-  logic        [ BYTES-1:0][ LOW_PART_W-1:0] low_part_q;  // x_low times byte b
-  logic        [ BYTES-1:0][HIGH_PART_W-1:0] high_part_q;  // x_high times byte b, signed
+  logic signed [BYTES-1:0][     HALF_W-1:0] x_high;
+  logic        [BYTES-1:0][     HALF_W-1:0] x_low;
+  logic        [BYTES-1:0][            7:0] mult_low_byte;
+  logic        [BYTES-1:0][            7:0] mult_high_byte;
+  logic        [BYTES-1:0][ LOW_PART_W-1:0] low_part_q;  // x_low times byte b
+  logic        [BYTES-1:0][HIGH_PART_W-1:0] high_part_q;  // x_high times byte b, signed
 
-  assign x_high    = x_q[SUM_W-1:HALF_W];
-  assign x_low     = x_q[HALF_W-1:0];
-  assign mult_byte = {1'b0, mult_q};
+  assign mult_low_byte  = {1'b0, mult_low_q};
+  assign mult_high_byte = {1'b0, mult_high_q};
+
+  always_comb begin
+    for (int b = 0; b < BYTES; b++) begin
+      x_low[b]  = (b < 2) ? x_low_bytes_q[HALF_W-1:0] : x_high_bytes_q[HALF_W-1:0];
+      x_high[b] = (b < 2) ? x_low_bytes_q[SUM_W-1:HALF_W] : x_high_bytes_q[SUM_W-1:HALF_W];
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < BYTES; b++) begin
-      low_part_q[b]  <= x_low * mult_byte[b];
-      high_part_q[b] <= x_high * $signed({1'b0, mult_byte[b]});
+      low_part_q[b]  <= x_low[b] * mult_low_byte[b];
+      high_part_q[b] <= $signed(x_high[b]) * $signed({1'b0, mult_high_byte[b]});
     end
   end
 

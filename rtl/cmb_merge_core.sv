@@ -29,26 +29,35 @@ module cmb_merge_core
 
   localparam int KEY_W = 2 + EV_CHAN_W + EV_COL_W;
 
-  // KEY
+  // KEYS
   // Left band, body and right band follow each other, so the segment leads the key.
   // verilator lint_off UNUSEDSIGNAL
-  function automatic logic [KEY_W-1:0] key_of(input logic [1:0] seg, input cmb_event_t e);
-    if (chan_major) return {seg, e.chan, e.col};
+  function automatic logic [KEY_W-1:0] row_key(input logic [1:0] seg, input cmb_event_t e);
     return {seg, e.col, e.chan};
+  endfunction
+
+  function automatic logic [KEY_W-1:0] chan_key(input logic [1:0] seg, input cmb_event_t e);
+    return {seg, e.chan, e.col};
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
   // ORDER OF THE HEADS
   // Every pair of window places is compared at once, so step 2 only picks among compares that
-  // are already made rather than comparing behind step 1.
+  // are already made rather than comparing behind step 1. Both orders are compared and the
+  // storage order picks the result, so that it drives a few selects instead of every key bit.
   logic [1:0][1:0] a_first;  // a place i at or before b place j
   logic [1:0][1:0] b_first;
 
   always_comb begin
     for (int i = 0; i < 2; i++) begin
       for (int j = 0; j < 2; j++) begin
-        a_first[i][j] = (key_of(a_seg[i], a_head[i]) <= key_of(b_seg[j], b_head[j]));
-        b_first[i][j] = (key_of(b_seg[j], b_head[j]) <= key_of(a_seg[i], a_head[i]));
+        if (chan_major) begin
+          a_first[i][j] = (chan_key(a_seg[i], a_head[i]) <= chan_key(b_seg[j], b_head[j]));
+          b_first[i][j] = (chan_key(b_seg[j], b_head[j]) <= chan_key(a_seg[i], a_head[i]));
+        end else begin
+          a_first[i][j] = (row_key(a_seg[i], a_head[i]) <= row_key(b_seg[j], b_head[j]));
+          b_first[i][j] = (row_key(b_seg[j], b_head[j]) <= row_key(a_seg[i], a_head[i]));
+        end
       end
     end
   end
