@@ -2,7 +2,7 @@
 # Usage: equiv.sh BUILD_DIR TOP PARAMETERS FILELIST UNITS_FILE
 # Settings from tools.mk: EQUIV_LIBS, EQUIV_MACROS (macro models), EQUIV_WALL (seconds per job),
 # EQUIV_JOBS (jobs at a time), EQUIV_MODE (replace or reset), EQUIV_ONLY (modules to prove, all
-# if empty)
+# if empty), EQUIV_AFTER_RESET (modules compared after the reset in mode replace)
 set -u
 
 build=$(readlink -f "$1")
@@ -94,7 +94,7 @@ prove() {
   done
 
   if [ ! -s "$build/$candidate" ]; then
-    echo "$module - ERROR 0 0 not_in_netlist -" >> "$report.tmp"
+    echo "$module - ERROR 0 0 0 not_in_netlist -" >> "$report.tmp"
     echo "equiv: $module ERROR, not in the netlist"
     return
   fi
@@ -116,7 +116,7 @@ prove() {
   if ! gatesyn ref --top "$module" --ignore-assertions "$@" $flags -o "$build/$ref" \
       --findings "$build/$out/findings_$module.txt" $EQUIV_MACROS -f "$filelist" \
       > "$build/$out/ref_$module.log" 2>&1; then
-    echo "$module $kind ERROR $((SECONDS - start)) 0 reference ${inner:--}" >> "$report.tmp"
+    echo "$module $kind ERROR $((SECONDS - start)) 0 0 reference ${inner:--}" >> "$report.tmp"
     echo "equiv: $module $kind ERROR, no reference, $((SECONDS - start)) s"
     return
   fi
@@ -128,9 +128,10 @@ prove() {
     skip && /^endmodule/ {skip = 0; next}
     !skip {if (held != "") {print held; held = ""} print}' "$build/$ref.boxes" > "$build/$boxes"
 
-  # An x of the reference may take any value only where the findings name one.
+  # An x of the reference may take any value only where the findings name one. The reset probe
+  # keeps every x free, because the checker looks for unreset registers at the outputs only then.
   local golden_x=free
-  if grep -qE '^(x|undriven|full_case|parallel_case) ' "$build/$out/findings_$module.txt"; then
+  if [ "$mode" = replace ] && grep -qE '^(x|undriven|full_case|parallel_case) ' "$build/$out/findings_$module.txt"; then
     golden_x=dont_care
   fi
 
@@ -149,14 +150,22 @@ report_json: '$out/$module.json'
 log_file: '$out/$module.log'
 budget_wall_s: $EQUIV_WALL
 EOF
-  # Both designs start after rst_n has been held low for 4 clocks.
-  if [ "$mode" = reset ]; then
+  # Both designs start after rst_n has been held low for 4 clocks, and in the reset probe no output
+  # may then depend on what a register without reset held at power-up. Synthesis joins registers
+  # that are equal from the reset on, so a module of EQUIV_AFTER_RESET is compared after the reset
+  # in mode replace too.
+  if [ "$mode" = reset ] || [[ " ${EQUIV_AFTER_RESET:-} " == *" $module "* ]]; then
     printf 'reset: {rst_n: 0}\nreset_cycles: 4\n' >> "$build/$out/$module.yaml"
+  fi
+  if [ "$mode" = reset ]; then
+    printf 'unset_registers: unseen\n' >> "$build/$out/$module.yaml"
+  elif [[ " ${EQUIV_AFTER_RESET:-} " == *" $module "* ]]; then
+    setting="$setting,after_reset"
   fi
 
   # The checker refuses inputs in its working folder, so it runs in the build folder and reads
   # everything one level below.
-  (cd "$build" && /usr/bin/time -f %M -o "$out/$module.rss" \
+  (cd "$build" && /usr/bin/time -f '%M %U %S' -o "$out/$module.rss" \
     eqcheck --config "$out/$module.yaml" > "$out/$module.out" 2>&1)
   local status=$?
   local verdict
@@ -167,10 +176,38 @@ EOF
     *) verdict="ERROR_$status" ;;
   esac
   local seconds=$((SECONDS - start))
-  local megabytes
-  megabytes=$(($(tail -1 "$build/$out/$module.rss" 2>/dev/null | grep -E '^[0-9]+$' || echo 0) / 1024))
-  echo "$module $kind $verdict $seconds $megabytes golden_x:$golden_x$setting ${inner:--}" >> "$report.tmp"
-  echo "equiv: $module $kind $verdict, $seconds s, $megabytes MB"
+
+  # Peak memory and processor time of the checker; the wall time of a loaded machine says little.
+  local megabytes=0
+  local processor=0
+  local usage
+  usage=$(tail -1 "$build/$out/$module.rss" 2>/dev/null)
+  if [[ $usage =~ ^([0-9]+)\ ([0-9.]+)\ ([0-9.]+)$ ]]; then
+    megabytes=$((BASH_REMATCH[1] / 1024))
+    processor=$(awk -v user="${BASH_REMATCH[2]}" -v kernel="${BASH_REMATCH[3]}" 'BEGIN {printf "%d", user + kernel + 0.5}')
+  fi
+  echo "$module $kind $verdict $seconds $processor $megabytes golden_x:$golden_x$setting ${inner:--}" >> "$report.tmp"
+  echo "equiv: $module $kind $verdict, $seconds s, $processor s of processor time, $megabytes MB"
+
+  # RESET PROBE
+  # The first output that differs, with the checker's reason, and the registers without reset that
+  # its listing of the reset finds at a port within 32 clocks.
+  if [ "$mode" = reset ]; then
+    local reason
+    local output
+    local shown=listing_failed
+    local registers=-
+    reason=$(grep -oE '"(code|difference_kind)": *"[a-z-]+"' "$build/$out/$module.json" 2>/dev/null |
+      head -1 | cut -d'"' -f4)
+    output=$(grep -o 'differ at [^ ]* in frame [0-9]*' "$build/$out/$module.json" 2>/dev/null | head -1 |
+      awk '{print $3 "@" $6}')
+    if (cd "$build" && eqcheck resets --config "$out/$module.yaml" --design 2 > "$out/$module.resets" 2>&1); then
+      shown=$(grep -c '^shown ' "$build/$out/$module.resets")
+      registers=$(awk '$1 == "shown" {sub(/\$.*/, "", $2); sub(/\[[0-9]+\]$/, "", $2); print $2}' \
+        "$build/$out/$module.resets" | sort -u | paste -sd ',')
+    fi
+    echo "$module ${reason:--} ${output:--} $shown ${registers:--}" >> "$report.shown"
+  fi
 }
 
 # PROOFS
@@ -196,6 +233,7 @@ if [ -z "${EQUIV_ONLY:-}" ] || [[ " $EQUIV_ONLY " == *" $top "* ]]; then
 fi
 
 : > "$report.tmp"
+: > "$report.shown"
 parameter_flags=""
 for assignment in $parameters; do
   parameter_flags="$parameter_flags -G $assignment"
@@ -219,13 +257,23 @@ wait
 {
   echo "mode $mode, at most $EQUIV_WALL s and $EQUIV_JOBS jobs at a time"
   echo
-  printf "%-20s %-10s %-12s %9s %9s  %-18s %s\n" module kind verdict "wall (s)" "peak (MB)" setting "kept modules as boxes"
-  while read -r name kind verdict seconds megabytes setting inner; do
-    printf "%-20s %-10s %-12s %9s %9s  %-18s %s\n" "$name" "$kind" "$verdict" "$seconds" \
-      "$megabytes" "$setting" "${inner//,/ }"
+  printf "%-22s %-10s %-12s %9s %9s %9s  %-18s %s\n" module kind verdict "wall (s)" "CPU (s)" "peak (MB)" \
+    setting "kept modules as boxes"
+  while read -r name kind verdict seconds processor megabytes setting inner; do
+    printf "%-22s %-10s %-12s %9s %9s %9s  %-18s %s\n" "$name" "$kind" "$verdict" "$seconds" \
+      "$processor" "$megabytes" "$setting" "${inner//,/ }"
   done < "$report.tmp"
+  if [ "$mode" = reset ]; then
+    echo
+    echo "first difference as output@frame, and the registers without reset shown at a port"
+    echo
+    printf "%-22s %-16s %-24s %6s  %s\n" module reason output shown registers
+    sort "$report.shown" | while read -r name reason output shown registers; do
+      printf "%-22s %-16s %-24s %6s  %s\n" "$name" "$reason" "$output" "$shown" "${registers//,/ }"
+    done
+  fi
 } > "$report"
-rm -f "$report.tmp"
+rm -f "$report.tmp" "$report.shown"
 cat "$report"
 
 expected=$(echo $order | wc -w)

@@ -39,7 +39,9 @@ EQUIV_WALL     ?= 3000
 EQUIV_JOBS     ?= 2
 EQUIV_MODE     ?= replace
 EQUIV_ONLY     ?=
+EQUIV_AFTER_RESET ?=
 equiv_run       = EQUIV_LIBS='$(WC_LIB_FILES) $(MACRO_LIBS)' EQUIV_MACROS='$(MACROS)' \
                   EQUIV_WALL='$(EQUIV_WALL)' EQUIV_JOBS='$(EQUIV_JOBS)' \
-                  EQUIV_MODE='$(EQUIV_MODE)' EQUIV_ONLY='$(EQUIV_ONLY)' TMPDIR=/tmp \
+                  EQUIV_MODE='$(EQUIV_MODE)' EQUIV_ONLY='$(EQUIV_ONLY)' \
+                  EQUIV_AFTER_RESET='$(EQUIV_AFTER_RESET)' TMPDIR=/tmp \
                   tools/equiv.sh $(3) $(2) '$(4)' $(1) $(SYNTH_UNITS)
