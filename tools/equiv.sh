@@ -145,21 +145,29 @@ liberty_files: [${libraries%, }]
 mode: $mode
 golden_x: $golden_x
 coarse_cells: true
-clock: ['clk']
 report_json: '$out/$module.json'
 log_file: '$out/$module.log'
 budget_wall_s: $EQUIV_WALL
 EOF
+  # A module without a clock, such as a combinational core, is compared without clock and reset.
+  local clocked=no
+  if grep -qE '^ *input +clk *;' "$build/$ref"; then
+    clocked=yes
+    printf "clock: ['clk']\n" >> "$build/$out/$module.yaml"
+  fi
+
   # Both designs start after rst_n has been held low for 4 clocks, and in the reset probe no output
   # may then depend on what a register without reset held at power-up. Synthesis joins registers
   # that are equal from the reset on, so a module of EQUIV_AFTER_RESET is compared after the reset
   # in mode replace too.
-  if [ "$mode" = reset ] || [[ " ${EQUIV_AFTER_RESET:-} " == *" $module "* ]]; then
-    printf 'reset: {rst_n: 0}\nreset_cycles: 4\n' >> "$build/$out/$module.yaml"
+  local after_reset=no
+  if [[ " ${EQUIV_AFTER_RESET:-} " == *" $module "* ]]; then
+    after_reset=yes
   fi
-  if [ "$mode" = reset ]; then
-    printf 'unset_registers: unseen\n' >> "$build/$out/$module.yaml"
-  elif [[ " ${EQUIV_AFTER_RESET:-} " == *" $module "* ]]; then
+  if [ $clocked = yes ] && [ "$mode" = reset ]; then
+    printf 'reset: {rst_n: 0}\nreset_cycles: 4\nunset_registers: unseen\n' >> "$build/$out/$module.yaml"
+  elif [ $clocked = yes ] && [ $after_reset = yes ]; then
+    printf 'reset: {rst_n: 0}\nreset_cycles: 4\n' >> "$build/$out/$module.yaml"
     setting="$setting,after_reset"
   fi
 
