@@ -211,7 +211,7 @@ EOF
       awk '{print $3 "@" $6}')
     if (cd "$build" && eqcheck resets --config "$out/$module.yaml" --design 2 > "$out/$module.resets" 2>&1); then
       shown=$(grep -c '^shown ' "$build/$out/$module.resets")
-      registers=$(awk '$1 == "shown" {sub(/\$.*/, "", $2); sub(/\[[0-9]+\]$/, "", $2); print $2}' \
+      registers=$(awk '$1 == "shown" {sub(/\$.*/, "", $2); sub(/(\[[0-9]+\])+$/, "", $2); print $2}' \
         "$build/$out/$module.resets" | sort -u | paste -sd ',')
     fi
     echo "$module ${reason:--} ${output:--} $shown ${registers:--}" >> "$report.shown"
@@ -281,8 +281,14 @@ wait
     done
   fi
 } > "$report"
+listing_failed=$(grep -c ' listing_failed ' "$report.shown")
 rm -f "$report.tmp" "$report.shown"
 cat "$report"
+
+if [ "$listing_failed" -ne 0 ]; then
+  echo "FAIL equivalence: the listing of the reset failed for $listing_failed modules, logs in $build/$out"
+  exit 1
+fi
 
 expected=$(echo $order | wc -w)
 passed=$(grep -c ' EQUIVALENT ' "$report")

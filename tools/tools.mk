@@ -34,12 +34,14 @@ synth_run       = mkdir -p $(3) && \
 
 # $(call equiv_run,FILELIST,TOP,BUILD,PARAMETERS): the netlist of synthesis proved against the
 # RTL, every kept module alone with the others as boxes, and the top last. EQUIV_MODE=reset
-# compares both designs after rst_n is held low for 4 clocks, EQUIV_ONLY proves the modules named.
+# is the reset probe, EQUIV_ONLY proves the modules named. The modules of EQUIV_AFTER_RESET are
+# compared after rst_n is held low for 4 clocks, because synthesis joined registers of theirs that
+# are equal only from the reset on.
 EQUIV_WALL     ?= 3000
 EQUIV_JOBS     ?= 2
 EQUIV_MODE     ?= replace
 EQUIV_ONLY     ?=
-EQUIV_AFTER_RESET ?=
+EQUIV_AFTER_RESET ?= cmb_fire_merge
 equiv_run       = EQUIV_LIBS='$(WC_LIB_FILES) $(MACRO_LIBS)' EQUIV_MACROS='$(MACROS)' \
                   EQUIV_WALL='$(EQUIV_WALL)' EQUIV_JOBS='$(EQUIV_JOBS)' \
                   EQUIV_MODE='$(EQUIV_MODE)' EQUIV_ONLY='$(EQUIV_ONLY)' \
