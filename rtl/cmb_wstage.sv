@@ -1,17 +1,17 @@
 // Weight stager: per-PE issue queues, weight and FC entry reads, and the operations toward the PEs.
 module cmb_wstage #(
-  parameter int NUM_PE      = cmb_pkg::NUM_PE,
-  parameter int QUEUE_DEPTH = 16,
-  parameter int LIST_DEPTH  = 4
+    parameter int NUM_PE      = cmb_pkg::NUM_PE,
+    parameter int QUEUE_DEPTH = 16,
+    parameter int LIST_DEPTH  = 4
 ) (
-  input logic clk,
-  input logic rst_n,
-  input logic flush,
-  input cmb_pkg::cmb_desc_t desc,
-  cmb_issue_if.stage issue,
-  cmb_wrd_if.req wrd,
-  cmb_pe_if.stage pe,
-  output logic [8:0] stat_macs  // valid FC entries applied to the PEs, zero outside FC
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input cmb_pkg::cmb_desc_t desc,
+    cmb_issue_if.stage issue,
+    cmb_wrd_if.req wrd,
+    cmb_pe_if.stage pe,
+    output logic [8:0] stat_macs  // valid FC entries applied to the PEs, zero outside FC
 );
 
   import cmb_pkg::*;
@@ -28,25 +28,6 @@ module cmb_wstage #(
 
   assign live = rst_n && !flush;
 
-  // LAYER SETTINGS
-  // The descriptor holds still while a layer's items are in the stager, because the layer
-  // completes only after fire has taken the halves of its last tokens.
-  logic              fc_mode_q;
-  logic              int4_q;
-  logic [WGT_AW-1:0] entry_base_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fc_mode_q    <= 1'b0;
-      int4_q       <= 1'b0;
-      entry_base_q <= '0;
-    end else begin
-      fc_mode_q    <= (desc.ctrl.mode == MODE_FC);
-      int4_q       <= desc.ctrl.int4;
-      entry_base_q <= desc.fc_entry_base;
-    end
-  end
-
   // PER PE
   logic [NUM_PE-1:0][FC_COUNT_W-1:0] entries;
 
@@ -56,30 +37,50 @@ module cmb_wstage #(
 
     assign issue.ready[p] = queue_ready && live;
 
+    // LAYER SETTINGS
+    // Each PE takes its own copy, so that no settings register drives all 16 PEs. The descriptor
+    // holds still while a layer's items are in the stager, because the layer completes only after
+    // fire has taken the halves of its last tokens.
+    (* keep *)logic              fc_mode_q;
+    (* keep *)logic              int4_q;
+    (* keep *)logic [WGT_AW-1:0] entry_base_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fc_mode_q    <= 1'b0;
+        int4_q       <= 1'b0;
+        entry_base_q <= '0;
+      end else begin
+        fc_mode_q    <= (desc.ctrl.mode == MODE_FC);
+        int4_q       <= desc.ctrl.int4;
+        entry_base_q <= desc.fc_entry_base;
+      end
+    end
+
     cmb_wstage_pe #(
-      .QUEUE_DEPTH(QUEUE_DEPTH),
-      .LIST_DEPTH (LIST_DEPTH)
+        .QUEUE_DEPTH(QUEUE_DEPTH),
+        .LIST_DEPTH (LIST_DEPTH)
     ) u_pe (
-      .clk           (clk),
-      .rst_n         (live),
-      .fc_mode       (fc_mode_q),
-      .int4          (int4_q),
-      .entry_base    (entry_base_q),
-      .issue_valid   (issue.valid[p]),
-      .issue_ready   (queue_ready),
-      .issue_item    (issue.item[p]),
-      .rd_valid      (wrd.valid[p]),
-      .rd_ready      (wrd.ready[p]),
-      .rd_sub        (wrd.sub[p]),
-      .rd_addr       (wrd.addr[p]),
-      .rd_data       (wrd.rdata[p]),
-      .out_valid     (pe.valid[p]),
-      .out_token     (pe.token[p]),
-      .out_token_half(pe.token_half[p]),
-      .out_op        (pe.op[p]),
-      .out_weight    (pe.weight[p]),
-      .out_value     (pe.value[p]),
-      .out_entries   (entries[p])
+        .clk           (clk),
+        .rst_n         (live),
+        .fc_mode       (fc_mode_q),
+        .int4          (int4_q),
+        .entry_base    (entry_base_q),
+        .issue_valid   (issue.valid[p]),
+        .issue_ready   (queue_ready),
+        .issue_item    (issue.item[p]),
+        .rd_valid      (wrd.valid[p]),
+        .rd_ready      (wrd.ready[p]),
+        .rd_sub        (wrd.sub[p]),
+        .rd_addr       (wrd.addr[p]),
+        .rd_data       (wrd.rdata[p]),
+        .out_valid     (pe.valid[p]),
+        .out_token     (pe.token[p]),
+        .out_token_half(pe.token_half[p]),
+        .out_op        (pe.op[p]),
+        .out_weight    (pe.weight[p]),
+        .out_value     (pe.value[p]),
+        .out_entries   (entries[p])
     );
 
   end
