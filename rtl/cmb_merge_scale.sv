@@ -108,8 +108,8 @@ module cmb_merge_scale
   end
 
   always_ff @(posedge clk) begin
-    outer_q <= (P_W'(hh_q) <<< 32) + P_W'(ll_q) + (P_W'(bh_q) <<< 16);
-    inner_q <= ((P_W'(lh_q) + P_W'(hl_q)) <<< 16) + P_W'(bl_q);
+    outer_q <= (P_W'(hh_q) <<< 32) + P_W'(ll_q);
+    inner_q <= ((P_W'(lh_q) + P_W'(hl_q) + P_W'(bh_q)) <<< 16) + P_W'(bl_q);
   end
 
   // LOW HALF, THEN HIGH HALF
