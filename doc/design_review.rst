@@ -174,3 +174,7 @@ Found while building
      - medium
      - Cases of unit scale whose generator shows, with the model, that a one-LSB change of every weight changes an output.
      - ``top-lsb_conv`` and the other ``lsb_`` cases in every mode, and the hand-chosen mutant m107, which flips the lowest bit of every weight word the stager reads.
+   * - A depthwise layer of two slices (960 channels) kept each slice's events in one shared bank region, so the streams of each slice read every word of the tile and dropped the other slice's events, and the layer read its input once per slice.
+     - medium
+     - Each slice has its own region of every per-PE bank half, ``floor(128 / S)`` words for S slices, with its own write pointer and overflow limit, and a slice's streams read only its region. The depthwise tiling rule takes the smaller region, which leaves a stride-1 layer of more than 1,152 channels without a tiling (see the README's known issues).
+     - ``unit-dma`` (``dw_regions``, ``dw_region_full``, ``dw_region_overflow``), ``unit-dispatch-dw`` (``three_slices``, ``eight_slices``), ``top-dw_c1200_s1``, ``top-dw_c1200_s2``, ``top-dw_region_overflow`` and the scatter checker.
