@@ -268,12 +268,12 @@ The generator draws the frame, weights and parameters, places every list, descri
      - 640x480
      - the frame of the table, judged against both targets
 
-The full frame runs in about 12 minutes of wall time in the simulator, generation and compilation included, so it is the regression's case and no smaller frame stands in for it.
+The full frame runs in about 12 minutes of wall time in the simulator, generation and compilation included, and would take about an hour in the coverage build. It therefore stands outside ``make top`` and ``make coverage`` as a long case, and ``make top-target_network`` runs it for the README. ``network_smoke`` runs the same ring in both.
 
 Results
 -------
 
-``make top-target_network`` measured the frame at 63.7 % sustained utilization, below the 65 % target, in 1,206,797 cycles, within the 1,600,000-cycle limit. The layers' ``CNT_CYCLES`` add up to 1,107,068 cycles, and the merges take most of the rest. Every list, the residual sums and the FC vector match the model, and every command's counters pass their checks.
+``make top-target_network`` measured the frame at 65.1 % sustained utilization, against the 65 % target, in 1,181,093 cycles, within the 1,600,000-cycle limit. The layers' ``CNT_CYCLES`` add up to 1,106,991 cycles, and the merges take most of the rest. Every list, the residual sums and the FC vector match the model, and every command's counters pass their checks.
 
 .. list-table::
    :header-rows: 1
@@ -284,100 +284,100 @@ Results
      - peak
      - stalls (hazard, input, output, weight, block)
    * - ``stem``
-     - 162,323
+     - 162,589
      - 4.7 %
      - 6.2 %
-     - 3,091, 820, 0, 0, 0
+     - 3,102, 820, 0, 0, 0
    * - ``dw1``
-     - 25,598
+     - 25,576
      - 2.3 %
      - 6.2 %
-     - 0, 24,913, 0, 0, 0
+     - 0, 24,887, 0, 0, 0
    * - ``conv2``
-     - 40,587
-     - 86.9 %
+     - 40,547
+     - 87.0 %
      - 100 %
-     - 1,975, 160, 1,018, 0, 0
+     - 1,975, 160, 958, 0, 0
    * - ``conv3``
-     - 162,349
+     - 162,372
      - 94.2 %
      - 100 %
-     - 0, 160, 935, 0, 0
+     - 0, 160, 914, 0, 0
    * - ``conv4``
-     - 160,935
+     - 160,858
      - 94.3 %
      - 100 %
-     - 0, 160, 1,047, 0, 0
+     - 0, 160, 961, 0, 0
    * - ``conv5``
-     - 158,928
+     - 158,883
      - 93.8 %
      - 100 %
-     - 0, 80, 2, 0, 0
+     - 0, 80, 4, 0, 0
    * - ``conv6``
-     - 125,536
+     - 125,531
      - 89.1 %
      - 100 %
-     - 385, 80, 623, 0, 0
+     - 405, 80, 624, 0, 0
    * - ``conv7``
-     - 119,483
-     - 89.8 %
+     - 119,453
+     - 89.9 %
      - 100 %
-     - 0, 80, 159, 0, 0
+     - 0, 80, 126, 0, 0
    * - ``add1``
-     - 27,105
+     - 27,054
      - 
      - 
-     - input 993, output 0
+     - input 900, output 0
    * - ``pw8``
-     - 29,922
+     - 29,903
      - 56.5 %
      - 66.7 %
-     - 0, 96, 583, 126, 0
+     - 0, 96, 552, 125, 0
    * - ``dw9``
-     - 17,635
-     - 9.6 %
+     - 17,538
+     - 9.7 %
      - 25 %
-     - 6,115, 3,467, 1,356, 0, 0
+     - 6,120, 3,397, 1,324, 0, 0
    * - ``pw10``
-     - 47,065
+     - 47,022
      - 27.4 %
      - 44.4 %
      - 0, 48, 13, 0, 0
    * - ``add2``
-     - 34,325
+     - 34,382
      - 
      - 
-     - input 358, output 0
+     - input 438, output 0
    * - ``pw11``
-     - 19,412
-     - 75.8 %
+     - 19,451
+     - 75.7 %
      - 88.9 %
-     - 0, 48, 738, 77, 0
+     - 0, 48, 716, 77, 0
    * - ``dw12``
-     - 9,379
+     - 9,393
      - 3.1 %
      - 6.2 %
-     - 0, 8,905, 202, 0, 0
+     - 0, 8,923, 184, 0, 0
    * - ``pw13``
-     - 20,056
+     - 20,041
      - 32.0 %
      - 66.7 %
-     - 0, 48, 178, 0, 5,812
+     - 0, 48, 186, 0, 5,812
    * - ``gap``
-     - 38,267
+     - 12,634
      - 
      - 
-     - input 274, output 0
+     - input 237, output 0
    * - ``fc``
-     - 7,860
+     - 7,834
      - 0.1 %
      - not given
-     - 0, 4, 0, 25, 0
+     - 0, 4, 0, 26, 0
 
 The 3x3 layers run close to their peak. The frame loses most of its cycles in three places:
 
-- The stem takes 13 % of the frame for 1 % of the work. It issues about one event per cycle, and at stride 2 an event of the single input channel reaches 2.25 outputs of 16 filters on average.
-- The merges take 8 % of the frame. Global average pooling reads 0.75 events per cycle, slower than the residual adds at 2.8 and 2.6 input events per cycle over both lists.
+- The stem takes 14 % of the frame for 1 % of the work. It issues about one event per cycle, and at stride 2 an event of the single input channel reaches 2.25 outputs of 16 filters on average.
+- The merges take 6 % of the frame. Global average pooling reads 2.28 events per cycle (28,802 events in 12,634 cycles), because it adds the events of one word of sums in one cycle. The residual adds read 2.8 and 2.6 input events per cycle over both lists.
 - The resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed ``pw13`` reaches 48 %, waiting 5,812 of its cycles for weight blocks.
 
 The depthwise layers count the cycles in which their streams wait for the words of a tile that is still loading as input stalls.
