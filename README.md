@@ -37,14 +37,14 @@ The interface specification (`doc/interface.rst`) defines the ports, registers, 
 - Every descriptor check of the specification, in table order.
 - CONV layers: 3x3, and 5x5 and 7x7 as 3x3 passes, stride 1 and 2, padding, carry and halo tiling, several column strips with halo bands and joined strips, filter groups and output-channel slices.
 - PW (1x1) layers, stride 1 and 2, with E groups of G PEs issuing up to four events per cycle, and several output-channel slices.
-- Depthwise 3x3 layers, stride 1 and 2, with one event stream per PE (16 events per cycle), the event loader's scatter into the per-PE event banks, carry and halo tiling and output-channel slices. A tile's streams start as soon as its load is taken and read only words already written, and each stream keeps only its own slice's events of a word.
+- Depthwise 3x3 layers, stride 1 and 2, with one event stream per PE (16 events per cycle), the event loader's scatter into the per-PE event banks, carry and halo tiling and output-channel slices. A tile's streams start as soon as its load is taken and read only words already written. A layer of several slices gives each slice its own region of every per-PE bank, so that a slice's streams read only its own events.
 - Fully connected layers with index-tagged weights and per-neuron requantization.
 - INT4 weights in CONV, PW, depthwise (two filter groups of a slice share a word) and FC layers (27 ten-bit entries per word).
 - Requantization with round to nearest, ties upward, and ReLU, ReLU6 or no activation.
 - Fused 2x2 and 3x3 stride-2 pooling, max and average, after CONV, PW and depthwise layers.
 - Row-major and channel-major output lists, event list loads through the tile pointer table, stores with pointer entries. The store engine reads two ring words per cycle and writes one AXI beat per cycle.
 - Dense HWC input through the ingest unit (a first layer's camera frame), at one 16-byte beat per cycle whatever its zero bytes.
-- MERGE: residual add of two event lists and global average pooling to events or to a dense vector, with two sets of input buffers, so that one storage tile merges while the next loads.
+- MERGE: residual add of two event lists and global average pooling to events or to a dense vector, with two sets of input buffers, so that one storage tile merges while the next loads. Global average pooling adds the events of a run that fall in one word of sums in one cycle, so it reads more than two events per cycle on the benchmark network.
 - Streamed weights in CONV and PW layers with halo tiling: weight blocks of a range of input channels alternate between the two sub-banks for every work unit, only events whose block is resident are issued, and each block loads while the block before it is dispatched.
 - Read-ahead of the next command while a layer runs: its slot, its descriptor and check, and, when the two layers use different weight sub-banks, its weights and parameters. Errors found while reading ahead are reported when that command starts, as if found then. A layer's input is never read before the commands ahead of it complete, as the specification requires, so the first input tile is loaded beside the weights within the layer only.
 - Per-layer cycle, event, MAC and stall counters in every mode, including the cycles a streamed layer waits for a weight block (`CNT_STALL_BLOCK`).
@@ -61,7 +61,7 @@ The test command is
 make lint elab test mutants
 ```
 
-`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. On an 8-core machine a clean-clone run of `.ci/run` took 53 minutes, most of it in the 280 top-level cases of `make top` (the benchmark network among them, which now stands in `TOP_KNOWN`) and the mutants.
+`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. A clean-clone run of `.ci/run` with an empty HOME took about 70 minutes on an 8-core machine that ran the equivalence proofs and other simulations beside it, most of it in the 294 top-level cases of `make top` and the 61 mutants.
 
 | target | what it runs |
 |---|---|
@@ -69,14 +69,14 @@ make lint elab test mutants
 | `make elab` | synthesis lint with chip rules: no latch, combinational loop, undriven or multiply driven net |
 | `make unit` | unit testbenches of the scratchpad, command processor, DMA, store, dispatcher (also in depthwise mode), accumulator, stager, FC entry streams, fire, merge and ingest (the PE-array units also at 2 PEs, and most from a random start state) |
 | `make model` | the reference model's own tests, including the cross-check of CONV, PW, FC and INT4 FC against onnxruntime ConvInteger and MatMulInteger and NumPy, and the check that the one-LSB cases see every weight |
-| `make top` | top-level cases against the reference model (`top-regress`: every case of `dv/tests/top.mk` but the known failures) |
-| `make top-all` | every top-level case, the known failures included |
+| `make top` | top-level cases against the reference model (`top-regress`: every case of `dv/tests/top.mk` but the known failures of `TOP_KNOWN` and the long benchmark network of `TOP_LONG`) |
+| `make top-all` | every top-level case, the known failures and long cases included |
 | `make top-target_56x56` and the other `top-target_*` | the measured targets below, each failing when its figure misses the target |
 | `make formal` | 14 proofs in SymbiYosys at small sizes (accumulator slice, half interlocks, the issue pipelines into free halves, FIFO, arbiter, APB registers, the DMA's read port, burst former and both write ports), each also a simulator assertion in a bound checker. An undecided proof fails. Part of `make test`. |
 | `make mutants` | the 61 deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy against the test named in its row (`dv/mutants/draw.py` draws the rows) |
-| `make coverage` | line and branch coverage in Verilator over every top-level case and the unit testbenches, with per-unit thresholds, the exclusions of `dv/coverage/exclusions.txt` and a functional coverage report whose empty bins are listed with their reasons from `dv/coverage/bins.txt`. It is not part of the test command (see Known issues). |
+| `make coverage` | line and branch coverage of the design files in Verilator over every top-level case but the benchmark network's full frame and every unit testbench, with the thresholds of the results table per unit and in all, the exclusions of `dv/coverage/exclusions.txt`, known misses in `dv/coverage/known.txt` (none), and a functional coverage report whose empty bins are listed with their reasons from `dv/coverage/bins.txt`. It is not part of the test command (see Known issues). |
 | `make synth` | hierarchical synthesis of the whole design at the slow corner with area and slack per unit, the PE and the accumulator slice built once (`make synth NUM_PE=2` for the reduced array) |
-| `make equiv` | the synthesized netlist proved equal to the RTL module by module, the DMA, fire and dispatcher submodule by submodule with their parents' stitching, outside the test command |
+| `make equiv` | the synthesized netlist proved equal to the RTL module by module, the DMA, fire, dispatcher, merge and stager submodule by submodule with their parents' stitching, outside the test command |
 | `make top-verilator` | builds the top-level testbench in Verilator (`top-verilator-all` runs every case there) |
 
 ## Measured results
@@ -87,54 +87,55 @@ make lint elab test mutants
 | the same layer run after another layer, with its weights read ahead, from its own counters | at least 80 % | 93.4 % | `make top-pf_target_56x56_chain` |
 | multiplier utilization, 56x56 64-to-160 1x1, E = 3, G = 5, 50 % sparsity | at least 75 % | 75.2 % | `make top-target_pw_64x160` |
 | the same layer run after another layer, with its weights read ahead | at least 75 % | 75.9 % | `make top-pf_target_pw_64x160_chain` |
-| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 14,765, worst tile 727 against 702 (missed) | `make top-target_dw` |
-| the same at stride 2, tiles by the depthwise tiling rule | at most 13,624 | 15,093, worst tile 1,074 against 715 (missed) | `make top-target_dw_s2` |
-| the same with 16 channels | at most 7,568 | 7,244, worst tile 453 against 401 | `make top-target_dw_c16` |
-| the same, 28x28 with 256 channels | at most 14,088 | 16,621, worst tile 1,160 against 875 (missed) | `make top-target_dw_c256` |
-| depthwise 7x7 with 960 channels, cycles (a timing, not a target) | sum of tile bounds 10,349 | 14,989 | `make top-time_dw_c960` |
-| benchmark scene network, one 640x480 frame (`doc/network.rst`): sustained multiplier utilization from the first command fetch to the last write response | at least 65 % | 63.7 % (missed) | `make top-target_network` |
-| the same network, frame time | at most 1,600,000 cycles | 1,206,797 | `make top-target_network` |
+| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 14,731, worst tile 708 against 703 (missed after two attempts) | `make top-target_dw` |
+| the same at stride 2, tiles by the depthwise tiling rule | at most 13,624 | 15,114, worst tile 1,060 against 715 (missed after two attempts) | `make top-target_dw_s2` |
+| the same with 16 channels | at most 7,568 | 7,194, worst tile 476 against 401 | `make top-target_dw_c16` |
+| the same, 28x28 with 256 channels | at most 14,088 | 16,616, worst tile 1,135 against 875 (missed after two attempts) | `make top-target_dw_c256` |
+| depthwise 7x7 with 960 channels, cycles (a timing, not a target) | sum of tile bounds 17,271 (28 tiles by the depthwise tiling rule) | 23,963 | `make top-time_dw_c960` |
+| benchmark scene network, one 640x480 frame (`doc/network.rst`): sustained multiplier utilization from the first command fetch to the last write response | at least 65 % | 65.1 % | `make top-target_network` |
+| the same network, frame time | at most 1,600,000 cycles | 1,181,093 | `make top-target_network` |
 | dense ingest, cycles in which RREADY is held low while a dense tile's beats are offered, worst tile load | at most 16 | 0 in every tile load | `make top-target_ingest` |
 | merge, input events per cycle per stream, 56x56x64 residual add of two 50 % dense lists | at least 1.0 | 1.267 and 1.266 | `make top-target_merge` |
+| global average pooling of the benchmark network (192 channels, 20x15), input events per cycle | at least 1.0, the merge's figure | 2.28 (28,802 events in 12,634 cycles) | `make top-target_network` |
 | DRAM activation reads over input event bytes plus halo, 56x56 3x3 layer | at most 1.1 | 1.007 | `make top-target_56x56` |
 | the same, 56x56 1x1 layer | at most 1.1 | 1.018 | `make top-target_pw_64x160` |
 | the same, 3x3 layer of three column strips with halo bands | at most 1.1 | 1.063 | `make top-target_reads_strips` |
-| dispatcher with hazard logic plus fire compaction, share of logic area at 16 PEs | at most 15 % | 3.37 % (dispatcher 2.89 %, fire compaction 0.48 %) | `make synth` |
+| dispatcher with hazard logic plus fire compaction, share of logic area at 16 PEs | at most 15 % | 3.18 % (dispatcher 2.71 %, fire compaction 0.47 %) | `make synth` |
 | on-chip SRAM: 92 macros (512 KiB) and 1,032,192 accumulator flops (126 KiB) | 640 KiB | 638.0 KiB | `make synth` |
-| logic area without macros at 16 PEs | | 803,825 um2 (PE array 635,969 um2), macros 176,121 um2 | `make synth` |
-| worst setup slack at 384 MHz, slow corner, synthesis's layout estimate for the whole design | no negative slack | -67 ps (missed) | `make synth` |
+| logic area without macros at 16 PEs | | 821,710 um2 (PE array 635,751 um2), macros 176,121 um2 | `make synth` |
+| worst setup slack at 384 MHz, slow corner, synthesis's layout estimate for the whole design | no negative slack | -46 ps (missed after two attempts) | `make synth` |
 | formal proofs | every proof decided | 14 pass, all by induction or PDR; the event store port with its in-flight limit set to 4 bursts | `make formal` |
 | mutants killed | every row, at most two waived | 59 killed, 2 waived as equivalent (reset values that are never read) | `make mutants` |
 | line and branch coverage of the design | 95 % lines, 90 % branches, 90 % lines per unit | not run to the end on this RTL (see Known issues) | `make coverage` |
 
 Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them. The layer passes when its cycles are at most the sum of the per-tile limits. The depthwise tiles follow the specification's depthwise tiling rule, which sizes a tile for a fully nonzero input. The activation read ratio is defined in the specification's section DRAM activation reads. The read bytes are counted by the testbench's memory, and the bound comes from the reference model. The network's layer table was fixed before its first run and has not been changed since.
 
-`make synth` synthesizes the 16-PE design hierarchically: every unit keeps its ports, the PE (16 places) and the accumulator slice (576 places) are built once, and the submodules of the DMA, fire and the dispatcher keep their ports too, so that equivalence can prove them one by one. The reset is cut from the timing before placement, because layout buffers and times it. On the final RTL the run took 11 minutes and 3.4 GB in synthesis. Slack per unit with synthesis's area-based wire loads, and the path behind it:
+`make synth` synthesizes the 16-PE design hierarchically: every unit keeps its ports, the PE (16 places) and the accumulator slice (576 places) are built once, and the submodules of the DMA, fire, the dispatcher, the merge unit and the stager's per-PE part keep their ports too, so that equivalence can prove them one by one. The reset is cut from the timing before placement, because layout buffers and times it. On the final RTL the run took 12 minutes and 3.3 GB in synthesis. Slack per unit with synthesis's area-based wire loads, and the path behind it:
 
 | unit | slack (ps) | worst path, start and end |
 |---|---|---|
-| command processor | 101 | `u_cmdproc/desc_q[5]` to `u_cmdproc/u_seq.bottom_q[16]` |
-| DMA | -727 | `u_cmdproc/u_merge.active_q` to `u_dma/u_store/u_wr/job_issued_q[23]` |
-| scratchpad | 286 | `u_wstage/g_pe[13].u_pe.u_queue.read_ptr_q[0]` to a weight macro's address pin |
-| dispatcher | -28 | `u_dispatch/u_seq/pw_info[29]` to `u_dispatch/u_pw/s3_pos_q[48]` |
-| stager | 129 | `u_wstage/g_pe[9].u_pe.u_queue.read_ptr_q[0]` to `u_wstage/g_pe[9].u_pe.out_slot_q[27]` |
-| PE array | 270 | `u_slice/add_product_q[0]` to `u_slice/add_base_q[31]` of an accumulator slice |
-| fire | -351 | `u_cmdproc/desc_q[0]` to `u_fire/u_info.u_ram.mem[0][3]` |
-| ingest | 491 | `u_ingest/beat_offset_q[4]` to `u_ingest/lane_event_q[166]` |
-| merge | -336 | `u_cmdproc/u_merge.desc_q[4]` to `u_merge/u_stream_a.left_q[15]` |
-| top level | 384 | `u_dma/u_store/u_wr/u_order_fifo.read_ptr_q[2]` to `m_axi_wdata[81]` |
-| whole design, layout estimate | -67 | |
+| command processor | 68 | `u_cmdproc/desc_q[5]` to `u_cmdproc/u_seq.bottom_q[16]` |
+| DMA | -219 | `u_dma/u_eload/u_unpack/s1_slots_q[96]` to `u_dma/u_eload/u_unpack/rank_slots_q[216]` |
+| scratchpad | 375 | `u_wstage/g_pe[5].u_pe/u_queue.read_ptr_q[3]` to a weight macro's address pin |
+| dispatcher | 6 | `u_cmdproc/flush_wstage_q` to `u_dispatch/u_hazard/pending_q[10]` |
+| stager | 168 | `u_wstage/g_pe[3].u_pe/u_queue.read_ptr_q[3]` to `u_wstage/g_pe[3].u_pe/out_slot_q[2]` |
+| PE array | 342 | `u_slice/add_product_q[0]` to `u_slice/add_base_q[31]` of an accumulator slice |
+| fire | -188 | `u_pe_array/g_pe[0].u_acc.rd_data[64]` to `u_fire/g_lane[0].u_lane/u_queue.u_ram.mem[1][130]` |
+| ingest | 377 | `u_fire/u_ring/g_port[1].u_port.read_ptr_q` to `u_ingest/u_buf.u_odd.count_q[1]` |
+| merge | -88 | `u_merge/u_stream_a/slot_q[0]` to `u_merge/u_stream_a/left_q[15]` |
+| top level | 310 | `u_dma/u_store/u_wr/u_order_fifo.read_ptr_q[2]` to `m_axi_wdata[71]` |
+| whole design, layout estimate | -46 | |
 
 ## Known issues
 
-- Negative setup slack at 384 MHz at 16 PEs (`make synth`): the layout estimate is -67 ps, and the DMA (-727 ps), fire (-351 ps), merge (-336 ps) and dispatcher (-28 ps) are short with area-based wire loads. This is the first attempt at the clock with changes of microarchitecture: the PE array (-389 to +270 ps, copies of the operation value per three multipliers), the stager, the ingest (staging select chosen a cycle ahead), the command processor, the requantizer (six stages), the merge rescaler (byte products in a stage of their own) and the store's burst former and pointer stage were cut. The DMA's worst path runs from the merge sequencer's `active` register across the borders that the equivalence proofs keep (the DMA's was -172 ps without those borders). Fire's and the merge's worst paths start at the command processor's descriptor registers. The "cells only" column of every unit is led by the synchronous flush register `u_cmdproc/flush_q`, whose single net reaches the flush of every unit.
-- `make equiv` was not rerun on the netlist of the final RTL. On the netlist of the RTL before this release's timing changes it proved the top, the stitching of the DMA, fire and dispatcher, 24 of their 28 submodules, the PE array, PE, accumulator slice, scratchpad and ingest. It left `cmb_dispatch_dw`, `cmb_wstage`, `cmb_dma_store_rd`, `cmb_fire_lane`, `cmb_merge` and `cmb_fire_merge` undecided within wall budgets of 200 to 1,200 s on a loaded machine, and did not run `cmb_cmdproc` or `cmb_dma_scatter` to the end. The reset-mode probe found the dispatcher's PW items and fire's record port equal, but with unknown reference values taken as don't-care, so it does not show that the valid bits hide the unreset registers. The PW group items and fire's new read-request copies now have a reset, and fire's record and ring ports show zero while their queues are empty. The CONV `s4_q` and FC `s5_q` items of the dispatcher still drive its issue port without a reset while not valid.
+- The clock of 384 MHz is missed at 16 PEs after two attempts with changes of microarchitecture (`make synth`): the layout estimate is -46 ps (-99 before the first attempt, -67 after it), and three units are short with area-based wire loads, the DMA at -219 ps, fire at -188 ps and the merge at -88 ps (worst paths in the synthesis table above). In the second attempt the store took its job fields from registers and its burst former and packer were cut into further stages, the command processor's flush became one kept register per unit, fire took registered copies of the layer fields with a second set-up cycle and a seventh requantizer stage, the dispatcher's PW values were copied per group, the merge took its own copies of the command parameters, a seventh rescaler stage and an ordering compare that the storage order selects at its end, and the stager's layer settings were copied per PE. The DMA's worst path is now the rank count of the event loader's unpacker, fire's the accumulator's read data into a fire lane's queue and the merge's the stream's word count. Most of the remaining paths are high-fanout nets that synthesis does not buffer across the kept borders. In the "cells only" column, which leaves wires out, the PE array (-1,085 ps) is led by its flush copy, whose net reaches every accumulator slice, and fire (-1,988 ps) by the average-pooling flag of its set-up, which reaches every fire lane.
+- `make equiv` on the netlist of the final RTL proved the top and 43 of the 46 kept modules equal to the RTL, among them every stitching proof and every part of the DMA, fire, the dispatcher, the merge and the stager (table in `tools/README.rst`). Three are not decided: the command processor was undecided at the full budget of 3,000 s, and the event loader's scatter (`cmb_dma_scatter`) and the depthwise dispatcher (`cmb_dispatch_dw`) were stopped undecided after 27 minutes, all three on a machine that ran the test command beside them. A border around the depthwise streams decided the last in a trial but cost the dispatcher about 400 ps, so it is not kept. The dispatcher's CONV `s4_q` and FC `s5_q` items, its buffer read request and its PW values now have a reset. The reset-mode probe of the equivalence flow lists the unreset registers that a port can show, mostly FIFO and RAM words that a valid bit qualifies, but it cannot show that a valid bit hides them.
 - The depthwise cycle targets at 64 and 256 channels are missed after two attempts (`top-target_dw`, `top-target_dw_s2`, `top-target_dw_c256`, listed in `TOP_KNOWN`). A tile's streams now start as soon as its load is taken, which cut the first tile's start-up, and tiles after the first run at about their bound at stride 1. The rest is the first tile's load on the read channel (the weight image of a depthwise layer has 9 words per slice and PE, so a 64-channel layer reads some 288 beats of zero words), the first tile of each strip, and, under carry tiling, a tile's spill events waiting for the previous tile's fire.
-- A depthwise stream still reads every word of its bank, though it keeps only its own slice's events of each word, so a layer with several slices reads each word once per slice (`top-time_dw_c960`, 14,989 cycles against a sum of tile bounds of 10,349). Separate event regions per slice are not built.
-- The benchmark network misses its sustained utilization target (63.7 % against 65 %, `top-target_network`, in `TOP_KNOWN`) in a first attempt. Its frame time is met. The stem, a 3x3 stride-2 layer on one input channel, takes 13 % of the frame for 1 % of the work at about one event per cycle. The three merges take 8 %, and global average pooling reads only 0.75 events per cycle. The resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its 20,056 cycles for weight blocks.
+- A depthwise layer of several slices now reads only its own slice's region, but that did not shorten `top-time_dw_c960`: its streams wait for input words in most of its cycles, so its time goes on the tile loads (figure in the results table). The regions are `floor(128 / S)` words of a bank half for S slices, so with three slices or more the depthwise tiling rule leaves a stride-1 layer only one-column strips, which the strip check refuses: the widest depthwise layer of stride 1 that can be tiled has 1,152 channels (1,360 with the single region before). The per-region partial words of the event loader are about 28,700 flops.
+- The benchmark network meets its sustained utilization target by a thin margin (results table). The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle, the resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. `top-target_network` runs for about 12 minutes, so it stands in `TOP_LONG`, outside `make top`, and is run by its own target for this README.
 - The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
 - A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
-- `make coverage` is not in the test command, because it does not fit the time of a CI run: in a clean-clone run after the rest of the test command, its Verilator builds alone had taken more than 10 minutes at 8 jobs before the largest, the top-level testbench, was done. The four runs that failed in its earlier full run (the command processor's read-ahead check, the 2-PE stream testbench from a random start, and the two 16-PE stream runs) now pass in Verilator. Functional coverage of the full layer-setting crosses stays low. `make coverage` lists every empty bin with the reason given in `dv/coverage/bins.txt` (mostly combinations that no case draws), and the error-cause, stop and back-pressure bins that stay empty have no reason written yet.
+- `make coverage` is not in the test command. Its builds now instrument the design files only and compile the generated C++ at `-O1`, and the accumulator and stream testbenches are built at 2 PEs only, so that the whole fits a CI run: in the clean-clone check, run after the rest of the test command, every testbench was built (the top-level one in 16 minutes) and 157 runs had passed when the 16-PE dispatcher unit run `dispatch-1` failed in Verilator (case `random_5`, a streamed layer of one weight block: the testbench's check that the dispatcher waited for a weight block saw no wait), while the same testbench passes in the simulator (`unit-dispatch`). That failure would fail the report, so coverage stays outside the test command until it is resolved, and no full line or branch figure was measured on this RTL. On the RTL before this release's changes, 280 of its runs gave 99.1 % of lines and 97.9 % of branches of the design, and every unit above 98 % of lines. The full benchmark frame is left out of coverage, because it would take about an hour in the coverage build. The functional report lists every empty bin with the reason given in `dv/coverage/bins.txt`; ten new top-level cases fill error-cause, abort and reset bins, and the write-response stall bins have their reason (the block drives `bready` itself and never stalls it).
 - The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves covers CONV, PW and FC, not depthwise.
 - After a stop is released without a flush, the event loader still writes a stopped depthwise tile's staged words into the per-PE banks after its failed completion. The command processor always flushes before it releases the stop, so no top-level case can see this, and the unit tests release the stop before the flush only to reach the case.
 - The ingest drops a word's valid when its stop rises, which its checker allows, while the scratchpad checker forbids it for a word that waits for its bank. `top-dense_ibuf_overflow` passes because the overflow is raised after the last words have left their queues, which holds only when the bank takes them at once.
@@ -144,5 +145,5 @@ Utilization is the layer's effectual multiply-accumulates over 576 times its cyc
 - Depthwise layers on dense input are refused, because the dense path does not scatter.
 - `top-target_ingest` checks the cycles in which RREADY is held low while a dense beat is offered, not the span from the first to the last beat, because the testbench's memory does not always offer the beats back to back (its first tile load took 684 cycles for 360 beats with RREADY never held low).
 - The INT4 FC limit of 9,216 neurons is never the check that fails at 16 PEs, because `out_c` above 4,096 is refused first with the same `ERR_DESC_SHAPE`.
-- A residual add holds at most 8,192 events per list of a storage tile (16,384 in global average pooling), because the two input buffer sets share the merge banks. The reference model does not model this limit. Dense ingest takes one beat per cycle only with an input buffer of at least two banks.
+- A residual add holds at most 8,192 events per list of a storage tile (16,384 in global average pooling), because the two input buffer sets share the merge banks. A larger storage tile stops the merge with `ERR_IBUF_OVERFLOW`, as the specification says (`top-merge_ibuf_overflow`). Dense ingest takes one beat per cycle only with an input buffer of at least two banks.
 - A reduced array (2 PEs) does not run depthwise layers, because the dispatcher keeps the 16-PE channel mapping there.
