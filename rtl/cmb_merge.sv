@@ -97,7 +97,6 @@ module cmb_merge
   logic                               b_exhausted;
   logic       [             1:0]      b_left;
   logic       [             1:0]      b_pop;
-  logic       [             1:0]      core_b_pop;
   cmb_event_t [EVT_PER_WORD-1:0]      a_word;
   logic       [             2:0]      a_first;
   logic       [             3:0]      a_count;
@@ -188,15 +187,13 @@ module cmb_merge
       .b_valid    (b_valid),
       .b_exhausted(b_exhausted),
       .b_left     (b_left),
-      .b_pop      (core_b_pop),
+      .b_pop      (b_pop),
       .item_valid (item_valid),
       .item_a     (item_a),
       .item_b     (item_b),
       .item_pos   (item_pos),
       .item_seg   (item_seg)
   );
-
-  assign b_pop = core_b_pop;
 
   // POOLING SUMS
   logic                        sum_done;
