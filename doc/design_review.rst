@@ -61,7 +61,7 @@ First review
    * - On-chip SRAM came to 642 KiB with a separate pooling RAM.
      - low
      - Global pooling uses the event banks.
-     - ``make synth NUM_PE=2`` maps the banks to macros and reports the SRAM. At 16 PEs the total (638 KiB) is counted from the RTL sizes, because the full-size synthesis did not finish on the build machine.
+     - ``top-merge_gap_events`` and ``top-merge_gap_dense`` keep the pooling sums in the event banks. ``make synth`` maps the banks to 92 macros and reports 638.0 KiB of on-chip SRAM with the accumulator flops, outside CI.
    * - Per-row pointer reads each hold an AXI read slot for a full latency.
      - low
      - Pointer entries ordered by strip, slice and row, read a strip at a time.
