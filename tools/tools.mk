@@ -8,6 +8,10 @@ SYNTH          ?= gatesyn
 # $(call sim_run,FILELIST,TOP,SEED,EXTRA)
 sim_run         = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) $(4)
 
+# $(call gate_run,FILELIST,TOP,SEED,EXTRA): a netlist with the kit's cell models, from X and
+# without the cells' timing
+gate_run        = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) -nospecify -DCMB_GATE $(4)
+
 # $(call sim_random_state,SEED,MODULE): start the named module from random state
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
