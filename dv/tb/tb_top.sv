@@ -75,10 +75,15 @@ module tb_top #(
   logic        irq;
 
   // DESIGN
+  // The netlist has its sizes built in and takes no parameters.
+`ifdef CMB_GATE
+  cmb_top u_dut (
+`else
   cmb_top #(
     .NUM_PE_P    (NUM_PE_P),
     .ACC_DEPTH_P (ACC_DEPTH_P)
   ) u_dut (
+`endif
     .clk           (clk),
     .rst_n         (rst_n),
     .m_axi_awid    (m_axi_awid),
@@ -416,6 +421,17 @@ module tb_top #(
   a_irq_known: assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     !$isunknown(irq))
     else fail("irq is unknown");
+
+  // A netlist starts from X, so reset alone must make every control output
+  // known, from the second edge of reset on.
+  logic [7:0] controls;
+
+  assign controls = {m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready, pready, pslverr, irq};
+
+  a_controls_known: assert property (@(posedge clk)
+    reset_sampled || rst_n === 1'b1 |-> !$isunknown(controls))
+    else fail($sformatf("control output unknown: awvalid %b wvalid %b bready %b arvalid %b rready %b pready %b pslverr %b irq %b",
+                        m_axi_awvalid, m_axi_wvalid, m_axi_bready, m_axi_arvalid, m_axi_rready, pready, pslverr, irq));
 
   // APB ACCESS
   task automatic reg_read(logic [11:0] addr, output logic [31:0] data);
