@@ -154,6 +154,42 @@ synth:
 	$(call synth_run,$(RTL_F),$(TOP),$(BUILD)/synth,NUM_PE_P=$(NUM_PE))
 	@cat $(BUILD)/synth/synth_report.txt
 
+# GATE LEVEL
+# One small case of each mode on the netlist of the last synthesis run at NUM_PE, with the cell
+# models. The netlist starts from X and only rst_n may bring it to a known state.
+GATE_CASES   := conv3x3_s1_p1_relu pw_s1 dw_c16_s1 random_fc_1 merge_add_relu6
+GATE_DIR     := $(BUILD)/gate
+GATE_NETLIST := $(BUILD)/synth/$(TOP).v
+CELL_MODELS   = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+
+.PHONY: gate gate-netlist $(addprefix gate-,$(GATE_CASES))
+
+gate-netlist:
+	@[ -f $(GATE_NETLIST) ] || { echo "FAIL gate: no netlist $(GATE_NETLIST), run make synth NUM_PE=$(NUM_PE)"; exit 1; }
+	@[ "$$(grep -c '^  cmb_pe ' $(GATE_NETLIST))" = $(NUM_PE) ] || { echo "FAIL gate: the netlist is not of $(NUM_PE) PEs"; exit 1; }
+	@[ -z "$$(find $$(cat $(RTL_F)) -newer $(GATE_NETLIST))" ] || { echo "FAIL gate: the RTL is newer than the netlist"; exit 1; }
+	@[ -n "$(word 6,$(CELL_MODELS))" ] || { echo "FAIL gate: cell models missing"; exit 1; }
+
+define gate_case_rule
+gate-$(1): gate-netlist $(TOP_DIR)/cases/$(1)/case.txt
+	@mkdir -p $(GATE_DIR)
+	@rm -f $(GATE_DIR)/$(1).pass
+	@start=$$$$(date +%s); \
+	$(call gate_run,dv/tb/gate_tb.f,tb_top,$(SEED),$(GATE_NETLIST) $(CELL_MODELS) +CASE=$(TOP_DIR)/cases/$(1)) \
+		> $(GATE_DIR)/$(1).log 2>&1 || { tail -40 $(GATE_DIR)/$(1).log; echo "FAIL gate-$(1)"; exit 1; }; \
+	grep -q "^PASS $(1)$$$$" $(GATE_DIR)/$(1).log || { tail -40 $(GATE_DIR)/$(1).log; echo "FAIL gate-$(1): no PASS line"; exit 1; }; \
+	echo "gate $(1): PASS in $$$$(($$$$(date +%s) - start)) s"
+	@touch $(GATE_DIR)/$(1).pass
+endef
+
+$(foreach case,$(GATE_CASES),$(eval $(call gate_case_rule,$(case))))
+
+gate: gate-netlist
+	@rm -f $(foreach case,$(GATE_CASES),$(GATE_DIR)/$(case).pass)
+	-@$(MAKE) --no-print-directory -k $(addprefix gate-,$(GATE_CASES))
+	@failed=0; for case in $(GATE_CASES); do [ -f $(GATE_DIR)/$$case.pass ] || { echo "FAIL gate-$$case"; failed=$$((failed + 1)); }; done; \
+	echo "gate: $$(($(words $(GATE_CASES)) - failed)) passed, $$failed failed"; [ $$failed -eq 0 ]
+
 # EQUIVALENCE
 # Proves the netlist of the last full-size synthesis run. The units are proved with their default
 # parameters, which are those of 16 PEs.
