@@ -42,6 +42,7 @@ module cmb_dispatch_chk
   input cmb_pkg::cmb_issue_t [             NUM_PE-1:0]                pw_items,
   input logic                [             GROUPS-1:0][   NUM_PE-1:0] pw_members,
   input logic                                                         pw_token_queued,
+  input logic                                                         pw_token_half,
   input logic                                                         pw_idle,
   input logic                                                         token_queued,
   input logic                                                         token_half,
@@ -114,6 +115,18 @@ module cmb_dispatch_chk
 
   a_fc_item_known :
   assert property (@(posedge clk) disable iff (!rst_n) fc_valid |-> !$isunknown(fc_item));
+
+  // PW's stage 4 has no reset either. Its token and half bits drive the queue and hazard
+  // handshakes, and the half goes to the hazard logic with each token.
+  a_queue_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !$isunknown({conv_valid, fc_valid, dw_valid, pw_valid, pw_token_queued, token_queued, take}));
+
+  a_pw_token_half_known :
+  assert property (@(posedge clk) disable iff (!rst_n) pw_token_queued |-> !$isunknown(pw_token_half));
+
+  a_token_half_known :
+  assert property (@(posedge clk) disable iff (!rst_n) (token_queued || dw_tokens) |-> !$isunknown(token_half));
 
   a_issue_needs_ready :
   assert property (@(posedge clk) disable iff (!rst_n) conv_valid |-> (&issue_ready));

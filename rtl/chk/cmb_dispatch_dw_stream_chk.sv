@@ -12,7 +12,11 @@ module cmb_dispatch_dw_stream_chk (
   input logic [cmb_pkg::EVT_AW-2:0] region_base,
   input logic                       loaded,
   input logic                       push,
-  input logic                       push_ready
+  input logic                       push_ready,
+  input logic                       item_valid,
+  input cmb_pkg::cmb_issue_t        item,
+  input logic [1:0]                 item_halves,
+  input logic [3:0]                 item_macs
 );
 
   default clocking @(posedge clk);
@@ -46,6 +50,15 @@ module cmb_dispatch_dw_stream_chk (
   a_return_room :
   assert property (push |-> push_ready);
 
+  // ISSUE STAGE
+  // The item register has no reset. The hazard test and the issue read it only while its stage
+  // is valid.
+  a_item_valid_known :
+  assert property (!$isunknown(item_valid));
+
+  a_item_known :
+  assert property (item_valid |-> !$isunknown({item, item_halves, item_macs}));
+
 endmodule
 
 bind cmb_dispatch_dw_stream cmb_dispatch_dw_stream_chk u_cmb_dispatch_dw_stream_chk (
@@ -61,5 +74,9 @@ bind cmb_dispatch_dw_stream cmb_dispatch_dw_stream_chk u_cmb_dispatch_dw_stream_
   .region_base (region_base_q),
   .loaded      (loaded_q),
   .push        (push),
-  .push_ready  (u_words.in_ready)
+  .push_ready  (u_words.in_ready),
+  .item_valid  (s4_valid_q),
+  .item        (s4_q),
+  .item_halves (s4_halves_q),
+  .item_macs   (s4_macs_q)
 );

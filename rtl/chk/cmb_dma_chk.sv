@@ -83,7 +83,11 @@ module cmb_dma_chk
     input logic [NUM_PE-1:0]                 pe_valid,
     input logic [NUM_PE-1:0]                 pe_ready,
     input logic [NUM_PE-1:0][    EVT_AW-1:0] pe_addr,
-    input logic [NUM_PE-1:0][EVT_WORD_W-1:0] pe_wdata
+    input logic [NUM_PE-1:0][EVT_WORD_W-1:0] pe_wdata,
+
+    // DENSE STORE RESPONSES
+    input logic dense_bvalid,
+    input logic dense_addr_queued
 );
 
   import cmb_pkg::*;
@@ -284,6 +288,12 @@ module cmb_dma_chk
     end
   end
 
+  // DENSE STORE RESPONSES
+  // A failing response takes its address from a queue without reset, so every response must
+  // find the address of its burst there.
+  a_dense_response_queued :
+  assert property (dense_bvalid |-> dense_addr_queued);
+
   // Not for the simulator's own use: the point is seen in every error test.
   c_error_with_reads :
   cover property (error_q && (outstanding > OUT_W'(1)));
@@ -354,5 +364,7 @@ bind cmb_dma cmb_dma_chk #(
     .pe_valid   (pe_wr.wr_valid),
     .pe_ready   (pe_wr.wr_ready),
     .pe_addr    (pe_wr.wr_addr),
-    .pe_wdata   (pe_wr.wr_data)
+    .pe_wdata   (pe_wr.wr_data),
+    .dense_bvalid     (u_dense_wr.bvalid),
+    .dense_addr_queued(u_dense_wr.u_addrs.out_valid)
 );

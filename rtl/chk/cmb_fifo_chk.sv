@@ -57,6 +57,14 @@ module cmb_fifo_chk #(
   a_output_held :
   assert property (@(posedge clk) (rst_n && held_q) |-> (out_valid && (out_data === out_data_q)));
 
+  // The words have no reset. A slot is offered only after a push has written it, so the
+  // output must be known whenever it is valid.
+  a_output_known :
+  assert property (@(posedge clk) (rst_n && out_valid) |-> !$isunknown(out_data));
+
+  a_count_known :
+  assert property (@(posedge clk) rst_n |-> !$isunknown(count));
+
 endmodule
 
 bind cmb_fifo cmb_fifo_chk #(

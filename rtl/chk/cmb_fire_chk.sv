@@ -46,7 +46,9 @@ module cmb_fire_chk #(
     input logic              [               FLIGHT_W-1:0]                      sum_tag,
     input logic                                                                 info_valid,
     input logic                                                                 info_pop,
-    input logic              [                 INFO_W-1:0]                      info_data
+    input logic              [                 INFO_W-1:0]                      info_data,
+    input logic              [                    3:0]                          merge_valid,
+    input logic              [                    3:0]                          merge_parity  // of each stage
 );
 
   import cmb_pkg::*;
@@ -138,6 +140,15 @@ module cmb_fire_chk #(
   a_pair_known :
   assert property (@(posedge clk) (rst_n && !flush && pair_valid && (pair_words != '0))
     |-> !$isunknown(pair_data[0]) && ((pair_words != 2'd2) || !$isunknown(pair_data[1])));
+
+  // The parity of a merger stage is unknown as soon as one of its bits is.
+  a_merge_valid_known :
+  assert property (@(posedge clk) (rst_n && !flush) |-> !$isunknown(merge_valid));
+
+  for (genvar s = 0; s < 4; s++) begin : g_merge_stage
+    a_merge_stage_known :
+    assert property (@(posedge clk) (rst_n && !flush && merge_valid[s]) |-> !$isunknown(merge_parity[s]));
+  end
 
   // RELEASE
   a_release_own_half :
@@ -347,5 +358,12 @@ bind cmb_fire cmb_fire_chk #(
       info_slot,
       info_chunk,
       info_chunk_end
+    }),
+    .merge_valid    ({u_merge.s4_valid_q, u_merge.s3_valid_q, u_merge.s2_valid_q, u_merge.s1_valid_q}),
+    .merge_parity   ({
+      ^u_merge.s4_q,
+      ^u_merge.s3_q,
+      ^{u_merge.s2_info_q, u_merge.s2_values_q, u_merge.s2_local_q, u_merge.s2_offset_q, u_merge.s2_total_q},
+      ^{u_merge.s1_info_q, u_merge.s1_values_q, u_merge.s1_local_q, u_merge.s1_count_q}
     })
 );

@@ -28,7 +28,8 @@ module cmb_pe_chk
   input logic         [PE_COUNT-1:0]                                          rd_half,
   input logic         [PE_COUNT-1:0][          3:0]                           rd_bank,
   input logic         [PE_COUNT-1:0][   ACC_AW-1:0]                           rd_addr,
-  input logic         [PE_COUNT-1:0]                                          rd_rvalid
+  input logic         [PE_COUNT-1:0]                                          rd_rvalid,
+  input logic         [PE_COUNT-1:0][    LANES-1:0][    SUM_W-1:0]            rd_data
 );
 
   localparam int ROUTE_DELAY = 2;  // operation input to update register
@@ -274,6 +275,26 @@ module cmb_pe_chk
     assert property (@(posedge clk) (rst_n && !flush) |-> rd_rvalid[p] == read_q[RD_LATENCY-1])
     else $error("PE %0d: fire read data not returned after %0d cycles", p, RD_LATENCY);
 
+    // KNOWN DATA
+    // The update and read data registers have no reset. Each is read only under its own valid
+    // bit.
+    a_valid_known :
+    assert property (@(posedge clk) (rst_n && !flush) |-> !$isunknown({upd_valid[p], rd_rvalid[p]}))
+    else $error("PE %0d: unknown valid bit", p);
+
+    for (genvar b = 0; b < ACC_BANKS; b++) begin : g_update_bank
+      for (genvar l = 0; l < LANES; l++) begin : g_lane
+        a_update_known :
+        assert property (@(posedge clk) (rst_n && !flush && upd_valid[p][b][l])
+          |-> !$isunknown({upd_half[p][b], upd_addr[p][b][l], upd_product[p][b][l]}))
+        else $error("PE %0d: unknown bit in the update of bank %0d lane %0d", p, b, l);
+      end
+    end
+
+    a_read_data_known :
+    assert property (@(posedge clk) (rst_n && !flush && rd_rvalid[p]) |-> !$isunknown(rd_data[p]))
+    else $error("PE %0d: unknown bit in fire read data", p);
+
   end
 
 endmodule
@@ -304,5 +325,6 @@ bind cmb_pe_array cmb_pe_chk #(
   .rd_half      (acc_rd.half),
   .rd_bank      (acc_rd.bank),
   .rd_addr      (acc_rd.addr),
-  .rd_rvalid    (rd_rvalid)
+  .rd_rvalid    (rd_rvalid),
+  .rd_data      (rd_data)
 );

@@ -1,7 +1,7 @@
 // Assertions of the scratchpad ports, arbitration and read latency.
 module cmb_spad_chk
   import cmb_pkg::EVT_AW, cmb_pkg::EVT_BANK_W, cmb_pkg::EVT_BANKS, cmb_pkg::EVT_WORD_W;
-  import cmb_pkg::WGT_AW, cmb_pkg::WGT_WORD_W, cmb_pkg::SPAD_RD_LATENCY;
+  import cmb_pkg::WGT_AW, cmb_pkg::WGT_DEPTH, cmb_pkg::WGT_WORD_W, cmb_pkg::SPAD_RD_LATENCY;
 #(
     parameter int                   NUM_PE     = 16,
     parameter int                   EVT_PORTS  = 9,
@@ -42,11 +42,13 @@ module cmb_spad_chk
     input logic [    NUM_PE-1:0]                 wgt_stage_sub,
     input logic [    NUM_PE-1:0][    WGT_AW-1:0] wgt_stage_addr,
     input logic [    NUM_PE-1:0]                 wgt_stage_rvalid,
+    input logic [    NUM_PE-1:0][WGT_WORD_W-1:0] wgt_stage_rdata,
     input logic [    NUM_PE-1:0]                 wgt_fire_valid,
     input logic [    NUM_PE-1:0]                 wgt_fire_ready,
     input logic [    NUM_PE-1:0]                 wgt_fire_sub,
     input logic [    NUM_PE-1:0][    WGT_AW-1:0] wgt_fire_addr,
-    input logic [    NUM_PE-1:0]                 wgt_fire_rvalid
+    input logic [    NUM_PE-1:0]                 wgt_fire_rvalid,
+    input logic [    NUM_PE-1:0][WGT_WORD_W-1:0] wgt_fire_rdata
 );
 
   default clocking @(posedge clk);
@@ -267,6 +269,42 @@ module cmb_spad_chk
 
     a_fire_rvalid_at_latency :
     assert property (wgt_fire_rvalid[p] == fire_age_q[SPAD_RD_LATENCY-1]);
+
+    // READ DATA KNOWN
+    // The read data registers have no reset and load only for a granted read. The weight words
+    // have none either, so the data is checked only for words that the DMA has written.
+    logic [1:0][WGT_DEPTH-1:0]   written_q;
+    logic [SPAD_RD_LATENCY-1:0] stage_written_q;
+    logic [SPAD_RD_LATENCY-1:0] fire_written_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        written_q       <= '0;
+        stage_written_q <= '0;
+        fire_written_q  <= '0;
+      end else begin
+        for (int s = 0; s < 2; s++) begin
+          if (wgt_dma_write[p][s]) begin
+            written_q[s][wgt_dma_addr] <= 1'b1;
+          end
+        end
+        stage_written_q <= {stage_written_q[SPAD_RD_LATENCY-2:0],
+                            wgt_stage_ready[p] && written_q[wgt_stage_sub[p]][wgt_stage_addr[p]]};
+        fire_written_q  <= {fire_written_q[SPAD_RD_LATENCY-2:0],
+                            wgt_fire_ready[p] && written_q[wgt_fire_sub[p]][wgt_fire_addr[p]]};
+      end
+    end
+
+    a_rvalid_known :
+    assert property (!$isunknown({wgt_stage_rvalid[p], wgt_fire_rvalid[p]}));
+
+    a_stage_rdata_known :
+    assert property ((wgt_stage_rvalid[p] && stage_written_q[SPAD_RD_LATENCY-1])
+      |-> !$isunknown(wgt_stage_rdata[p]));
+
+    a_fire_rdata_known :
+    assert property ((wgt_fire_rvalid[p] && fire_written_q[SPAD_RD_LATENCY-1])
+      |-> !$isunknown(wgt_fire_rdata[p]));
 
   end
 

@@ -21,7 +21,9 @@ module cmb_wstage_chk
   input logic         [PE_COUNT-1:0] pe_valid,
   input logic         [PE_COUNT-1:0] pe_token,
   input logic         [PE_COUNT-1:0] pe_token_half,
-  input cmb_lane_op_t [PE_COUNT-1:0] pe_op
+  input cmb_lane_op_t [PE_COUNT-1:0] pe_op,
+  input logic         [PE_COUNT-1:0][LANES-1:0][MULTS-1:0][7:0] pe_weight,
+  input logic         [PE_COUNT-1:0][LANES*3-1:1][7:0]          pe_value
 );
 
   localparam int ORDER_DEPTH = 32;  // queue, pointer slots, list queue, read slots and register
@@ -194,6 +196,19 @@ module cmb_wstage_chk
     assert property (@(posedge clk) disable iff (!rst_n) flush |-> !wrd_valid[p] && !issue_ready[p])
     else $error("PE %0d: request or ready during flush", p);
 
+    // KNOWN OPERATIONS
+    // The read slots and the operation register have no reset, and load only under their valid
+    // bits.
+    a_flags_known :
+    assert property (@(posedge clk) (rst_n && !flush)
+      |-> !$isunknown({pe_valid[p], pe_token[p], pe_token_half[p]}))
+    else $error("PE %0d: unknown valid or token", p);
+
+    a_op_known :
+    assert property (@(posedge clk) (rst_n && !flush && pe_valid[p])
+      |-> !$isunknown({pe_op[p], pe_weight[p], pe_value[p]}))
+    else $error("PE %0d: unknown bit in an operation", p);
+
   end
 
 endmodule
@@ -218,5 +233,7 @@ bind cmb_wstage cmb_wstage_chk #(
   .pe_valid     (pe.valid),
   .pe_token     (pe.token),
   .pe_token_half(pe.token_half),
-  .pe_op        (pe.op)
+  .pe_op        (pe.op),
+  .pe_weight    (pe.weight),
+  .pe_value     (pe.value)
 );
