@@ -14,6 +14,8 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
+PROVE = ROOT / "dv" / "mutants" / "prove.py"
 WORK = ROOT / "build" / "mutants"
 RESULTS = WORK / "results.tsv"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "target", "result"]
@@ -43,22 +45,30 @@ def read_table():
     return rows
 
 
-def read_waivers(known):
-    waivers = {}
-    if not WAIVERS.exists():
-        return waivers
-    for number, text in enumerate(WAIVERS.read_text().splitlines(), 1):
+def read_reasons(path, known):
+    reasons = {}
+    if not path.exists():
+        return reasons
+    for number, text in enumerate(path.read_text().splitlines(), 1):
         if not text.strip() or text.startswith("#"):
             continue
         fields = text.split("\t", 1)
         reason = fields[1].strip() if len(fields) > 1 else ""
         if not reason:
-            sys.exit(f"{WAIVERS.name}:{number}: a waiver needs a reason")
+            sys.exit(f"{path.name}:{number}: {fields[0]} needs a reason")
         if fields[0] not in known:
-            sys.exit(f"{WAIVERS.name}:{number}: no mutant {fields[0]} in the table")
-        waivers[fields[0]] = reason
+            sys.exit(f"{path.name}:{number}: no mutant {fields[0]} in the table")
+        reasons[fields[0]] = reason
+    return reasons
+
+
+def read_waivers(known, proved):
+    waivers = read_reasons(WAIVERS, known)
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"{WAIVERS.name}: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
+    both = sorted(set(waivers) & set(proved))
+    if both:
+        sys.exit(f"{WAIVERS.name}: {' '.join(both)} also listed as proved equivalent")
     return waivers
 
 
@@ -184,6 +194,34 @@ def mutant(files, row, make_args, limit):
     return row, outcome(dest, code, timed_out), seconds
 
 
+# A row proved equivalent runs its proof in this tree instead of its test, because the proof
+# reads the design and plants the fault in its own copy of the one file.
+def proof(row, limit):
+    dest = WORK / row["id"]
+    if dest.exists():
+        shutil.rmtree(dest)
+    dest.mkdir(parents=True)
+    command = [sys.executable, str(PROVE), row["id"]]
+    if limit:
+        command += ["--timeout", str(limit)]
+    start = time.monotonic()
+    with open(dest / "proof.log", "w") as handle:
+        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        with running_lock:
+            running.add(process)
+        try:
+            code = process.wait()
+        finally:
+            with running_lock:
+                running.discard(process)
+    lines = (dest / "proof.log").read_text(errors="replace").splitlines()
+    verdict = next((line for line in lines if line.startswith(("PASS", "FAIL"))), "no verdict")
+    print(f"{row['id']:5s} {verdict}", flush=True)
+    result = "proved" if code == 0 and verdict.startswith("PASS") else "not proved"
+    return dict(row, target="proof"), result, time.monotonic() - start
+
+
 def stop_all():
     with running_lock:
         for process in running:
@@ -204,6 +242,8 @@ def main():
                         help="seconds for one mutant (default: three times its target's "
                              "unchanged run, at least 1200)")
     parser.add_argument("--baseline-timeout", type=float, default=3600.0)
+    parser.add_argument("--proofs", action="store_true",
+                        help="run only the rows proved equivalent")
     parser.add_argument("--check", action="store_true",
                         help="only check that every row's line still reads its old text")
     args = parser.parse_args()
@@ -221,9 +261,11 @@ def main():
     unknown = [name for name in wanted if name not in known]
     if unknown:
         sys.exit(f"no such mutant: {' '.join(unknown)}")
-    waivers = read_waivers(known)
+    proved = read_reasons(EQUIVALENT, known)
+    waivers = read_waivers(known, proved)
     rows = [row for row in table
-            if (not wanted or row["id"] in wanted) and (not args.unit or row["unit"] in args.unit)]
+            if (not wanted or row["id"] in wanted) and (not args.unit or row["unit"] in args.unit)
+            and (not args.proofs or row["id"] in proved)]
     if not rows:
         sys.exit("no mutant selected")
 
@@ -239,11 +281,14 @@ def main():
 
     WORK.mkdir(parents=True, exist_ok=True)
     files = source_files()
-    targets = sorted({row["target"] for row in rows})
+    targets = sorted({row["target"] for row in rows if row["id"] not in proved})
     results = []
     counts = {}
     try:
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+            # PROOFS
+            proofs = [pool.submit(proof, row, args.timeout) for row in rows if row["id"] in proved]
+
             # UNCHANGED COPIES
             # A target that fails with no fault planted would count every mutant as killed.
             reference = {}
@@ -256,8 +301,8 @@ def main():
                       f"({seconds:.0f} s)", flush=True)
 
             # MUTANTS
-            jobs = []
-            for row in rows:
+            jobs = proofs
+            for row in (row for row in rows if row["id"] not in proved):
                 seconds = reference[row["target"]]
                 if seconds is None:
                     results.append(report(row, "baseline failed", 0.0, waivers))
@@ -271,18 +316,21 @@ def main():
         stop_all()
         raise
 
+    passing = ("killed", "proved")
     for fields in results:
-        counts[fields[6]] = counts.get(fields[6], 0) + 1
+        name = "waived" if fields[8] else fields[6]
+        counts[name] = counts.get(name, 0) + 1
     write_results(results)
-    order = ["killed", "survived", "build error", "time-out", "line gone", "baseline failed"]
+    order = [*passing, "waived", "survived", "not proved", "build error", "time-out", "line gone",
+             "baseline failed"]
     print("mutants: " + ", ".join(f"{counts.get(name, 0)} {name}" for name in order))
-    failed = [fields for fields in results if fields[6] != "killed" and not fields[8]]
+    failed = [fields for fields in results if fields[6] not in passing and not fields[8]]
     print(f"mutants: {len(results) - len(failed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
 
 def report(row, result, seconds, waivers):
-    waiver = waivers.get(row["id"], "") if result != "killed" else ""
+    waiver = waivers.get(row["id"], "") if result not in ("killed", "proved") else ""
     note = f"  waived: {waiver}" if waiver else ""
     print(f"{row['id']:5s} {result:12s} {row['unit']:9s} {row['kind']:8s} "
           f"{row['file']}:{row['line']}  {row['target']}  ({seconds:.0f} s){note}", flush=True)
