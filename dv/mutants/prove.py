@@ -260,7 +260,7 @@ def share_state(netlist, dest):
 # PROOF
 # Signal correspondence first merges every register pair that induction shows equal, so pdr
 # is left with the logic that the fault reaches. Plain pdr did not close the wide copies.
-ENGINES = {"pdr": "abc scorr; --keep-going pdr", "kind": "smtbmc bitwuzla"}
+ENGINES = {"pdr": "abc &get; &scorr; &put; --keep-going pdr", "kind": "smtbmc bitwuzla"}
 
 
 def prove(dest, engine, depth, limit):
