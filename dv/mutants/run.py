@@ -20,6 +20,7 @@ WORK = ROOT / "build" / "mutants"
 RESULTS = WORK / "results.tsv"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "target", "result"]
 MAX_WAIVERS = 2
+LOG_KEEP = 1 << 20
 
 # Make's own settings would carry the caller's job server and overrides into every copy.
 MAKE_VARIABLES = ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")
@@ -157,12 +158,18 @@ def run_make(dest, target, make_args, limit):
     return code, timed_out, time.monotonic() - start
 
 
-def logs_of(dest):
-    texts = [(dest / "mutant.log").read_text(errors="replace")]
+def compile_failed(dest):
+    # Logs are read line by line, because a fault that floods a testbench with errors can write
+    # gigabytes of them.
+    paths = [dest / "mutant.log"]
     build = dest / "build"
     if build.exists():
-        texts += [path.read_text(errors="replace") for path in sorted(build.rglob("*.log"))]
-    return texts
+        paths += sorted(build.rglob("*.log"))
+    for path in paths:
+        with open(path, errors="replace") as handle:
+            if any(COMPILE_ERROR.match(line) for line in handle):
+                return True
+    return False
 
 
 def outcome(dest, code, timed_out):
@@ -173,7 +180,7 @@ def outcome(dest, code, timed_out):
         return "time-out"
     if code == 0:
         return "survived"
-    if any(COMPILE_ERROR.search(text) for text in logs_of(dest)):
+    if compile_failed(dest):
         return "build error"
     return "killed"
 
@@ -191,7 +198,16 @@ def mutant(files, row, make_args, limit):
     if not plant(row, dest):
         return row, "line gone", 0.0
     code, timed_out, seconds = run_make(dest, row["target"], make_args, limit)
-    return row, outcome(dest, code, timed_out), seconds
+    result = outcome(dest, code, timed_out)
+    # The copy's build can hold gigabytes of logs. Its own log keeps its last megabyte.
+    shutil.rmtree(dest / "build", ignore_errors=True)
+    log = dest / "mutant.log"
+    if log.stat().st_size > LOG_KEEP:
+        with open(log, "rb") as handle:
+            handle.seek(-LOG_KEEP, os.SEEK_END)
+            tail = handle.read()
+        log.write_bytes(tail)
+    return row, result, seconds
 
 
 # A row proved equivalent runs its proof in this tree instead of its test, because the proof
