@@ -928,6 +928,15 @@ module cmb_dispatch_tb #(
               if (aborted) break;
             end
 
+            // With an odd number of blocks, block 0 goes into the sub-bank of the job before it. As in
+            // the design, its load waits until that job is done and its half has drained or fired.
+            if (layer.blocks % 2 == 1 && block == 0 && job > 0) begin
+              tile.block_wait = 1'b1;
+              while ((jobs_done < job || !(tile.drained[(first_half + unit - 1) % 2]
+                                           || u_array.job_released.exists(job - 1))) && !aborted) tick();
+              if (aborted) break;
+            end
+
             // The next block of a streamed layer ends its load before its job is offered.
             if (layer.blocks > 0 && job > 0) begin
               tile.block_wait = 1'b1;
@@ -1497,6 +1506,14 @@ module cmb_dispatch_tb #(
     layer.block_channels = 4;
     layer.tile_h         = 4;
     layer.tile_w         = 6;
+    scenario(layer, default_run(), 0, 0, 0, 0);
+
+    // one block per unit, so every unit reloads the sub-bank of the unit before it
+    layer                = base_layer("conv_one_block");
+    layer.in_c           = 3;
+    layer.blocks         = 1;
+    layer.block_channels = 3;
+    layer.density        = 50;
     scenario(layer, default_run(), 0, 0, 0, 0);
 
     // PW blocks in two groups, with slow fire so that later units wait for their halves
