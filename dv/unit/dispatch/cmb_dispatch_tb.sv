@@ -1569,7 +1569,8 @@ module cmb_dispatch_tb #(
         layer.in_w             = rand_range(1, 12);
         layer.in_c             = rand_range(1, MAX_C);
         layer.density          = rand_range(2, 60);
-        layer.fc_inputs        = rand_range(1, layer.in_h * layer.in_w * layer.in_c);
+        // The pointer table ends at word 255, which bounds the inputs of a random layer.
+        layer.fc_inputs        = rand_range(1, min_int(layer.in_h * layer.in_w * layer.in_c, 8 * 255));
         layer.fc_ptr_base      = rand_range(0, 255 - ceil_div(layer.fc_inputs, 8));
         settings.slow_pe       = rand_range(0, NUM_PE - 1);
         settings.slow_interval = rand_range(1, 5);
