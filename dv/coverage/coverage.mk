@@ -43,6 +43,7 @@ $(COV_BIN)/$(1): $(2) $$(call cov_sources,$(2)) dv/coverage/coverage.vlt
 	  middle=$$$$(date +%s) && \
 	  $(MAKE) --no-print-directory -C $(COV_DIR)/obj/$(1) -f V$(3).mk $(COV_CXX_OPT); } > $(COV_DIR)/obj/$(1).log 2>&1 \
 	|| { tail -40 $(COV_DIR)/obj/$(1).log; echo "FAIL coverage build $(1)"; exit 1; }; \
+	echo "$$$$start $$$$(date +%s)" > $(COV_DIR)/obj/$(1).time; \
 	echo "coverage build $(1): Verilator $$$$((middle - start)) s, C++ $$$$(($$$$(date +%s) - middle)) s"
 COV_BUILDS += $(COV_BIN)/$(1)
 endef
@@ -92,9 +93,11 @@ define cov_run
 $(COV_RUNS)/$(1).pass: $(COV_BIN)/$(2) $(5)
 	@mkdir -p $(COV_RUNS)
 	@rm -f $(COV_RUNS)/$(1).pass $(COV_RUNS)/$(1).dat
-	@timeout $(COV_RUN_LIMIT) $(COV_BIN)/$(2) $(3) +verilator+coverage+file+$(COV_RUNS)/$(1).dat \
-		> $(COV_RUNS)/$(1).log 2>&1 \
-		&& grep -q '$(4)' $(COV_RUNS)/$(1).log \
+	@start=$$$$(date +%s); \
+	timeout $(COV_RUN_LIMIT) $(COV_BIN)/$(2) $(3) +verilator+coverage+file+$(COV_RUNS)/$(1).dat \
+		> $(COV_RUNS)/$(1).log 2>&1; status=$$$$?; \
+	echo "$$$$start $$$$(date +%s)" > $(COV_RUNS)/$(1).time; \
+	[ $$$$status -eq 0 ] && grep -q '$(4)' $(COV_RUNS)/$(1).log \
 		|| { echo "FAIL coverage run $(1), log in $(COV_RUNS)/$(1).log"; exit 1; }
 	@touch $$@
 COV_RUN_NAMES += $(1)
@@ -133,14 +136,14 @@ define cov_store_run
 $(COV_RUNS)/store-$(1).pass: $(COV_BIN)/store $(COV_DIR)/cases/.done
 	@mkdir -p $(COV_RUNS)
 	@rm -f $$@ $(COV_RUNS)/store-$(1)-*.dat
-	@failed=0; for dir in $(COV_DIR)/cases/store/$(1)/*/; do \
+	@start=$$$$(date +%s); failed=0; for dir in $(COV_DIR)/cases/store/$(1)/*/; do \
 		name=$$$$(basename $$$$dir); \
 		timeout $(COV_RUN_LIMIT) $(COV_BIN)/store +CASE=$$$${dir%/} $$$$(cat $$$$dir/plusargs) $(call COV_RANDOM,$(1)) \
 			+verilator+coverage+file+$(COV_RUNS)/store-$(1)-$$$$name.dat > $(COV_RUNS)/store-$(1)-$$$$name.log 2>&1 \
 			&& grep -q '^PASS' $(COV_RUNS)/store-$(1)-$$$$name.log \
 			&& [ -f $(COV_RUNS)/store-$(1)-$$$$name.dat ] \
 			|| { echo "FAIL coverage run store-$(1)-$$$$name"; failed=1; }; \
-	done; [ $$$$failed -eq 0 ]
+	done; echo "$$$$start $$$$(date +%s)" > $(COV_RUNS)/store-$(1).time; [ $$$$failed -eq 0 ]
 	@touch $$@
 COV_RUN_NAMES += store-$(1)
 endef
@@ -154,14 +157,17 @@ coverage-runs: $(addprefix $(COV_RUNS)/,$(addsuffix .pass,$(COV_RUN_NAMES)))
 # Case generation is left to the runs that need it, so that it shares their job slots.
 coverage:
 	@mkdir -p $(COV_RUNS)
-	@rm -f $(COV_RUNS)/*.pass $(COV_RUNS)/*.dat
+	@rm -f $(COV_RUNS)/*.pass $(COV_RUNS)/*.dat $(COV_RUNS)/*.time $(COV_DIR)/obj/*.time
 	@echo $(COV_RUN_NAMES) > $(COV_DIR)/runs.txt
 	@date +%s > $(COV_DIR)/started
 	@echo "coverage leaves out the top-level cases $(COV_TOP_SKIP)"
 	-@$(MAKE) --no-print-directory -k -j $(COV_JOBS) coverage-runs
 	@echo "coverage builds and runs: $$(($$(date +%s) - $$(cat $(COV_DIR)/started))) s with $(COV_JOBS) jobs"
-	@$(PYTHON) $(COV_SCRIPT) --runs $(COV_DIR)/runs.txt --data $(COV_RUNS) --files $(RTL_F) \
-		--exclude $(COV_EXCLUDE) --bins $(COV_BINS) --known $(COV_KNOWN) --out $(COV_DIR)
+	@start=$$(date +%s); \
+	$(PYTHON) $(COV_SCRIPT) --runs $(COV_DIR)/runs.txt --data $(COV_RUNS) --files $(RTL_F) \
+		--exclude $(COV_EXCLUDE) --bins $(COV_BINS) --known $(COV_KNOWN) --out $(COV_DIR) \
+		--builds $(COV_DIR)/obj --started $(COV_DIR)/started; \
+	status=$$?; echo "coverage report: $$(($$(date +%s) - start)) s"; exit $$status
 
 coverage-report:
 	@$(PYTHON) $(COV_SCRIPT) --runs $(COV_DIR)/runs.txt --data $(COV_RUNS) --files $(RTL_F) \

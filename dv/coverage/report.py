@@ -158,6 +158,30 @@ def read_known(path, units):
     return known, errors
 
 
+def print_phases(runs_folder, builds_folder, started_path):
+    """Wall time of the builds, the unit runs and the top-level runs, each from the first start to the last
+    end of its jobs, counted from the start of make coverage."""
+    with open(started_path, encoding="ascii") as handle:
+        started = int(handle.read())
+    phases = defaultdict(list)
+    for folder, name in ((builds_folder, "builds"), (runs_folder, None)):
+        for path in glob.glob(os.path.join(folder, "*.time")):
+            with open(path, encoding="ascii") as handle:
+                start, end = (int(word) for word in handle.read().split())
+            phase = name or ("top runs" if os.path.basename(path).startswith("top-") else "unit runs")
+            phases[phase].append((start - started, end - started))
+    for phase in ("builds", "unit runs", "top runs"):
+        spans = phases.get(phase)
+        if not spans:
+            print(f"{phase}: none ran")
+            continue
+        first = min(start for start, _ in spans)
+        last = max(end for _, end in spans)
+        busy = sum(end - start for start, end in spans)
+        print(f"{phase}: {len(spans)} jobs from {first} s to {last} s, {last - first} s of wall time, "
+              f"{busy} s summed")
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -171,8 +195,14 @@ def main():
     parser.add_argument("--bins", required=True, help="reasons of the functional coverage bins left empty")
     parser.add_argument("--known", required=True, help="thresholds known to be missed, with their reasons")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--builds", help="folder of the builds' time files, printed with the runs' as phases")
+    parser.add_argument("--started", help="file with the start time of make coverage")
     args = parser.parse_args()
     failures = []
+
+    # PHASES
+    if args.builds and args.started:
+        print_phases(args.data, args.builds, args.started)
 
     # RUNS
     with open(args.runs, encoding="ascii") as handle:
