@@ -26,7 +26,7 @@ COV_VERILATOR   := verilator --cc --exe --main --timing --assert -Wno-fatal --ti
 # the code run once at start-up without optimization.
 COV_CXX_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-.PHONY: coverage coverage-build coverage-runs coverage-report
+.PHONY: coverage coverage-build coverage-runs coverage-unit-runs coverage-report
 
 # BUILDS
 # $(call cov_sources,FILELIST): the sources of a file list and of the lists it names
@@ -153,6 +153,10 @@ $(foreach seed,$(COV_SEEDS),$(eval $(call cov_store_run,$(seed))))
 # REPORT
 # Every run is tried, then the report names the runs that failed and fails with them.
 coverage-runs: $(addprefix $(COV_RUNS)/,$(addsuffix .pass,$(COV_RUN_NAMES)))
+
+# The unit runs alone, which need no top-level build.
+coverage-unit-runs: $(addprefix $(COV_RUNS)/,$(addsuffix .pass,$(filter-out top-%,$(COV_RUN_NAMES))))
+	@echo $(filter-out top-%,$(COV_RUN_NAMES)) > $(COV_DIR)/unit_runs.txt
 
 # Case generation is left to the runs that need it, so that it shares their job slots.
 coverage:
