@@ -41,7 +41,7 @@ $(COV_BIN)/$(1): $(2) $$(call cov_sources,$(2)) dv/coverage/coverage.vlt
 	+@start=$$$$(date +%s); \
 	{ $(COV_VERILATOR) --top-module $(3) $(4) -Mdir $(COV_DIR)/obj/$(1) -o ../../bin/$(1) -f $(2) && \
 	  middle=$$$$(date +%s) && \
-	  $(MAKE) --no-print-directory -C $(COV_DIR)/obj/$(1) -f V$(3).mk $(COV_CXX_OPT); } > $(COV_DIR)/obj/$(1).log 2>&1 \
+	  $(MAKE) --no-print-directory -C $(COV_DIR)/obj/$(1) -f V$(3).mk $$(COV_CXX_OPT); } > $(COV_DIR)/obj/$(1).log 2>&1 \
 	|| { tail -40 $(COV_DIR)/obj/$(1).log; echo "FAIL coverage build $(1)"; exit 1; }; \
 	echo "$$$$start $$$$(date +%s)" > $(COV_DIR)/obj/$(1).time; \
 	echo "coverage build $(1): Verilator $$$$((middle - start)) s, C++ $$$$(($$$$(date +%s) - middle)) s"
@@ -55,6 +55,9 @@ $(COV_BIN)/top: dv/tb/cmb_cov.sv
 $(eval $(call cov_build,spad,dv/unit/spad/spad.f,tb_spad,))
 $(eval $(call cov_build,spad_pe2,dv/unit/spad/spad.f,tb_spad,-GNUM_PE=2))
 $(eval $(call cov_build,cmdproc,dv/unit/cmdproc/cmdproc.f,tb_cmdproc,))
+# The command processor testbench's sequence is one coroutine of some 13 MB of C++, which takes GCC more
+# than 25 minutes at -O1 and under 2 minutes at -O0, so this build is compiled without optimization.
+$(COV_BIN)/cmdproc: COV_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 $(eval $(call cov_build,acc_pe2,dv/unit/acc/acc.f,cmb_acc_tb,-GNUM_PE=2))
 $(eval $(call cov_build,acc_small,dv/unit/acc/acc.f,cmb_acc_tb,-GNUM_PE=2 -GACC_DEPTH=4))
 $(eval $(call cov_build,stream_pe2,dv/unit/acc/acc.f,cmb_stream_tb,-GNUM_PE=2))
