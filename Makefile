@@ -190,6 +190,23 @@ gate: gate-netlist
 	@failed=0; for case in $(GATE_CASES); do [ -f $(GATE_DIR)/$$case.pass ] || { echo "FAIL gate-$$case"; failed=$$((failed + 1)); }; done; \
 	echo "gate: $$(($(words $(GATE_CASES)) - failed)) passed, $$failed failed"; [ $$failed -eq 0 ]
 
+# LAYOUT
+# Layout takes the reduced array by default, because the full one does not fit the build
+# machine's memory. The netlist is synthesized into the layout's own folder and reused while the
+# RTL and the synthesis settings stay the same.
+PNR_NUM_PE  ?= 2
+PNR_CORES   ?= $(shell nproc)
+PNR_BUILD    = $(BUILD)/pnr_pe$(PNR_NUM_PE)
+PNR_NETLIST  = $(PNR_BUILD)/synth/$(TOP).v
+
+$(BUILD)/pnr_pe%/synth/$(TOP).v: $(shell cat $(RTL_F)) $(SDC_FILE) $(PRELAYOUT_SDC) $(SYNTH_UNITS) syn/config.mk
+	$(call synth_run,$(RTL_F),$(TOP),$(@D),NUM_PE_P=$*)
+
+.PHONY: pnr
+pnr: $(PNR_NETLIST)
+	$(call pnr_run,syn/pnr/config.mk,$(PNR_BUILD),$(PNR_NETLIST),$(PNR_CORES))
+	$(PYTHON) syn/pnr_report.py $(PNR_BUILD)/reports/asap7/$(TOP)/base $(PNR_BUILD)/logs/asap7/$(TOP)/base
+
 # EQUIVALENCE
 # Proves the netlist of the last full-size synthesis run. The units are proved with their default
 # parameters, which are those of 16 PEs.
