@@ -51,3 +51,17 @@ equiv_run       = EQUIV_LIBS='$(WC_LIB_FILES) $(MACRO_LIBS)' EQUIV_MACROS='$(MAC
                   EQUIV_MODE='$(EQUIV_MODE)' EQUIV_ONLY='$(EQUIV_ONLY)' \
                   EQUIV_AFTER_RESET='$(EQUIV_AFTER_RESET)' TMPDIR=/tmp \
                   tools/equiv.sh $(3) $(2) '$(4)' $(1) $(SYNTH_UNITS)
+
+# $(call pnr_run,CONFIG,WORK_DIR,NETLIST,CORES): the stock flow on laypnr from the synthesis
+# netlist through detailed route and the final report, in WORK_DIR. The netlist and the SDC are
+# put in place as the flow's own synthesis results, and -o keeps its make from redoing them.
+PNR_EXE        ?= $(shell command -v laypnr)
+pnr_results     = $(abspath $(2))/results/asap7/$(TOP)/base
+pnr_run         = mkdir -p $(pnr_results) && \
+                  cp -p $(3) $(pnr_results)/1_2_yosys.v && \
+                  cp -p $(SDC_FILE) $(pnr_results)/1_2_yosys.sdc && \
+                  TMPDIR=/tmp $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile \
+                  DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
+                  SYNTH_NETLIST_FILES=$(abspath $(3)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(4) \
+                  -o $(pnr_results)/1_2_yosys.v -o $(pnr_results)/1_2_yosys.sdc \
+                  $(abspath $(2))/logs/asap7/$(TOP)/base/6_report.log
