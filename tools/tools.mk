@@ -55,12 +55,15 @@ equiv_run       = EQUIV_LIBS='$(WC_LIB_FILES) $(MACRO_LIBS)' EQUIV_MACROS='$(MAC
 # $(call pnr_run,CONFIG,WORK_DIR,NETLIST,CORES): the stock flow on laypnr from the synthesis
 # netlist through detailed route and the final report, in WORK_DIR. The netlist and the SDC are
 # put in place as the flow's own synthesis results, and -o keeps its make from redoing them.
+# PNR_DEADLINE (seconds since 1970) has laypnr end its long steps early at that time, with a
+# whole design and exit code 5, so the stage then fails.
 PNR_EXE        ?= $(shell command -v laypnr)
+PNR_DEADLINE   ?=
 pnr_results     = $(abspath $(2))/results/asap7/$(TOP)/base
 pnr_run         = mkdir -p $(pnr_results) && \
                   cp -p $(3) $(pnr_results)/1_2_yosys.v && \
                   cp -p $(SDC_FILE) $(pnr_results)/1_2_yosys.sdc && \
-                  TMPDIR=/tmp $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile \
+                  TMPDIR=/tmp $(if $(PNR_DEADLINE),PNR_DEADLINE=$(PNR_DEADLINE)) $(MAKE) -C $(2) -f $(FLOW_HOME)/Makefile \
                   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) \
                   SYNTH_NETLIST_FILES=$(abspath $(3)) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(4) \
                   -o $(pnr_results)/1_2_yosys.v -o $(pnr_results)/1_2_yosys.sdc \
