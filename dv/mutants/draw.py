@@ -1,12 +1,12 @@
 #!/usr/bin/env python3
 import argparse
+import difflib
 import hashlib
 import math
 import re
 import subprocess
 import sys
 import tempfile
-import textwrap
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -273,9 +273,10 @@ def mutate(line):
 def read(path):
     if not path.exists():
         return [], []
-    lines = path.read_text().splitlines()
+    lines = [line.rstrip() for line in path.read_text().splitlines()]
     notes = [line for line in lines if line.startswith("#") or line.startswith("id\t")]
-    rows = [dict(zip(COLUMNS, line.split("\t"))) for line in lines if line and line not in notes]
+    rows = [dict(zip(COLUMNS, line.split("\t"))) for line in lines
+            if line and not line.startswith("#") and not line.startswith("id\t")]
     return notes, rows
 
 
@@ -346,28 +347,94 @@ def shuffled(found):
     return [tuple(line.split("\t")) for line in order.splitlines()]
 
 
-# COMMANDS
+# RELOCATION
+def loose(text):
+    return "".join(r"\s*" if char.isspace() else re.escape(char) for char in text)
+
+
+def placed(row, line):
+    # The row's old and new text on a line that holds the old text, perhaps with other spacing
+    # or joined to its neighbours. The fault stays at the same operator.
+    old, new = row["old"], row["new"]
+    if line == old:
+        return old, new
+    start = next((i for i, (a, b) in enumerate(zip(old, new)) if a != b), min(len(old), len(new)))
+    end = next((i for i in range(min(len(old), len(new)) - start)
+                if old[-1 - i] != new[-1 - i]), min(len(old), len(new)) - start)
+    pattern = (r"(?<!\w)" + loose(old[:start].lstrip()) + "(" + loose(old[start:len(old) - end])
+               + ")" + loose(old[len(old) - end:].rstrip()) + r"(?!\w)")
+    match = re.search(pattern, line)
+    if not match:
+        return None
+    return line, line[:match.start(1)] + new[start:len(new) - end] + line[match.end(1):]
+
+
+def git(*args):
+    return subprocess.run(["git", *args], cwd=ROOT, capture_output=True, text=True).stdout
+
+
+def carry(before, after, number):
+    # Line number across one change, into the most similar line of a changed block.
+    matcher = difflib.SequenceMatcher(None, before, after, autojunk=False)
+    for tag, low, high, new_low, new_high in matcher.get_opcodes():
+        if low < number <= high:
+            if tag == "equal":
+                return new_low + number - low
+            text = " ".join(before[number - 1].split())
+            score = {i + 1: difflib.SequenceMatcher(None, text, " ".join(after[i].split())).ratio()
+                     for i in range(new_low, new_high)}
+            best = max(score, key=score.get, default=None)
+            return best if best and score[best] > 0.6 else None
+    return None
+
+
+def follow(row, lines):
+    # The row's line carried through each commit of its file since the table's last commit, and
+    # through the changes not yet committed.
+    since = git("log", "-1", "--format=%H", "--", str(TABLE)).strip()
+    number = int(row["line"])
+    for start in (since, "HEAD") if since else ("HEAD",):
+        before = git("show", f"{start}:{row['file']}").split("\n")
+        if number > len(before) or not placed(row, before[number - 1]):
+            continue
+        commits = git("log", "--reverse", "--format=%H", f"{start}..HEAD", "--", row["file"])
+        for commit in commits.split():
+            after = git("show", f"{commit}:{row['file']}").split("\n")
+            number, before = carry(before, after, number), after
+            if number is None:
+                return None
+        return carry(before, lines, number)
+    return None
+
+
 def relocate(notes, rows, retired_notes, retired):
-    # A row whose text moved to another line of its file follows it. A row whose text is gone,
-    # or now stands on several lines, is retired.
+    # A row follows its text to where the diff takes its line, else to the copy nearest its old
+    # line, and keeps its fault on a line that was only re-indented or joined. A row whose text
+    # is nowhere in its file is retired.
     kept = []
     for row in rows:
         path = ROOT / row["file"]
         lines = path.read_text().split("\n") if path.exists() else []
-        places = [i + 1 for i, line in enumerate(lines) if line == row["old"]]
-        if int(row["line"]) in places:
-            kept.append(row)
-        elif len(places) == 1:
-            print(f"{row['id']}: line {row['line']} moved to {places[0]}")
-            kept.append({**row, "line": str(places[0])})
-        else:
+        places = [i for i, line in enumerate(lines, 1) if placed(row, line)]
+        places = [i for i in places if lines[i - 1] == row["old"]] or places
+        if not places:
             print(f"{row['id']}: line gone, retired")
             retired.append({**row, "result": "line gone"})
+            continue
+        guess = follow(row, lines)
+        number = guess if guess in places else \
+            min(places, key=lambda i: abs(i - (guess or int(row["line"]))))
+        old, new = placed(row, lines[number - 1])
+        if number != int(row["line"]) or old != row["old"]:
+            change = "moved" if old == row["old"] else "reformatted"
+            print(f"{row['id']}: line {row['line']} {change}, now {number}")
+        kept.append({**row, "line": str(number), "old": old, "new": new})
     write(TABLE, notes, kept)
     write(RETIRED, retired_notes, retired)
     return kept
 
 
+# COMMANDS
 def draw(total):
     notes, rows = read(TABLE)
     retired_notes, retired = read(RETIRED)
@@ -416,10 +483,15 @@ def counts():
 def main():
     parser = argparse.ArgumentParser(description="Draw mutant rows into the table.")
     parser.add_argument("--counts", action="store_true", help="only count candidate lines")
+    parser.add_argument("--relocate", action="store_true", help="only relocate the rows")
     parser.add_argument("--total", type=int, default=60, help="rows the table should hold")
     args = parser.parse_args()
     if args.counts:
         counts()
+    elif args.relocate:
+        notes, rows = read(TABLE)
+        retired_notes, retired = read(RETIRED)
+        relocate(notes, rows, retired_notes, retired)
     else:
         draw(args.total)
 
