@@ -73,9 +73,11 @@ make lint elab test mutants
 | `make top-all` | every top-level case, the known failures and long cases included |
 | `make top-target_56x56` and the other `top-target_*` | the measured targets below, each failing when its figure misses the target |
 | `make formal` | 14 proofs in SymbiYosys at small sizes (accumulator slice, half interlocks, the issue pipelines into free halves, FIFO, arbiter, APB registers, the DMA's read port, burst former and both write ports), each also a simulator assertion in a bound checker. An undecided proof fails. Part of `make test`. |
-| `make mutants` | the 61 deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy against the test named in its row (`dv/mutants/draw.py` draws the rows) |
+| `make mutants` | the 106 deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy against the test named in its row (`dv/mutants/draw.py` draws the rows). The four rows of `dv/mutants/equivalent.tsv` run a SymbiYosys proof instead (`dv/mutants/prove.py`): a miter of the unchanged module and its faulty copy, from one shared power-up state through reset, must show every output equal in every later cycle. |
 | `make coverage` | line and branch coverage of the design files in Verilator over every top-level case but the benchmark network's full frame and every unit testbench, with the thresholds of the results table per unit and in all, the exclusions of `dv/coverage/exclusions.txt`, known misses in `dv/coverage/known.txt` (none), and a functional coverage report whose empty bins are listed with their reasons from `dv/coverage/bins.txt`. It is not part of the test command (see Known issues). |
 | `make synth` | hierarchical synthesis of the whole design at the slow corner with area and slack per unit, the PE and the accumulator slice built once (`make synth NUM_PE=2` for the reduced array) |
+| `make gate` | one small case each of CONV, PW, depthwise, FC and MERGE on the netlist of the last `make synth`, with the kit's cell models and no timing, from X: the testbench sets no register, only `rst_n` brings the netlist to a known state, every control output must be known from the second clock edge of reset on, and each case must pass against the model as in RTL. Outside the test command. |
+| `make pnr` | layout with the stock flow on ASAP7 from `syn/pnr/config.mk` and `syn/cmb_top.sdc`, at 2 PEs by default (`PNR_NUM_PE`), through detailed route, with `syn/pnr_report.py` printing setup and hold slack at both corners, area, utilization, macros and router DRC count. Outside the test command; it has not yet run to the end (see Known issues). |
 | `make equiv` | the synthesized netlist proved equal to the RTL module by module, the DMA, fire, dispatcher, merge and stager submodule by submodule with their parents' stitching, outside the test command |
 | `make top-verilator` | builds the top-level testbench in Verilator (`top-verilator-all` runs every case there) |
 
@@ -105,10 +107,14 @@ make lint elab test mutants
 | logic area without macros at 16 PEs | | 821,710 um2 (PE array 635,751 um2), macros 176,121 um2 | `make synth` |
 | worst setup slack at 384 MHz, slow corner, synthesis's layout estimate for the whole design | no negative slack | -46 ps (missed after two attempts) | `make synth` |
 | formal proofs | every proof decided | 14 pass, all by induction or PDR; the event store port with its in-flight limit set to 4 bursts | `make formal` |
-| mutants killed | every row, at most two waived | 59 killed, 2 waived as equivalent (reset values that are never read) | `make mutants` |
+| mutants killed | every row, at most two waived | 102 killed, 4 proved equivalent (reset values that are never read), none waived | `make mutants` |
+| gate-level cases on the 16-PE netlist from X (5,666,391 cells) | every case passes | 5 of 5 pass, as in RTL, in 505 s and at most 6.9 GB | `make gate` |
+| layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not finished (see Known issues) | `make pnr` |
 | line and branch coverage of the design | 95 % lines, 90 % branches, 90 % lines per unit | not run to the end on this RTL (see Known issues) | `make coverage` |
 
 Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them. The layer passes when its cycles are at most the sum of the per-tile limits. The depthwise tiles follow the specification's depthwise tiling rule, which sizes a tile for a fully nonzero input. The activation read ratio is defined in the specification's section DRAM activation reads. The read bytes are counted by the testbench's memory, and the bound comes from the reference model. The network's layer table was fixed before its first run and has not been changed since.
+
+The mutant table holds 106 rows. Forty-five of them had been retired by earlier draws while their text was still in their files (a moved, re-indented or joined line, or text that stood on several lines), and are back on the lines that now do their jobs. The draw now follows a row's line through the history of its file. Four rows change only a reset value that is never read (m31, m69, m90, m113). Tests cannot catch them, so each is proved equivalent by its miter instead of waived. Rows m03 and m39 are the same fault on the same line.
 
 `make synth` synthesizes the 16-PE design hierarchically: every unit keeps its ports, the PE (16 places) and the accumulator slice (576 places) are built once, and the submodules of the DMA, fire, the dispatcher, the merge unit and the stager's per-PE part keep their ports too, so that equivalence can prove them one by one. The reset is cut from the timing before placement, because layout buffers and times it. On the final RTL the run took 12 minutes and 3.3 GB in synthesis. Slack per unit with synthesis's area-based wire loads, and the path behind it:
 
@@ -129,17 +135,17 @@ Utilization is the layer's effectual multiply-accumulates over 576 times its cyc
 ## Known issues
 
 - The clock of 384 MHz is missed at 16 PEs after two attempts with changes of microarchitecture (`make synth`): the layout estimate is -46 ps (-99 before the first attempt, -67 after it), and three units are short with area-based wire loads, the DMA at -219 ps, fire at -188 ps and the merge at -88 ps (worst paths in the synthesis table above). In the second attempt the store took its job fields from registers and its burst former and packer were cut into further stages, the command processor's flush became one kept register per unit, fire took registered copies of the layer fields with a second set-up cycle and a seventh requantizer stage, the dispatcher's PW values were copied per group, the merge took its own copies of the command parameters, a seventh rescaler stage and an ordering compare that the storage order selects at its end, and the stager's layer settings were copied per PE. The DMA's worst path is now the rank count of the event loader's unpacker, fire's the accumulator's read data into a fire lane's queue and the merge's the stream's word count. Most of the remaining paths are high-fanout nets that synthesis does not buffer across the kept borders. In the "cells only" column, which leaves wires out, the PE array (-1,085 ps) is led by its flush copy, whose net reaches every accumulator slice, and fire (-1,988 ps) by the average-pooling flag of its set-up, which reaches every fire lane.
-- `make equiv` on the netlist of the final RTL proved the top and 43 of the 46 kept modules equal to the RTL, among them every stitching proof and every part of the DMA, fire, the dispatcher, the merge and the stager (table in `tools/README.rst`). Three are not decided: the command processor was undecided at the full budget of 3,000 s, and the event loader's scatter (`cmb_dma_scatter`) and the depthwise dispatcher (`cmb_dispatch_dw`) were stopped undecided after 27 minutes, all three on a machine that ran the test command beside them. A border around the depthwise streams decided the last in a trial but cost the dispatcher about 400 ps, so it is not kept. The dispatcher's CONV `s4_q` and FC `s5_q` items, its buffer read request and its PW values now have a reset. The reset-mode probe of the equivalence flow lists the unreset registers that a port can show, mostly FIFO and RAM words that a valid bit qualifies, but it cannot show that a valid bit hides them.
+- `make equiv` on the netlist of the final RTL proved the top and 45 of the 46 kept modules equal to the RTL, among them every stitching proof and every part of the DMA, fire, the merge and the stager (table in `tools/README.rst`). The command processor (3,040 s) and the event loader's scatter (5,410 s) were decided in a second run with a budget of 7,200 s. The depthwise dispatcher (`cmb_dispatch_dw`, a part of the dispatcher) is not decided: it was stopped after 27 minutes on a loaded machine, and it was undecided at the 7,200 s budget (9,510 s of processor time, 7.1 GB) in the second run. A border around its 16 streams decided it in a trial at reduced size, but cost the dispatcher about 400 ps, so it is not kept. Every register that the reset probe of the equivalence flow lists as shown at a port without a reset is read only under a valid bit or state that has a reset. `tools/README.rst` gives the qualifier of each, and a known-value assertion in the unit's checker fails a four-state run in which such a read sees a power-up value.
 - The depthwise cycle targets at 64 and 256 channels are missed after two attempts (`top-target_dw`, `top-target_dw_s2`, `top-target_dw_c256`, listed in `TOP_KNOWN`). A tile's streams now start as soon as its load is taken, which cut the first tile's start-up, and tiles after the first run at about their bound at stride 1. The rest is the first tile's load on the read channel (the weight image of a depthwise layer has 9 words per slice and PE, so a 64-channel layer reads some 288 beats of zero words), the first tile of each strip, and, under carry tiling, a tile's spill events waiting for the previous tile's fire.
 - A depthwise layer of several slices now reads only its own slice's region, but that did not shorten `top-time_dw_c960`: its streams wait for input words in most of its cycles, so its time goes on the tile loads (figure in the results table). The regions are `floor(128 / S)` words of a bank half for S slices, so with three slices or more the depthwise tiling rule leaves a stride-1 layer only one-column strips, which the strip check refuses: the widest depthwise layer of stride 1 that can be tiled has 1,152 channels (1,360 with the single region before). The per-region partial words of the event loader are about 28,700 flops.
 - The benchmark network meets its sustained utilization target by a thin margin (results table). The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle, the resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. `top-target_network` runs for about 12 minutes, so it stands in `TOP_LONG`, outside `make top`, and is run by its own target for this README.
 - The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
 - A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
-- `make coverage` is not in the test command. Its builds now instrument the design files only and compile the generated C++ at `-O1`, and the accumulator and stream testbenches are built at 2 PEs only, so that the whole fits a CI run: in the clean-clone check, run after the rest of the test command, every testbench was built (the top-level one in 16 minutes) and 157 runs had passed when the 16-PE dispatcher unit run `dispatch-1` failed in Verilator (case `random_5`, a streamed layer of one weight block: the testbench's check that the dispatcher waited for a weight block saw no wait), while the same testbench passes in the simulator (`unit-dispatch`). That failure would fail the report, so coverage stays outside the test command until it is resolved, and no full line or branch figure was measured on this RTL. On the RTL before this release's changes, 280 of its runs gave 99.1 % of lines and 97.9 % of branches of the design, and every unit above 98 % of lines. The full benchmark frame is left out of coverage, because it would take about an hour in the coverage build. The functional report lists every empty bin with the reason given in `dv/coverage/bins.txt`; ten new top-level cases fill error-cause, abort and reset bins, and the write-response stall bins have their reason (the block drives `bready` itself and never stalls it).
+- `make coverage` is not in the test command, because it does not fit a CI run beside the rest: on the build machine its top-level testbench alone took 25 minutes to build (Verilator 442 s, C++ 1,058 s) and its 297 top-level runs some 14,000 s of run time, against about 50 minutes for the test command. The dispatcher unit run that failed there before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`). The functional report lists every empty bin with the reason given in `dv/coverage/bins.txt`. COVERAGE_FIGURES
 - The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves covers CONV, PW and FC, not depthwise.
 - After a stop is released without a flush, the event loader still writes a stopped depthwise tile's staged words into the per-PE banks after its failed completion. The command processor always flushes before it releases the stop, so no top-level case can see this, and the unit tests release the stop before the flush only to reach the case.
 - The ingest drops a word's valid when its stop rises, which its checker allows, while the scratchpad checker forbids it for a word that waits for its bank. `top-dense_ibuf_overflow` passes because the overflow is raised after the last words have left their queues, which holds only when the bank takes them at once.
-- The known-value checks of fire's and the dispatcher's unreset queue words act only in the unit testbenches, which run in four states. The top-level cases start from a random two-state value.
+- The known-value checks of unreset registers act only in the unit testbenches and the gate-level cases, which run in four states. The top-level cases start from a random two-state value. Run in four states, 22 of 24 top-level cases pass and `pw_e3_g5` and `pw_reset_mid_traffic` fail the FIFO checker's known-value assertion: a 1x1 layer whose groups leave PEs unused (E x G below 16) still has those PEs' fire lanes load their parameters, from weight words that no load wrote, so their biased sums are unknown. Set-up gives such a lane no channel, so none of its sums is requantized or emitted and both cases match the model, but the lane relies on a power-up value that it then ignores.
 - The testbench cannot see a command's completion at the ports, so the prefetch order checks compare against the last write response, and the CNT_CYCLES window of a command read ahead is loose (up to about 2,300 cycles wide).
 - The top-level cases other than the `lsb_` cases scale requantization to the spread of each layer's sums, so only the `lsb_` cases are shown to see a one-LSB change of every weight.
 - Depthwise layers on dense input are refused, because the dense path does not scatter.
@@ -147,3 +153,4 @@ Utilization is the layer's effectual multiply-accumulates over 576 times its cyc
 - The INT4 FC limit of 9,216 neurons is never the check that fails at 16 PEs, because `out_c` above 4,096 is refused first with the same `ERR_DESC_SHAPE`.
 - A residual add holds at most 8,192 events per list of a storage tile (16,384 in global average pooling), because the two input buffer sets share the merge banks. A larger storage tile stops the merge with `ERR_IBUF_OVERFLOW`, as the specification says (`top-merge_ibuf_overflow`). Dense ingest takes one beat per cycle only with an input buffer of at least two banks.
 - A reduced array (2 PEs) does not run depthwise layers, because the dispatcher keeps the 16-PE channel mapping there.
+- `make pnr` has not run to the end. Its one run, at 2 PEs (1,038,693 cells, 36 macros, a 733 um square die at 45 % utilization), placed the design and built the clock tree (skew 368 ps) and was then stopped by the machine's out-of-memory handler in the timing repair after the tree, while other jobs held most of the memory. Global placement took 8.0 GB for 1.04 million cells, so the full 16-PE design (5.4 million cells) would need some 42 GB and is laid out at 2 PEs. The report script has only run on a small trial design. No layout figure exists yet, and the routed netlist has not been simulated or proved.
