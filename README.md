@@ -141,7 +141,7 @@ The mutant table holds 106 rows. Forty-five of them had been retired by earlier 
 - The benchmark network meets its sustained utilization target by a thin margin (results table). The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle, the resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. `top-target_network` runs for about 12 minutes, so it stands in `TOP_LONG`, outside `make top`, and is run by its own target for this README.
 - The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
 - A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
-- `make coverage` is not in the test command, because it does not fit a CI run beside the rest: on the build machine its top-level testbench alone took 25 minutes to build (Verilator 442 s, C++ 1,058 s) and its 297 top-level runs some 14,000 s of run time, against about 50 minutes for the test command. The dispatcher unit run that failed there before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`). The functional report lists every empty bin with the reason given in `dv/coverage/bins.txt`. COVERAGE_FIGURES
+- `make coverage` is not in the test command, because it does not fit a CI run beside the rest: on the build machine its top-level testbench alone took 25 minutes to build (Verilator 442 s, C++ 1,058 s) and its 297 top-level runs some 14,000 s of run time, against about 50 minutes for the test command. The dispatcher unit run that failed there before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`). The functional report lists every empty bin with the reason given in `dv/coverage/bins.txt`. No full line and branch figure was measured on this RTL. The unit runs alone (140 of 142, the command processor's two not built then) gave 98.4 % of lines and 98.3 % of branches of the files they reach, every unit above 97 % of lines but the shared FIFO and arbiter files at 81.7 %, which the top-level runs also reach.
 - The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves covers CONV, PW and FC, not depthwise.
 - After a stop is released without a flush, the event loader still writes a stopped depthwise tile's staged words into the per-PE banks after its failed completion. The command processor always flushes before it releases the stop, so no top-level case can see this, and the unit tests release the stop before the flush only to reach the case.
 - The ingest drops a word's valid when its stop rises, which its checker allows, while the scratchpad checker forbids it for a word that waits for its bank. `top-dense_ibuf_overflow` passes because the overflow is raised after the last words have left their queues, which holds only when the bank takes them at once.
