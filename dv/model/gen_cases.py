@@ -1222,6 +1222,16 @@ def case_fc_scales(case):
     single_layer(case, layer)
 
 
+def case_fc_chan_major(case):
+    """Channel-major output of a fully connected layer: one packet per neuron."""
+    in_w, in_h, in_c, out_c = 4, 3, 8, 300
+    weights = sparse_weights(case.rng, (out_c, in_w * in_h * in_c), 0.3)
+    # The region is sized for row-major packets, and channel-major packets hold one channel each.
+    layer = case.fc(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, weights=weights, density=0.5, act=ACT_RELU,
+                    region_slack=8192, chan_major=1)
+    single_layer(case, layer)
+
+
 def random_fc_layer(rng, limits, draw_weights, int4=0):
     """Draws a random legal FC layer: list strips, bands and slices, fc_inputs below or above the list size, and
     parameters ahead of the pointer words or after the entries. limits bounds in_h, in_w, in_c and out_c from above,
@@ -1509,6 +1519,7 @@ CASES.update({
     "desc_error_pw_acc": (316, case_desc_error_pw_acc),
     "fc_unequal": (321, case_fc_unequal),
     "fc_scales": (322, case_fc_scales),
+    "fc_chan_major": (391, case_fc_chan_major),
     "desc_error_fc_int4": (323, case_desc_error_fc_int4),
     "desc_error_fc_pointers": (324, case_desc_error_fc_pointers),
     "int4_conv": (331, case_int4_conv),

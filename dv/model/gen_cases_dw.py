@@ -259,6 +259,10 @@ def case_dw_pool_max3x3(case):
     dw_single(case, in_w=15, in_h=11, channels=48, tile_w=4, tile_h=4, pool=POOL_3X3)
 
 
+def case_dw_pool_avg3x3(case):
+    dw_single(case, in_w=15, in_h=11, channels=48, tile_w=4, tile_h=4, pool=POOL_3X3, pool_avg=1)
+
+
 # EVENT BANK LIMIT
 def bank_limit_case(case, overflow):
     """PE 3's eight channels fill tile 1's four input rows and 32 columns: 1,024 events, exactly a bank. The
@@ -679,6 +683,7 @@ CASES = {
     "dw_pool_max2x2": (619, case_dw_pool_max2x2),
     "dw_pool_avg2x2_carry": (620, case_dw_pool_avg2x2_carry),
     "dw_pool_max3x3": (621, case_dw_pool_max3x3),
+    "dw_pool_avg3x3": (641, case_dw_pool_avg3x3),
     "dw_bank_full": (622, case_dw_bank_full),
     "dw_bank_overflow": (623, case_dw_bank_overflow),
     "dw_desc_error_ring": (624, case_dw_desc_error_ring),

@@ -81,6 +81,7 @@ TOP_CASES := \
 	$(addprefix random_pw_,1 2 3 4 5 6 7 8) \
 	fc_unequal \
 	fc_scales \
+	fc_chan_major \
 	$(addprefix random_fc_,1 2 3 4 5 6) \
 	int4_conv \
 	int4_pw \
@@ -165,6 +166,7 @@ TOP_CASES := \
 	dw_pool_max2x2 \
 	dw_pool_avg2x2_carry \
 	dw_pool_max3x3 \
+	dw_pool_avg3x3 \
 	dw_bank_full \
 	dw_bank_overflow \
 	dw_desc_error_ring \
