@@ -61,7 +61,7 @@ The test command is
 make lint elab test mutants
 ```
 
-`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. A clean-clone run of `.ci/run` with an empty HOME took about 70 minutes on an 8-core machine that ran the equivalence proofs and other simulations beside it, most of it in the 294 top-level cases of `make top` and the 61 mutants.
+`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. A clean-clone run of `.ci/run` with an empty HOME took 32 minutes on an 8-core machine that ran a coverage run at low priority beside it, most of it in the 294 top-level cases of `make top` and the 106 mutants.
 
 | target | what it runs |
 |---|---|
