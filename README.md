@@ -58,10 +58,10 @@ Depthwise layers on dense input are refused by the descriptor check with `ERR_DE
 The test command is
 
 ```
-make lint elab test mutants
+make lint elab test mutants coverage
 ```
 
-`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. A clean-clone run of `.ci/run` with an empty HOME took 32 minutes on an 8-core machine that ran a coverage run at low priority beside it, most of it in the 294 top-level cases of `make top` and the 106 mutants.
+`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. A clean-clone run of `.ci/run` with an empty HOME took 32 minutes for `make lint elab test mutants` on an 8-core machine that ran a coverage run at low priority beside it, most of it in the 294 top-level cases of `make top` and the 106 mutants, and `make coverage` then took 19 minutes in the same clone with an empty HOME (its builds 10 minutes, its 441 runs 9 minutes). The two top-level cases added after that run (`dw_pool_avg3x3`, `fc_chan_major`) passed in the simulator and in the coverage run.
 
 | target | what it runs |
 |---|---|
@@ -74,7 +74,7 @@ make lint elab test mutants
 | `make top-target_56x56` and the other `top-target_*` | the measured targets below, each failing when its figure misses the target |
 | `make formal` | 14 proofs in SymbiYosys at small sizes (accumulator slice, half interlocks, the issue pipelines into free halves, FIFO, arbiter, APB registers, the DMA's read port, burst former and both write ports), each also a simulator assertion in a bound checker. An undecided proof fails. Part of `make test`. |
 | `make mutants` | the 106 deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy against the test named in its row (`dv/mutants/draw.py` draws the rows). The four rows of `dv/mutants/equivalent.tsv` run a SymbiYosys proof instead (`dv/mutants/prove.py`): a miter of the unchanged module and its faulty copy, from one shared power-up state through reset, must show every output equal in every later cycle. |
-| `make coverage` | line and branch coverage of the design files in Verilator over every top-level case but the benchmark network's full frame and every unit testbench, with the thresholds of the results table per unit and in all, the exclusions of `dv/coverage/exclusions.txt`, known misses in `dv/coverage/known.txt` (none), and a functional coverage report whose empty bins are listed with their reasons from `dv/coverage/bins.txt`. It is not part of the test command (see Known issues). |
+| `make coverage` | line and branch coverage of the design files in Verilator over every top-level case but the benchmark network's full frame and every unit testbench, with the thresholds of the results table per unit and in all, the exclusions of `dv/coverage/exclusions.txt`, known misses in `dv/coverage/known.txt` (none), and a functional coverage report whose empty bins are listed with their reasons from `dv/coverage/bins.txt`. Part of the test command. |
 | `make synth` | hierarchical synthesis of the whole design at the slow corner with area and slack per unit, the PE and the accumulator slice built once (`make synth NUM_PE=2` for the reduced array) |
 | `make gate` | one small case each of CONV, PW, depthwise, FC and MERGE on the netlist of the last `make synth`, with the kit's cell models and no timing, from X: the testbench sets no register, only `rst_n` brings the netlist to a known state, every control output must be known from the second clock edge of reset on, and each case must pass against the model as in RTL. Outside the test command. |
 | `make pnr` | layout with the stock flow on ASAP7 from `syn/pnr/config.mk` and `syn/cmb_top.sdc`, at 2 PEs by default (`PNR_NUM_PE`), through detailed route, with `syn/pnr_report.py` printing setup and hold slack at both corners, area, utilization, macros and router DRC count. Outside the test command; it has not yet run to the end (see Known issues). |
@@ -110,11 +110,26 @@ make lint elab test mutants
 | mutants killed | every row, at most two waived | 102 killed, 4 proved equivalent (reset values that are never read), none waived | `make mutants` |
 | gate-level cases on the 16-PE netlist from X (5,666,391 cells) | every case passes | 5 of 5 pass, as in RTL, in 505 s and at most 6.9 GB | `make gate` |
 | layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not finished (see Known issues) | `make pnr` |
-| line and branch coverage of the design | 95 % lines, 90 % branches, 90 % lines per unit | not run to the end on this RTL (see Known issues) | `make coverage` |
+| line and branch coverage of the design, 441 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.6 % lines (6,339 of 6,362), 99.1 % branches (2,676 of 2,701); per unit at least 98.9 % lines and 98.3 % branches (table below) | `make coverage` |
 
 Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them. The layer passes when its cycles are at most the sum of the per-tile limits. The depthwise tiles follow the specification's depthwise tiling rule, which sizes a tile for a fully nonzero input. The activation read ratio is defined in the specification's section DRAM activation reads. The read bytes are counted by the testbench's memory, and the bound comes from the reference model. The network's layer table was fixed before its first run and has not been changed since.
 
 The mutant table holds 106 rows. Forty-five of them had been retired by earlier draws while their text was still in their files (a moved, re-indented or joined line, or text that stood on several lines), and are back on the lines that now do their jobs. The draw now follows a row's line through the history of its file. Four rows change only a reset value that is never read (m31, m69, m90, m113). Tests cannot catch them, so each is proved equivalent by its miter instead of waived. Rows m03 and m39 are the same fault on the same line.
+
+Line and branch coverage per unit from `make coverage` (design files only, 12 exclusions in `dv/coverage/exclusions.txt`, each a state machine default that cannot be reached):
+
+| unit | lines | branches |
+|---|---|---|
+| command processor | 99.3 % (1,408 of 1,418) | 98.4 % (683 of 694) |
+| dispatcher | 98.9 % (739 of 747) | 98.3 % (350 of 356) |
+| DMA with the store | 99.7 % (1,947 of 1,952) | 99.2 % (773 of 779) |
+| fire | 100 % (1,076) | 100 % (421) |
+| ingest | 100 % (144) | 100 % (69) |
+| merge | 100 % (557) | 99.5 % (198 of 199) |
+| PE array and accumulators | 100 % (145) | 100 % (54) |
+| shared modules (FIFO, arbiter, RAM wrappers and the like) | 100 % (62) | 96.7 % (29 of 30) |
+| scratchpad | 100 % (92) | 100 % (34) |
+| stager | 100 % (169) | 100 % (65) |
 
 `make synth` synthesizes the 16-PE design hierarchically: every unit keeps its ports, the PE (16 places) and the accumulator slice (576 places) are built once, and the submodules of the DMA, fire, the dispatcher, the merge unit and the stager's per-PE part keep their ports too, so that equivalence can prove them one by one. The reset is cut from the timing before placement, because layout buffers and times it. On the final RTL the run took 12 minutes and 3.3 GB in synthesis. Slack per unit with synthesis's area-based wire loads, and the path behind it:
 
@@ -141,7 +156,7 @@ The mutant table holds 106 rows. Forty-five of them had been retired by earlier 
 - The benchmark network meets its sustained utilization target by a thin margin (results table). The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle, the resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. `top-target_network` runs for about 12 minutes, so it stands in `TOP_LONG`, outside `make top`, and is run by its own target for this README.
 - The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
 - A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
-- `make coverage` is not in the test command, because it does not fit a CI run beside the rest: on the build machine its top-level testbench alone took 25 minutes to build (Verilator 442 s, C++ 1,058 s) and its 297 top-level runs some 14,000 s of run time, against about 50 minutes for the test command. The dispatcher unit run that failed there before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`). The functional report lists every empty bin with the reason given in `dv/coverage/bins.txt`. No full line and branch figure was measured on this RTL. The unit runs alone (140 of 142, the command processor's two not built then) gave 98.4 % of lines and 98.3 % of branches of the files they reach, every unit above 97 % of lines but the shared FIFO and arbiter files at 81.7 %, which the top-level runs also reach.
+- The functional coverage report has empty bins only where `dv/coverage/bins.txt` gives the reason: crosses of settings that no generator draws together (kernel, weight width, pooling and order in CONV, PW, depthwise, FC and MERGE), streamed depthwise weights (refused by the specification), and stalls of write responses, which the block drives itself and never stalls. The full benchmark frame is left out of coverage (about an hour in the coverage build). The dispatcher unit run that failed in Verilator before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`).
 - The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves covers CONV, PW and FC, not depthwise.
 - After a stop is released without a flush, the event loader still writes a stopped depthwise tile's staged words into the per-PE banks after its failed completion. The command processor always flushes before it releases the stop, so no top-level case can see this, and the unit tests release the stop before the flush only to reach the case.
 - The ingest drops a word's valid when its stop rises, which its checker allows, while the scratchpad checker forbids it for a word that waits for its bank. `top-dense_ibuf_overflow` passes because the overflow is raised after the last words have left their queues, which holds only when the bank takes them at once.
