@@ -21,6 +21,7 @@ RESULTS = WORK / "results.tsv"
 COLUMNS = ["id", "unit", "kind", "file", "line", "old", "new", "target", "result"]
 MAX_WAIVERS = 2
 LOG_KEEP = 1 << 20
+PASSING = ("killed", "proved")
 
 # Make's own settings would carry the caller's job server and overrides into every copy.
 MAKE_VARIABLES = ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")
@@ -133,16 +134,13 @@ def line_present(row):
 
 
 # RUNS
-def run_make(dest, target, make_args, limit):
-    env = {key: value for key, value in os.environ.items() if key not in MAKE_VARIABLES}
-    # Keep git inside the copy from finding the repository that holds it.
-    env["GIT_CEILING_DIRECTORIES"] = str(WORK)
-    log = dest / "mutant.log"
+def run_logged(command, cwd, log, limit=None, env=None):
+    # One process group, so that a time-out or an interrupt stops every child of it.
     start = time.monotonic()
     with open(log, "w") as handle:
-        process = subprocess.Popen(["make", "--no-print-directory", target, *make_args],
-                                   cwd=dest, env=env, stdout=handle, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
+        process = subprocess.Popen(command, cwd=cwd, env=env, stdout=handle,
+                                   stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL,
+                                   start_new_session=True)
         with running_lock:
             running.add(process)
         try:
@@ -156,6 +154,14 @@ def run_make(dest, target, make_args, limit):
             with running_lock:
                 running.discard(process)
     return code, timed_out, time.monotonic() - start
+
+
+def run_make(dest, target, make_args, limit):
+    env = {key: value for key, value in os.environ.items() if key not in MAKE_VARIABLES}
+    # Keep git inside the copy from finding the repository that holds it.
+    env["GIT_CEILING_DIRECTORIES"] = str(WORK)
+    return run_logged(["make", "--no-print-directory", target, *make_args], dest,
+                      dest / "mutant.log", limit, env)
 
 
 def compile_failed(dest):
@@ -220,22 +226,13 @@ def proof(row, limit):
     command = [sys.executable, str(PROVE), row["id"]]
     if limit:
         command += ["--timeout", str(limit)]
-    start = time.monotonic()
-    with open(dest / "proof.log", "w") as handle:
-        process = subprocess.Popen(command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
-        with running_lock:
-            running.add(process)
-        try:
-            code = process.wait()
-        finally:
-            with running_lock:
-                running.discard(process)
+    # prove.py bounds each engine by its own time-out, so the process has none here.
+    code, _, seconds = run_logged(command, ROOT, dest / "proof.log")
     lines = (dest / "proof.log").read_text(errors="replace").splitlines()
     verdict = next((line for line in lines if line.startswith(("PASS", "FAIL"))), "no verdict")
     print(f"{row['id']:5s} {verdict}", flush=True)
     result = "proved" if code == 0 and verdict.startswith("PASS") else "not proved"
-    return dict(row, target="proof"), result, time.monotonic() - start
+    return dict(row, target="proof"), result, seconds
 
 
 def stop_all():
@@ -332,21 +329,20 @@ def main():
         stop_all()
         raise
 
-    passing = ("killed", "proved")
     for fields in results:
         name = "waived" if fields[8] else fields[6]
         counts[name] = counts.get(name, 0) + 1
     write_results(results)
-    order = [*passing, "waived", "survived", "not proved", "build error", "time-out", "line gone",
+    order = [*PASSING, "waived", "survived", "not proved", "build error", "time-out", "line gone",
              "baseline failed"]
     print("mutants: " + ", ".join(f"{counts.get(name, 0)} {name}" for name in order))
-    failed = [fields for fields in results if fields[6] not in passing and not fields[8]]
+    failed = [fields for fields in results if fields[6] not in PASSING and not fields[8]]
     print(f"mutants: {len(results) - len(failed)} passed, {len(failed)} failed")
     return 1 if failed else 0
 
 
 def report(row, result, seconds, waivers):
-    waiver = waivers.get(row["id"], "") if result not in ("killed", "proved") else ""
+    waiver = waivers.get(row["id"], "") if result not in PASSING else ""
     note = f"  waived: {waiver}" if waiver else ""
     print(f"{row['id']:5s} {result:12s} {row['unit']:9s} {row['kind']:8s} "
           f"{row['file']}:{row['line']}  {row['target']}  ({seconds:.0f} s){note}", flush=True)
