@@ -10,7 +10,7 @@ sim_run         = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) $(4)
 
 # $(call gate_run,FILELIST,TOP,SEED,EXTRA): a netlist with the kit's cell models, from X and
 # without the cells' timing
-gate_run        = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) -nospecify -DCMB_GATE $(4)
+gate_run        = $(call sim_run,$(1),$(2),$(3),-nospecify -DCMB_GATE $(4))
 
 # $(call sim_random_state,SEED,MODULE): start the named module from random state
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
