@@ -92,6 +92,10 @@ module cmb_ingest_buf
   eword_t                         odd_out;
   logic                           even_valid_raw;
   logic                           odd_valid_raw;
+  logic                           even_offered_q;  // offered last cycle and not taken
+  logic                           odd_offered_q;
+  logic                           even_drop;
+  logic                           odd_drop;
 
   assign lane_mask = (WORD_IX_W'(1) << banks_log2_q) - 1'b1;
 
@@ -125,7 +129,7 @@ module cmb_ingest_buf
       .in_ready (even_in_ready),
       .in_data  (even_in),
       .out_valid(even_valid_raw),
-      .out_ready(even_ready || stop),
+      .out_ready(even_ready || even_drop),
       .out_data (even_out),
       .count    (even_count)
   );
@@ -140,17 +144,31 @@ module cmb_ingest_buf
       .in_ready (odd_in_ready),
       .in_data  (odd_in),
       .out_valid(odd_valid_raw),
-      .out_ready(odd_ready || stop),
+      .out_ready(odd_ready || odd_drop),
       .out_data (odd_out),
       .count    (odd_count)
   );
 
-  // After an error the queues drain without writing, so a flush finds them empty.
-  assign even_valid = even_valid_raw && !stop;
+  // After an error the queues drain without writing, so a flush finds them empty. A word that
+  // was offered before the stop stays offered until its bank takes it, and only the words behind
+  // it are dropped.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      even_offered_q <= 1'b0;
+      odd_offered_q  <= 1'b0;
+    end else begin
+      even_offered_q <= even_valid && !even_ready;
+      odd_offered_q  <= odd_valid && !odd_ready;
+    end
+  end
+
+  assign even_drop  = stop && !even_offered_q;
+  assign odd_drop   = stop && !odd_offered_q;
+  assign even_valid = even_valid_raw && (!stop || even_offered_q);
   assign even_bank  = even_out.bank;
   assign even_addr  = even_out.addr;
   assign even_data  = even_out.data;
-  assign odd_valid  = odd_valid_raw && !stop;
+  assign odd_valid  = odd_valid_raw && (!stop || odd_offered_q);
   assign odd_bank   = odd_out.bank;
   assign odd_addr   = odd_out.addr;
   assign odd_data   = odd_out.data;

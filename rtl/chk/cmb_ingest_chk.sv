@@ -10,7 +10,6 @@ module cmb_ingest_chk
     input logic                        flush,
     input logic                        beat_valid,
     input logic                        beat_ready,
-    input logic                        stop,
     input logic                        pack_valid,
     input logic                        pack_ready,
     input cmb_event_t [     LANES-1:0] pack_event,
@@ -44,18 +43,16 @@ module cmb_ingest_chk
     assert property (pack_valid && (COUNT_W'(k) < pack_count) |-> (pack_event[k].value != '0));
   end
 
+  // A word offered to its bank is held until taken, through an error stop too. Only a flush or
+  // reset withdraws it.
   a_wr_held :
-  assert property (wr_valid && !wr_ready && !stop |=> stop || (wr_valid && $stable(
-      {wr_bank, wr_addr, wr_wdata}
-  )));
+  assert property (wr_valid && !wr_ready |=> wr_valid && $stable({wr_bank, wr_addr, wr_wdata}));
 
   a_wr_first :
   assert property (wr_valid |-> (wr_wdata[31:0] != '0));
 
   a_odd_held :
-  assert property (odd_valid && !odd_ready && !stop |=> stop || (odd_valid && $stable(
-      {odd_bank, odd_addr, odd_wdata}
-  )));
+  assert property (odd_valid && !odd_ready |=> odd_valid && $stable({odd_bank, odd_addr, odd_wdata}));
 
   a_odd_first :
   assert property (odd_valid |-> (odd_wdata[31:0] != '0));
@@ -87,7 +84,6 @@ bind cmb_ingest cmb_ingest_chk #(
     .flush     (flush),
     .beat_valid(dense.valid),
     .beat_ready(dense.ready),
-    .stop      (dense.stop),
     .pack_valid(pack_valid_q),
     .pack_ready(pack_ready),
     .pack_event(pack_event_q),

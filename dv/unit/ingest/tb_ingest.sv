@@ -69,6 +69,28 @@ module tb_ingest;
     end
   end
 
+  // HELD WORDS
+  // A word offered to a bank stays, unchanged, until the bank takes it or the ingest is flushed.
+  typedef logic [EVT_BANK_W+EVT_AW+EVT_WORD_W-1:0] offer_t;
+
+  logic   even_waiting_q;
+  logic   odd_waiting_q;
+  offer_t even_offer_q;
+  offer_t odd_offer_q;
+
+  always @(posedge clk) begin
+    if (rst_n && !flush && even_waiting_q
+        && !(even_wr.valid && ({even_wr.bank, even_wr.addr, even_wr.wdata} === even_offer_q)))
+      fail("even word withdrawn before its bank took it");
+    if (rst_n && !flush && odd_waiting_q
+        && !(odd_wr.valid && ({odd_wr.bank, odd_wr.addr, odd_wr.wdata} === odd_offer_q)))
+      fail("odd word withdrawn before its bank took it");
+    even_waiting_q <= rst_n && !flush && even_wr.valid && !even_wr.ready;
+    odd_waiting_q  <= rst_n && !flush && odd_wr.valid && !odd_wr.ready;
+    even_offer_q   <= {even_wr.bank, even_wr.addr, even_wr.wdata};
+    odd_offer_q    <= {odd_wr.bank, odd_wr.addr, odd_wr.wdata};
+  end
+
   // EXPECTED EVENTS
   // Every byte of every run is looked at on its own: its pixel and channel come from its place in the run.
   logic [31:0] expect_events[$];
@@ -102,7 +124,7 @@ module tb_ingest;
     if (!rst_n) begin
       dense.valid <= 1'b0;
     end else begin
-      if (dense.valid && dense.ready) void'(queue.pop_front());
+      if (dense.valid && dense.ready && (queue.size() != 0)) void'(queue.pop_front());
       if ((queue.size() != 0) && ($urandom_range(99) >= gaps)) begin
         dense.valid     <= 1'b1;
         dense.data      <= queue[0].data;
@@ -119,13 +141,8 @@ module tb_ingest;
   end
 
   // One job: rows of random runs, then the end. The runs start anywhere in their first beat.
-  task automatic run_job(int pixel_log2, int in_c, int rows, int pixels, int density,
-                         int log2_banks, bit measure);
-    int              events;
-    int              words;
-    longint unsigned first_beat;
-    longint unsigned last_beat;
-    longint unsigned beats_in;
+  task automatic start_job(int pixel_log2, int in_c, int rows, int pixels, int density,
+                           int log2_banks);
     written.delete();
     expect_events.delete();
     dense.buf_bank       <= 5'(4);
@@ -151,6 +168,27 @@ module tb_ingest;
       end
       expect_run(beats, first, run_bytes, pixel_log2, in_c, r, col);
     end
+  endtask
+
+  function automatic logic [EVT_WORD_W-1:0] expected_word(int w);
+    logic [EVT_WORD_W-1:0] want = '0;
+    for (int e = 0; e < 8 && 8 * w + e < expect_events.size(); e++)
+      want[32*e+:32] = expect_events[8*w+e];
+    return want;
+  endfunction
+
+  function automatic int word_key(int w, int log2_banks);
+    return {5'(4 + w % (1 << log2_banks)), 8'(w >> log2_banks)};
+  endfunction
+
+  task automatic run_job(int pixel_log2, int in_c, int rows, int pixels, int density,
+                         int log2_banks, bit measure);
+    int              events;
+    int              words;
+    longint unsigned first_beat;
+    longint unsigned last_beat;
+    longint unsigned beats_in;
+    start_job(pixel_log2, in_c, rows, pixels, density, log2_banks);
     beats_in = queue.size();
     queue.push_back('{data: '0, offset: 0, run_bytes: 0, row: 0, col: 0, empty: 1'b1});
     first_beat = 0;
@@ -173,15 +211,60 @@ module tb_ingest;
     events = expect_events.size();
     words  = (events + 7) / 8;
     for (int w = 0; w < words; w++) begin
-      logic [EVT_WORD_W-1:0] want = '0;
-      int key = {5'(4 + w % (1 << log2_banks)), 8'(w >> log2_banks)};
-      for (int e = 0; e < 8 && 8 * w + e < events; e++) want[32*e+:32] = expect_events[8*w+e];
+      logic [EVT_WORD_W-1:0] want = expected_word(w);
+      int key = word_key(w, log2_banks);
       if (!written.exists(key)) fail($sformatf("word %0d not written", w));
       else if (written[key] !== want)
         fail($sformatf("word %0d is %h, expected %h", w, written[key], want));
     end
     if (written.size() != words)
       fail($sformatf("%0d words written, expected %0d", written.size(), words));
+  endtask
+
+  // Stop while both ports offer a word and the banks refuse every word. The two words offered
+  // are written once the banks take words again, and no other word is.
+  task automatic stop_job();
+    longint unsigned start = cycle;
+    offer_t          even_held;
+    offer_t          odd_held;
+    int              words;
+    stall = 100;
+    gaps  = 0;
+    start_job(4, 16, 4, 100, 100, 2);
+    while (!(even_wr.valid && odd_wr.valid)) begin
+      @(posedge clk);
+      if (cycle - start > TIMEOUT) begin
+        fail("no word offered on both ports");
+        return;
+      end
+    end
+    even_held = {even_wr.bank, even_wr.addr, even_wr.wdata};
+    odd_held  = {odd_wr.bank, odd_wr.addr, odd_wr.wdata};
+    dense.stop <= 1'b1;
+    stall = 0;
+    repeat (100) @(posedge clk);
+    words = (expect_events.size() + 7) / 8;
+    foreach (written[key]) begin
+      int w = -1;
+      for (int i = 0; i < words; i++) if (word_key(i, 2) == key) w = i;
+      if (w < 0) fail($sformatf("buffer word %h written after the stop is no word of the tile", key));
+      else if (written[key] !== expected_word(w))
+        fail($sformatf("word %0d is %h, expected %h", w, written[key], expected_word(w)));
+    end
+    if (!written.exists(int'(even_held[EVT_WORD_W+:EVT_BANK_W+EVT_AW])))
+      fail("the even word offered at the stop was never written");
+    if (!written.exists(int'(odd_held[EVT_WORD_W+:EVT_BANK_W+EVT_AW])))
+      fail("the odd word offered at the stop was never written");
+    if (written.size() != 2)
+      fail($sformatf("%0d words written after the stop, expected the 2 offered", written.size()));
+
+    queue.delete();
+    @(posedge clk);
+    flush <= 1'b1;
+    @(posedge clk);
+    flush      <= 1'b0;
+    dense.stop <= 1'b0;
+    @(posedge clk);
   endtask
 
   initial begin
@@ -227,6 +310,10 @@ module tb_ingest;
 
     // An all-zero tile gives an empty list.
     run_job(2, 3, 4, 64, 0, 0, 1'b0);
+
+    // Stop with words waiting on the banks, then a whole tile after the flush.
+    stop_job();
+    run_job(2, 3, 4, 64, 60, 1, 1'b0);
 
     if (failures == 0) $display("PASS tb_ingest");
     else $error("tb_ingest: %0d checks failed", failures);
