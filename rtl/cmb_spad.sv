@@ -4,6 +4,7 @@ module cmb_spad #(
 ) (
     input logic              clk,
     input logic              rst_n,
+    input logic              flush,    // seen by the checker only
     // event banks
           cmb_ebank_if.spad  dma_wr,
           cmb_ebank_if.spad  dma_rd,
@@ -440,5 +441,10 @@ module cmb_spad #(
     );
 
   end
+
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_flush;
+  assign unused_flush = flush;
+  // verilator lint_on UNUSEDSIGNAL
 
 endmodule

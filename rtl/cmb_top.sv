@@ -220,6 +220,7 @@ module cmb_top
   ) u_spad (
     .clk       (clk),
     .rst_n     (rst_n),
+    .flush     (flush_dma),
     .dma_wr    (dma_evt_wr),
     .dma_rd    (dma_evt_rd),
     .ingest_wr (ingest_wr),

@@ -9,6 +9,7 @@ module cmb_spad_chk
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
+    input logic                                  flush,
     // event ports
     input logic [ EVT_PORTS-1:0]                 port_valid,
     input logic [ EVT_PORTS-1:0]                 port_write_req,
@@ -84,11 +85,13 @@ module cmb_spad_chk
         waiting_q  <= 1'b0;
       end else begin
         read_age_q <= {read_age_q[SPAD_RD_LATENCY-2:0], read_taken};
-        waiting_q  <= port_valid[r] && !port_ready[r];
+        waiting_q  <= port_valid[r] && !port_ready[r] && !flush;
       end
       payload_q <= payload;
     end
 
+    // A request waits until granted. Only a flush or reset withdraws it, so no wait is counted
+    // from a cycle with a flush, here and at every port below.
     a_hold :
     assert property (waiting_q |-> (port_valid[r] && (payload === payload_q)));
 
@@ -142,8 +145,8 @@ module cmb_spad_chk
         wr_waiting_q <= 1'b0;
       end else begin
         read_age_q   <= {read_age_q[SPAD_RD_LATENCY-2:0], pe_rd_grant[p]};
-        rd_waiting_q <= pe_rd_valid[p] && !pe_rd_grant[p];
-        wr_waiting_q <= pe_wr_valid[p] && !pe_wr_ready[p];
+        rd_waiting_q <= pe_rd_valid[p] && !pe_rd_grant[p] && !flush;
+        wr_waiting_q <= pe_wr_valid[p] && !pe_wr_ready[p] && !flush;
       end
       rd_addr_q    <= pe_rd_addr[p];
       wr_payload_q <= {pe_wr_addr[p], pe_wr_data[p]};
@@ -190,7 +193,7 @@ module cmb_spad_chk
     if (!rst_n) begin
       dma_waiting_q <= 1'b0;
     end else begin
-      dma_waiting_q <= wgt_dma_valid && !wgt_dma_ready;
+      dma_waiting_q <= wgt_dma_valid && !wgt_dma_ready && !flush;
     end
     dma_payload_q <= dma_payload;
   end
@@ -243,8 +246,8 @@ module cmb_spad_chk
       end else begin
         stage_age_q     <= {stage_age_q[SPAD_RD_LATENCY-2:0], wgt_stage_ready[p]};
         fire_age_q      <= {fire_age_q[SPAD_RD_LATENCY-2:0], wgt_fire_ready[p]};
-        stage_waiting_q <= wgt_stage_valid[p] && !wgt_stage_ready[p];
-        fire_waiting_q  <= wgt_fire_valid[p] && !wgt_fire_ready[p];
+        stage_waiting_q <= wgt_stage_valid[p] && !wgt_stage_ready[p] && !flush;
+        fire_waiting_q  <= wgt_fire_valid[p] && !wgt_fire_ready[p] && !flush;
       end
       stage_payload_q <= {wgt_stage_sub[p], wgt_stage_addr[p]};
       fire_payload_q  <= {wgt_fire_sub[p], wgt_fire_addr[p]};

@@ -68,6 +68,7 @@ module tb_spad #(
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
+      .flush        (1'b0),
       .dma_wr       (ev_if[0]),
       .dma_rd       (ev_if[1]),
       .ingest_wr    (ev_if[2]),
