@@ -124,6 +124,7 @@ module cmb_dma_eload
   logic                                   scatter_ready;
   logic                                   scatter_complete;
   logic                                   scatter_drained;
+  logic                                   scatter_stopped;
   logic                                   scatter_overflow;
   logic          [            15:0]       scatter_events;
   logic          [    PE_BANKS-1:0][DW_REGION_W-1:0] pe_wr_region;
@@ -144,6 +145,7 @@ module cmb_dma_eload
   logic                                   write_start;
   logic                                   head_complete;
   logic                                   head_drained;
+  logic                                   head_stopped;
   logic                                   finish;
   logic                                   done_valid_q;
   cmb_dma_done_t                          done_q;
@@ -324,6 +326,7 @@ module cmb_dma_eload
       .slices     (head.slices),
       .complete   (scatter_complete),
       .drained    (scatter_drained),
+      .stopped    (scatter_stopped),
       .overflow   (scatter_overflow),
       .events     (scatter_events),
       .in_valid   (unpack_valid && writing_q && head.dw),
@@ -407,12 +410,14 @@ module cmb_dma_eload
 
   // WRITER
   // On a stop the head job ends once its queued words are written, and a job behind it ends
-  // at once, each with a failed completion.
+  // at once, each with a failed completion. A depthwise tile that was stopped fails even if stop
+  // falls before it ends, because the scatter has dropped its staged events.
   assign write_start = head_valid && !writing_q && !stop;
   assign head_complete = writing_q && (head.dw ? scatter_complete : buf_complete);
   assign head_drained = !writing_q || !head.dw || scatter_drained;
+  assign head_stopped = stop || (writing_q && head.dw && scatter_stopped);
   assign finish        = head_valid && (!done_valid_q || done_ready)
-                         && (stop ? head_drained : head_complete);
+                         && (head_stopped ? head_drained : head_complete);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -432,7 +437,7 @@ module cmb_dma_eload
             kind: JOB_ELOAD,
             tag: head.tag,
             events: !writing_q ? '0 : (head.dw ? scatter_events : buf_events),
-            error: stop,
+            error: head_stopped,
             err_cause: ERR_NONE,
             err_chan: CHAN_NONE,
             err_addr: '0

@@ -18,6 +18,7 @@ module cmb_dma_scatter
     input  logic [DW_SLICES_W-1:0]              slices,      // 1 to DW_REGIONS
     output logic                                complete,    // every event written
     output logic                                drained,     // no word waits for its bank
+    output logic                                stopped,     // stopped since the job started
     output logic                                overflow,
     output logic [     15:0]                    events,
 
@@ -107,6 +108,8 @@ module cmb_dma_scatter
   logic       [           15:0]                  events_q;
   logic                                          leave;  // the pick stage is emptied
   logic                                          take;  // and its events are placed
+  logic                                          stopped_q;
+  logic                                          halt;
 
   // WORDS OUT
   logic       [      BANKS-1:0]                  emit;
@@ -116,14 +119,29 @@ module cmb_dma_scatter
   eword_t     [      BANKS-1:0]                  fifo_in;
   eword_t     [      BANKS-1:0]                  fifo_out;
 
+  // STOP
+  // A stop drops the beat, the pick and the staged events at once, and the job takes nothing more
+  // until the next start, even if stop falls first. Only the words already queued for their banks
+  // are written.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || start) begin
+      stopped_q <= 1'b0;
+    end else if (stop) begin
+      stopped_q <= 1'b1;
+    end
+  end
+
+  assign halt    = stop || stopped_q;
+  assign stopped = stopped_q;
+
   // BEAT
   // A beat stays until every bank has picked its events, at most PICK of them
   // a cycle and all of one region, so a crowded beat takes several cycles.
   assign beat_ready = !beat_valid_q || (pick_ready && beat_last);
-  assign in_ready   = beat_ready && !ended_q && !overflow_q;
+  assign in_ready   = beat_ready && !ended_q && !overflow_q && !halt;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || start) begin
+    if (!rst_n || clear || start || stop) begin
       beat_valid_q  <= 1'b0;
       beat_end_q    <= 1'b0;
       beat_events_q <= '0;
@@ -184,7 +202,7 @@ module cmb_dma_scatter
   assign pick_ready = !pick_valid_q || leave;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear || start) begin
+    if (!rst_n || clear || start || stop) begin
       pick_valid_q  <= 1'b0;
       pick_end_q    <= 1'b0;
       pick_events_q <= '0;
@@ -287,7 +305,7 @@ module cmb_dma_scatter
         .rdata(carry_rdata[b])
     );
 
-    assign flush_emit[b] = final_q && flush_any[b] && fifo_in_ready[b] && !overflow_q && !stop;
+    assign flush_emit[b] = final_q && flush_any[b] && fifo_in_ready[b] && !overflow_q && !halt;
     assign emit[b]       = (take && full[b]) || flush_emit[b];
 
     always_comb begin
@@ -333,7 +351,7 @@ module cmb_dma_scatter
   // needs room in its output register. A pick that would overflow its region
   // still leaves, but places nothing. The overflow check stays off the path to
   // the input ready for timing, so one more beat may enter before the tile stops.
-  assign leave = pick_valid_q && (&fits) && !final_q && !overflow_q && !stop;
+  assign leave = pick_valid_q && (&fits) && !final_q && !overflow_q && !halt;
   assign take  = leave && !(|over);
 
   always_ff @(posedge clk) begin
@@ -343,6 +361,9 @@ module cmb_dma_scatter
       final_q    <= 1'b0;
       overflow_q <= 1'b0;
       events_q   <= '0;
+    end else if (stop) begin
+      have_q  <= '0;
+      final_q <= 1'b0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
         if (take && (pick_count_q[b] != '0)) begin

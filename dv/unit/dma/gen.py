@@ -1145,9 +1145,9 @@ def test_dw_two_reset(t):
 
 
 def test_dw_stop_plain(t):
-    # A depthwise tile is stopped while every per-PE bank is held, so words stay in the scatter's staging
-    # when it completes, and they reach its output registers once stop is released. A plain tile taken
-    # then and stopped in turn must end at once, because it writes none of those words.
+    # A depthwise tile is stopped while every per-PE bank is held, with words waiting in the scatter. A
+    # plain tile taken once stop is released and then stopped in turn must end at once, because it writes
+    # none of the depthwise tile's words.
     t.say("dw", 1)
     t.say("latency", 10, 40)
     t.say("pe_stall", 100)
@@ -1179,6 +1179,37 @@ def test_dw_stop_plain(t):
     t.say("clear")
     t.say("dw", 1)
     check_dw(t, 3, lst, 1, row_first=2, row_last=5, strip_first=0, join=1, left=0, right=0,
+             frame_row=2, frame_col=0)
+    t.say("expect_no_error")
+
+
+def test_dw_stop_release(t):
+    # A depthwise tile is stopped while every per-PE bank is held, with a word waiting for each bank and
+    # more staged behind them. The waiting words are written and the tile completes with the error flag.
+    # Stop then falls before the flush, and no bank may be written after that completion, because the
+    # stop dropped the staged words. Stop rises again for the flush, as the command processor keeps it.
+    t.say("dw", 1)
+    t.say("latency", 10, 40)
+    t.say("pe_stall", 100)
+    lst = dw_list(t, 64, 0.5, rows=8, width=32)
+    lst.place(t.mem, 0x600000, 0x5FF000)
+    dw_load(t, 1, lst, 0, row_first=0, row_last=7, strip_first=0, join=1, left=0, right=0,
+            frame_row=0, frame_col=0)
+    t.say("hold", 1000)
+    t.say("stop", 1)
+    t.say("pe_stall", 0)
+    t.say("wait")
+    t.say("expect_done", 1, "x", 1)
+    t.say("clear")
+    t.say("stop", 0)
+    t.say("hold", 200)
+    t.expect_file("pe", [])
+    t.say("stop", 1)
+    t.say("wait")
+    t.say("flush")
+    t.say("stop", 0)
+    t.say("clear")
+    check_dw(t, 2, lst, 1, row_first=2, row_last=5, strip_first=0, join=1, left=0, right=0,
              frame_row=2, frame_col=0)
     t.say("expect_no_error")
 
@@ -1255,6 +1286,7 @@ TESTS = {
     "dw_two_overflow": test_dw_two_overflow,
     "dw_two_reset": test_dw_two_reset,
     "dw_stop_plain": test_dw_stop_plain,
+    "dw_stop_release": test_dw_stop_release,
     "dw_regions": test_dw_regions,
     "dw_region_full": test_dw_region_full,
     "dw_region_overflow": test_dw_region_overflow,
