@@ -12,6 +12,10 @@ sim_run         = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) $(4)
 # without the cells' timing
 gate_run        = $(call sim_run,$(1),$(2),$(3),-nospecify -DCMB_GATE $(4))
 
+# $(call sim_error_limit,N): the Nth error, of the testbench or of an assertion, ends the run
+# with a failing exit
+sim_error_limit = --stop-after-errors $(1)
+
 # $(call sim_random_state,SEED,MODULE): start the named module from random state
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
 
