@@ -38,11 +38,16 @@ elab:
 	$(call elab_run,$(RTL_F),$(TOP),$(MACROS))
 
 # TESTS
-# A test passes only when the simulator exits 0 and its log ends with a PASS line.
+# A test passes only when the simulator exits 0 and its log ends with a PASS line. A unit test
+# ends at its UNIT_ERROR_LIMIT-th error, because a checker that fails once usually fails in every
+# cycle after.
+UNIT_ERROR_LIMIT := 20
+UNIT_SIM_FLAGS    = $(call sim_error_limit,$(UNIT_ERROR_LIMIT))
+
 define run_test
 	@mkdir -p $(BUILD)/test
 	@echo "test $(1)"
-	@$(call sim_run,$(2),$(3),$(SEED),$(4)) > $(BUILD)/test/$(1).log 2>&1 || { tail -40 $(BUILD)/test/$(1).log; echo "FAIL $(1)"; exit 1; }
+	@$(call sim_run,$(2),$(3),$(SEED),$(UNIT_SIM_FLAGS) $(4)) > $(BUILD)/test/$(1).log 2>&1 || { tail -40 $(BUILD)/test/$(1).log; echo "FAIL $(1)"; exit 1; }
 	@grep -q "^PASS" $(BUILD)/test/$(1).log || { tail -40 $(BUILD)/test/$(1).log; echo "FAIL $(1): no PASS line"; exit 1; }
 endef
 
@@ -78,7 +83,7 @@ unit-cmdproc-random:
 	$(call run_test,$@,dv/unit/cmdproc/cmdproc.f,tb_cmdproc,$(call sim_random_state,5,cmb_cmdproc))
 
 # Scripted unit tests get the simulator command as a template.
-SIM_TEMPLATE   = SIM_RUN='$(call sim_run,{files},{top},{seed},)' SIM_RANDOM_STATE='$(call sim_random_state,{seed},{module})'
+SIM_TEMPLATE   = SIM_RUN='$(call sim_run,{files},{top},{seed},$(UNIT_SIM_FLAGS))' SIM_RANDOM_STATE='$(call sim_random_state,{seed},{module})'
 
 unit-dma: dma-sim
 

@@ -180,7 +180,7 @@ module tb_cmdproc;
 
   function automatic void check(input bit ok, input string what);
     if (!ok) begin
-      $display("[%0t] %s: FAIL %s", $time, test_name, what);
+      $error("%s: FAIL %s", test_name, what);
       test_errors++;
     end
   endfunction

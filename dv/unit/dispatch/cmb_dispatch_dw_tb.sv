@@ -117,7 +117,7 @@ module cmb_dispatch_dw_tb;
 
   task automatic fail(string text);
     errors++;
-    $display("%t ERROR %s: %s", $time, ly.name, text);
+    $error("%s: %s", ly.name, text);
   endtask
 
   function automatic int ceil_div(int a, int b);

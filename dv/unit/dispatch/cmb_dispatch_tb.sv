@@ -79,7 +79,7 @@ module cmb_dispatch_tb #(
 
   task automatic fail(string text);
     errors++;
-    $display("%t ERROR tb: %s", $time, text);
+    $error("tb: %s", text);
   endtask
 
   function automatic int total_errors();

@@ -73,7 +73,7 @@ module cmb_dispatch_tb_array #(
 
   task automatic fail(string text);
     errors++;
-    $display("%t ERROR array: %s", $time, text);
+    $error("array: %s", text);
   endtask
 
   function automatic key_t make_key(int half, int bank, int addr, int mult, int waddr, int value, int group = 0,

@@ -75,7 +75,7 @@ module cmb_dispatch_tb_ebank
       reads++;
       if (port.write || port.wdata != '0) begin
         errors++;
-        $display("%t ERROR ebank: the dispatcher wrote bank %0d", $time, port.bank);
+        $error("ebank: the dispatcher wrote bank %0d", port.bank);
       end
       if (!in_buffer(
               1'b0, int'(port.bank), int'(port.addr)
@@ -83,8 +83,7 @@ module cmb_dispatch_tb_ebank
               1'b1, int'(port.bank), int'(port.addr)
           )) begin
         errors++;
-        $display("%t ERROR ebank: read of bank %0d word %0d outside the input buffers", $time, port.bank,
-                 port.addr);
+        $error("ebank: read of bank %0d word %0d outside the input buffers", port.bank, port.addr);
       end
     end
   end

@@ -47,7 +47,7 @@ endef
 
 # sim_run and elab_run come from tools/tools.mk, included ahead of this file.
 dma-sim: dma-cases
-	$(call dma_run_all,dma-sim,$(call sim_run,$(DMA_DIR)/dma.f,$$TOP,$$SEED,+DIR=$$CASE))
+	$(call dma_run_all,dma-sim,$(call sim_run,$(DMA_DIR)/dma.f,$$TOP,$$SEED,$(UNIT_SIM_FLAGS) +DIR=$$CASE))
 
 $(DMA_BUILD)/vl/%: $(DMA_SOURCES) $(DMA_DIR)/dma.vlt
 	@mkdir -p $(DMA_BUILD)/vl

@@ -29,9 +29,6 @@ package fire_tb_pkg;
   function automatic void fail(string msg);
     errors++;
     $error("%s", msg);
-    if (errors >= 40) begin
-      $fatal(1, "too many errors");
-    end
   endfunction
 
   // REFERENCE REQUANTIZATION

@@ -15,7 +15,7 @@ define merge_run_all
 	for seed in $(MERGE_SEEDS); do \
 	  for t in $(MERGE_TESTS); do \
 	    log=$(BUILD)/merge/$(1).$$t.$$seed.log; \
-	    if ( $(call sim_run,$(MERGE_DIR)/merge.f,tb_merge,$$seed,+DIR=$(BUILD)/merge/cases/$$seed/$$t $(2)) ) \
+	    if ( $(call sim_run,$(MERGE_DIR)/merge.f,tb_merge,$$seed,$(UNIT_SIM_FLAGS) +DIR=$(BUILD)/merge/cases/$$seed/$$t $(2)) ) \
 	         > $$log 2>&1 && grep -q "^PASS" $$log; then pass=$$((pass + 1)); \
 	    else fail=$$((fail + 1)); echo "$(1): $$t seed $$seed failed, see $$log"; fi; \
 	  done; \
