@@ -119,6 +119,8 @@ module cmb_dma_eload
   logic                                   unpack_end;
   logic                                   buf_ready;
   logic                                   buf_complete;
+  logic                                   buf_drained;
+  logic                                   buf_stopped;
   logic                                   buf_overflow;
   logic          [            15:0]       buf_events;
   logic                                   scatter_ready;
@@ -297,6 +299,8 @@ module cmb_dma_eload
       .buf_bank      (head.buf_bank),
       .buf_banks_log2(head.buf_banks_log2),
       .complete      (buf_complete),
+      .drained       (buf_drained),
+      .stopped       (buf_stopped),
       .overflow      (buf_overflow),
       .events        (buf_events),
       .in_valid      (unpack_valid && writing_q && !head.dw),
@@ -409,13 +413,13 @@ module cmb_dma_eload
   end
 
   // WRITER
-  // On a stop the head job ends once its queued words are written, and a job behind it ends
-  // at once, each with a failed completion. A depthwise tile that was stopped fails even if stop
-  // falls before it ends, because the scatter has dropped its staged events.
+  // On a stop the head job ends once no word of it waits for a bank, and a job behind it ends
+  // at once, each with a failed completion. A tile that was stopped fails even if stop falls
+  // before it ends, because its writer has dropped the events it staged.
   assign write_start = head_valid && !writing_q && !stop;
   assign head_complete = writing_q && (head.dw ? scatter_complete : buf_complete);
-  assign head_drained = !writing_q || !head.dw || scatter_drained;
-  assign head_stopped = stop || (writing_q && head.dw && scatter_stopped);
+  assign head_drained = !writing_q || (head.dw ? scatter_drained : buf_drained);
+  assign head_stopped = stop || (writing_q && (head.dw ? scatter_stopped : buf_stopped));
   assign finish        = head_valid && (!done_valid_q || done_ready)
                          && (head_stopped ? head_drained : head_complete);
 

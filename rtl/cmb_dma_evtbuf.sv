@@ -15,6 +15,8 @@ module cmb_dma_evtbuf
     input  logic [EVT_BANK_W-1:0] buf_bank,
     input  logic [           2:0] buf_banks_log2,
     output logic                  complete,        // every event written
+    output logic                  drained,         // no word waits for its bank
+    output logic                  stopped,         // stopped since the job started
     output logic                  overflow,
     output logic [          15:0] events,
 
@@ -65,13 +67,41 @@ module cmb_dma_evtbuf
   eword_t                      fifo_out;
   logic       [EVT_WORD_W-1:0] word_data;
   logic       [ WORD_IX_W-1:0] lane_mask;
+  logic                        stopped_q;
+  logic                        halt;
+  logic                        offered_q;  // offered last cycle and not taken
+  logic                        drop;
+
+  // STOP
+  // A stop ends the job's writes, and the job writes nothing more until the next start, even if
+  // stop falls first. A word already offered to its bank stays offered until taken, and only the
+  // words behind it are dropped.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || start) begin
+      stopped_q <= 1'b0;
+    end else if (stop) begin
+      stopped_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= wr_valid && !wr_ready;
+    end
+  end
+
+  assign halt = stop || stopped_q;
+  assign drop = halt && !offered_q;
+  assign stopped = stopped_q;
 
   // WORD OUT
   // Word i goes to bank buf_bank + (i mod 2^n) at address i >> n. The word
   // that would pass the buffer end is never written.
   assign limit = WORD_IX_W'(EVT_DEPTH) << banks_log2_q;
   assign lane_mask = (WORD_IX_W'(1) << banks_log2_q) - 1'b1;
-  assign word_ready = !overflow_q && !stop
+  assign word_ready = !overflow_q && !halt
                       && ((have_q >= HAVE_W'(EVT_PER_WORD)) || (final_q && (have_q != '0)));
   assign emit = word_ready && fifo_in_ready && !full_q;
 
@@ -98,14 +128,13 @@ module cmb_dma_evtbuf
       .in_ready (fifo_in_ready),
       .in_data  (fifo_in),
       .out_valid(fifo_out_valid),
-      .out_ready(wr_ready || stop),
+      .out_ready(wr_ready || drop),
       .out_data (fifo_out),
       .count    ()                   // ready alone tells when there is space
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // After an error the queue drains without writing, so a flush finds it empty.
-  assign wr_valid = fifo_out_valid && !stop;
+  assign wr_valid = fifo_out_valid && (!halt || offered_q);
   assign wr_bank = fifo_out.bank;
   assign wr_addr = fifo_out.addr;
   assign wr_data = fifo_out.data;
@@ -163,6 +192,7 @@ module cmb_dma_evtbuf
   end
 
   assign complete = final_q && (have_q == '0) && !fifo_out_valid && !overflow_q;
+  assign drained  = !fifo_out_valid;
   assign overflow = overflow_q;
   assign events   = events_q;
 

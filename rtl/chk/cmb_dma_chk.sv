@@ -243,8 +243,10 @@ module cmb_dma_chk
   assert property (fetch_last |-> fetch_valid);
 
   // SCRATCHPAD HANDSHAKES
+  // An input buffer word waiting for its bank is held through a stop too, and only a flush or
+  // reset withdraws it.
   a_evt_held :
-  assert property (evt_valid && !evt_ready |=> evt_valid && $stable(
+  assert property (evt_valid && !evt_ready && !flush |=> evt_valid && $stable(
       {evt_bank, evt_addr, evt_wdata}
   ));
 
