@@ -127,11 +127,20 @@ module cmb_dma_dense
   );
 
   // BEAT SIDE
-  logic             rec_valid;
-  logic             rec_pop;
-  run_t             rec;
-  logic [RUN_W-1:0] beat_q;
-  logic             beat_take;
+  logic                       rec_valid;
+  logic                       rec_pop;
+  run_t                       rec;
+  logic        [   RUN_W-1:0] beat_q;
+  logic                       beat_take;
+  logic                       out_free;
+  logic                       out_load;
+  logic                       out_valid_q;
+  logic        [  AXI_DW-1:0] out_data_q;
+  logic signed [     RUN_W:0] out_offset_q;
+  logic        [   RUN_W-1:0] out_run_bytes_q;
+  logic        [EV_ROW_W-1:0] out_row_q;
+  logic        [EV_COL_W-1:0] out_col_q;
+  logic                       out_end_q;  // the end of the job, no data
 
   // verilator lint_off PINCONNECTEMPTY
   cmb_fifo #(
@@ -150,17 +159,11 @@ module cmb_dma_dense
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  assign dense.valid = rec_valid && !stop && (rec.end_of_job || beat_valid);
-  assign dense.data = beat_data;
-  assign dense.offset = rec.offset + (RUN_W + 1)'({beat_q, 4'h0});
-  assign dense.run_bytes = rec.run_bytes;
-  assign dense.row = rec.row;
-  assign dense.col = rec.col;
-  assign dense.empty = rec.end_of_job;
-  assign dense.last = rec.end_of_job;
-  assign beat_take = rec_valid && !rec.end_of_job && beat_valid && dense.ready && !stop;
+  assign out_free   = !out_valid_q || dense.ready;
+  assign out_load   = rec_valid && !stop && (rec.end_of_job || beat_valid) && out_free;
+  assign beat_take  = out_load && !rec.end_of_job;
   assign beat_ready = beat_take;
-  assign rec_pop = dense.valid && dense.ready && (rec.end_of_job || (beat_q == rec.last_beat));
+  assign rec_pop    = out_load && (rec.end_of_job || (beat_q == rec.last_beat));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || start) begin
@@ -171,6 +174,39 @@ module cmb_dma_dense
       beat_q <= beat_q + 1'b1;
     end
   end
+
+  // BEAT OUT
+  // The read side drops its beats on a stop, so a beat is offered to ingest from a register of
+  // its own. A beat offered before the stop stays offered until ingest takes it or the flush
+  // comes. The job does not wait for it, because ingest stops taking beats once its staging
+  // fills, and the flush follows the DMA's idle. Nothing new is loaded once stop has risen.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      out_valid_q <= 1'b0;
+    end else if (out_free) begin
+      out_valid_q <= out_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_load) begin
+      out_data_q      <= beat_data;
+      out_offset_q    <= rec.offset + (RUN_W + 1)'({beat_q, 4'h0});
+      out_run_bytes_q <= rec.run_bytes;
+      out_row_q       <= rec.row;
+      out_col_q       <= rec.col;
+      out_end_q       <= rec.end_of_job;
+    end
+  end
+
+  assign dense.valid          = out_valid_q;
+  assign dense.data           = out_data_q;
+  assign dense.offset         = out_offset_q;
+  assign dense.run_bytes      = out_run_bytes_q;
+  assign dense.row            = out_row_q;
+  assign dense.col            = out_col_q;
+  assign dense.empty          = out_end_q;
+  assign dense.last           = out_end_q;
 
   // INGEST JOB
   assign dense.start          = start;
@@ -251,7 +287,7 @@ module cmb_dma_dense
           if (stop) begin
             state_q  <= S_DONE;
             failed_q <= 1'b1;
-          end else if (dense.complete && !rec_valid) begin
+          end else if (dense.complete && !rec_valid && !out_valid_q) begin
             state_q <= S_DONE;
           end
         end

@@ -43,8 +43,8 @@ module cmb_dma_chk
     input logic              dense_valid,  // beats to ingest
     input logic              dense_ready,
     input logic              dense_last,
-    input logic              dense_stop,
     input logic [AXI_DW-1:0] dense_data,
+    input logic              dload_start,
 
     // JOBS AND COMPLETIONS
     input logic          job_valid,
@@ -229,15 +229,17 @@ module cmb_dma_chk
   assert property (dense_halted_q && (dense_owed_q != '0) |-> wvalid);
 
   // DENSE INGEST BEATS
+  // A beat offered to ingest is held until taken, through a stop too. Only a flush or reset
+  // withdraws it.
   a_dense_held :
-  assert property (dense_valid && !dense_ready && !dense_stop && !flush |=> dense_stop || dense_valid);
+  assert property (dense_valid && !dense_ready && !flush |=> dense_valid && $stable(dense_last));
 
   // The end of a job carries no data, so only a data beat must keep its data.
   a_dense_data_held :
-  assert property (dense_valid && !dense_ready && !dense_stop && !dense_last && !flush |=> dense_stop
-                   || $stable(
-      {dense_data, dense_last}
-  ));
+  assert property (dense_valid && !dense_ready && !dense_last && !flush |=> $stable(dense_data));
+
+  a_dense_start_quiet :
+  assert property (dload_start |-> !dense_valid);
 
   a_fetch_last :
   assert property (fetch_last |-> fetch_valid);
@@ -337,8 +339,8 @@ bind cmb_dma cmb_dma_chk #(
     .dense_valid(dense.valid),
     .dense_ready(dense.ready),
     .dense_last (dense.last),
-    .dense_stop (dense.stop),
     .dense_data (dense.data),
+    .dload_start(dload_start),
     .job_valid  (ctl.job_valid),
     .job_ready  (ctl.job_ready),
     .job        (ctl.job),
