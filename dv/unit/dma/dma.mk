@@ -1,7 +1,8 @@
 DMA_DIR        := dv/unit/dma
 DMA_BUILD      = $(BUILD)/dma
-DMA_TESTS      := fetch_4k outstanding density_row density_chan halo slices dr10 multicast overflow error rate reset pw_tile \
-                  dense_load dense_zero dense_rate dense_overflow dense_error dense_store dense_store_error dense_store_stop dense_store_starved \
+DMA_TESTS      := fetch_4k outstanding density_row density_chan halo slices dr10 multicast overflow error stop_held rate \
+                  reset pw_tile \
+                  dense_load dense_zero dense_rate dense_stop_held dense_overflow dense_error dense_store dense_store_error dense_store_stop dense_store_starved \
                   dw_channels dw_skew dw_overflow dw_error dw_rate \
                   two_tiles dw_two_tiles dw_two_error dw_two_overflow dw_two_reset dw_stop_plain dw_stop_release dw_regions \
                   dw_region_full \

@@ -415,6 +415,36 @@ def test_error(t):
     t.say("expect_no_error")
 
 
+def test_stop_held(t):
+    # A tile is stopped while a word waits for its bank, which stays busy. The word stays offered until the
+    # bank takes it, the words behind it are dropped, and the tile completes with the error flag only after
+    # that write.
+    t.say("latency", 10, 40)
+    t.say("evt_stall", 100)
+    lst = EventList(t.rng, width=32, strip_w=32, band=0, slices=1, slice_chans=64, rows=4, density=0.5,
+                    chan_major=False)
+    lst.place(t.mem, 0x100000, 0x0FF000)
+    events, words = t.eload(1, lst, row_first=0, row_last=3, strip_first=0, join=1, left=0, right=0,
+                            frame_row=0, frame_col=0, buf_bank=4, buf_log2=2)
+    assert len(words) > 2
+    t.say("hold", 1000)
+    t.say("expect_waiting", "evt")
+    t.say("stop", 1)
+    t.say("hold", 50)
+    t.say("expect_waiting", "evt")
+    t.say("expect_pending", 1)
+    t.say("evt_stall", 0)
+    t.say("wait")
+    t.say("expect_done", 1, "x", 1)
+    t.expect_file("evt", words[:1])
+    t.say("flush")
+    t.say("stop", 0)
+    t.say("clear")
+    check_eload(t, 2, lst, row_first=1, row_last=2, strip_first=0, join=1, left=0, right=0,
+                frame_row=1, frame_col=0, buf_bank=4, buf_log2=2)
+    t.say("expect_no_error")
+
+
 def test_rate(t):
     t.say("latency", 250, 250)
     lst = EventList(t.rng, width=128, strip_w=128, band=0, slices=1, slice_chans=128, rows=32,
@@ -561,6 +591,37 @@ def test_dense_rate(t):
     check_dload(t, 1, addr, tensor, 3, row_first=0, row_last=31, col_first=0, col_last=127,
                 frame_row=0, frame_col=0, buf_bank=0, buf_log2=3)
     t.say("ingest_end", 850)
+
+
+def test_dense_stop_held(t):
+    # A dense load is stopped while a beat waits for ingest, whose banks stay busy. The load completes with
+    # the error flag at once, and the beat stays offered until the flush, because ingest takes nothing more
+    # once its staging is full. Ingest writes the two words it offered to its banks before the stop.
+    t.say("latency", 10, 40)
+    t.say("evt_stall", 100)
+    addr = 0x100000
+    tensor = place_dense(t, addr, 16, 64, 4, 4, 256, 1.0)
+    t.say("dense_desc", 256, 4, 4)
+    events, words = dload(t, 1, addr, tensor, 4, row_first=0, row_last=15, col_first=0, col_last=63,
+                          frame_row=0, frame_col=0, buf_bank=0, buf_log2=3)
+    assert len(words) > 2
+    t.say("hold", 1000)
+    t.say("expect_waiting", "dense")
+    t.say("stop", 1)
+    t.say("hold", 50)
+    t.say("expect_waiting", "dense")
+    t.say("evt_stall", 0)
+    t.say("wait")
+    t.say("expect_done", 1, "x", 1)
+    t.say("hold", 50)
+    t.say("expect_waiting", "dense")
+    t.expect_file("evt", words[:2])
+    t.say("flush")
+    t.say("stop", 0)
+    t.say("clear")
+    check_dload(t, 2, addr, tensor, 4, row_first=2, row_last=5, col_first=0, col_last=63,
+                frame_row=2, frame_col=0, buf_bank=0, buf_log2=3)
+    t.say("expect_no_error")
 
 
 def test_dense_overflow(t):
@@ -1263,12 +1324,14 @@ TESTS = {
     "multicast": test_multicast,
     "overflow": test_overflow,
     "error": test_error,
+    "stop_held": test_stop_held,
     "rate": test_rate,
     "reset": test_reset,
     "pw_tile": test_pw_tile,
     "dense_load": test_dense_load,
     "dense_zero": test_dense_zero,
     "dense_rate": test_dense_rate,
+    "dense_stop_held": test_dense_stop_held,
     "dense_overflow": test_dense_overflow,
     "dense_error": test_dense_error,
     "dense_store": test_dense_store,

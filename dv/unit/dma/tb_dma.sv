@@ -171,6 +171,40 @@ module tb_dma
     end
   end
 
+  // HELD REQUESTS
+  // A word offered to the input buffer and a beat offered to ingest stay offered, unchanged,
+  // until taken. Only a flush or reset withdraws them. The end of a dense job carries no data.
+  localparam int DENSE_RUN_W = 20;
+  localparam int DENSE_OFFER_W = AXI_DW + 2 * DENSE_RUN_W + 1 + EV_ROW_W + EV_COL_W + 2;
+
+  logic                                    evt_waiting;
+  logic [EVT_BANK_W+EVT_AW+EVT_WORD_W-1:0] evt_offer;
+  logic                                    dense_waiting;
+  logic [           DENSE_OFFER_W-1:0]     dense_offer;
+  logic [           DENSE_OFFER_W-1:0]     dense_now;
+
+  assign dense_now = {
+    dense.empty ? AXI_DW'(0) : dense.data,
+    dense.offset,
+    dense.run_bytes,
+    dense.row,
+    dense.col,
+    dense.empty,
+    dense.last
+  };
+
+  always @(posedge clk) begin
+    if (rst_n && evt_waiting && !(evt_wr.valid && {evt_wr.bank, evt_wr.addr, evt_wr.wdata} === evt_offer))
+      fail($sformatf("event bank %0d word %0d withdrawn or changed while waiting", evt_offer[EVT_AW+EVT_WORD_W+:EVT_BANK_W],
+                     evt_offer[EVT_WORD_W+:EVT_AW]));
+    if (rst_n && dense_waiting && !(dense.valid && dense_now === dense_offer))
+      fail("dense beat withdrawn or changed while waiting for ingest");
+    evt_waiting   <= rst_n && !flush && evt_wr.valid && !evt_wr.ready;
+    evt_offer     <= {evt_wr.bank, evt_wr.addr, evt_wr.wdata};
+    dense_waiting <= rst_n && !flush && dense.valid && !dense.ready;
+    dense_offer   <= dense_now;
+  end
+
   // PER-PE BANKS
   // Every bank grants on its own, so a multi-bank write is often taken in part.
   int unsigned pe_stall;
@@ -690,6 +724,20 @@ module tb_dma
           job_queue.push_back(job);
         end
         "wait":           wait_until_done();
+        // The port holds a request that is not taken in this cycle.
+        "expect_waiting": begin
+          void'($fscanf(script, "%s", a));
+          @(negedge clk);
+          if (a == "evt" && !(evt_wr.valid && !evt_wr.ready))
+            fail($sformatf("no input buffer word waiting (valid %0b ready %0b)", evt_wr.valid, evt_wr.ready));
+          else if (a == "dense" && !(dense.valid && !dense.ready))
+            fail($sformatf("no dense beat waiting (valid %0b ready %0b)", dense.valid, dense.ready));
+          else if (a != "evt" && a != "dense") fail({"unknown port ", a});
+        end
+        "expect_pending": begin
+          void'($fscanf(script, "%h", v[0]));
+          if (done_seen.exists(4'(v[0]))) fail($sformatf("tag %0d completed early", v[0]));
+        end
         "expect_done": begin
           void'($fscanf(script, "%s %s %s", a, b, c));
           expect_done(a, b, c);
