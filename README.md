@@ -158,8 +158,7 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
 - The functional coverage report has empty bins only where `dv/coverage/bins.txt` gives the reason: crosses of settings that no generator draws together (kernel, weight width, pooling and order in CONV, PW, depthwise, FC and MERGE), streamed depthwise weights (refused by the specification), and stalls of write responses, which the block drives itself and never stalls. The full benchmark frame is left out of coverage (about an hour in the coverage build). The dispatcher unit run that failed in Verilator before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`).
 - The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves covers CONV, PW and FC, not depthwise.
-- After a stop is released without a flush, the event loader still writes a stopped depthwise tile's staged words into the per-PE banks after its failed completion. The command processor always flushes before it releases the stop, so no top-level case can see this, and the unit tests release the stop before the flush only to reach the case.
-- The ingest drops a word's valid when its stop rises, which its checker allows, while the scratchpad checker forbids it for a word that waits for its bank. `top-dense_ibuf_overflow` passes because the overflow is raised after the last words have left their queues, which holds only when the bank takes them at once.
+- Four handshakes of the DMA still withdraw an offered valid when a stop rises: the weight loader's write request to the scratchpad, the read port's beats to the engines, the burst formers' read requests to the read port, and the row runs that the pointer reader and the dense loader offer to their burst formers. The read port and the burst formers take nothing while the stop is high, so no address or beat is lost on AXI. The weight write breaks the rule that the scratchpad checker enforces, which then fails if a stop rises while a weight word waits for its bank. Whether a top-level case reaches that point has not been checked.
 - The known-value checks of unreset registers act only in the unit testbenches and the gate-level cases, which run in four states. The top-level cases start from a random two-state value. Run in four states, 22 of 24 top-level cases pass and `pw_e3_g5` and `pw_reset_mid_traffic` fail the FIFO checker's known-value assertion: a 1x1 layer whose groups leave PEs unused (E x G below 16) still has those PEs' fire lanes load their parameters, from weight words that no load wrote, so their biased sums are unknown. Set-up gives such a lane no channel, so none of its sums is requantized or emitted and both cases match the model, but the lane relies on a power-up value that it then ignores.
 - The testbench cannot see a command's completion at the ports, so the prefetch order checks compare against the last write response, and the CNT_CYCLES window of a command read ahead is loose (up to about 2,300 cycles wide).
 - The top-level cases other than the `lsb_` cases scale requantization to the spread of each layer's sums, so only the `lsb_` cases are shown to see a one-LSB change of every weight.
