@@ -119,11 +119,14 @@ module cmb_dma_eload
   logic                                   unpack_end;
   logic                                   buf_ready;
   logic                                   buf_complete;
+  logic                                   buf_drained;
+  logic                                   buf_stopped;
   logic                                   buf_overflow;
   logic          [            15:0]       buf_events;
   logic                                   scatter_ready;
   logic                                   scatter_complete;
   logic                                   scatter_drained;
+  logic                                   scatter_stopped;
   logic                                   scatter_overflow;
   logic          [            15:0]       scatter_events;
   logic          [    PE_BANKS-1:0][DW_REGION_W-1:0] pe_wr_region;
@@ -144,6 +147,7 @@ module cmb_dma_eload
   logic                                   write_start;
   logic                                   head_complete;
   logic                                   head_drained;
+  logic                                   head_stopped;
   logic                                   finish;
   logic                                   done_valid_q;
   cmb_dma_done_t                          done_q;
@@ -295,6 +299,8 @@ module cmb_dma_eload
       .buf_bank      (head.buf_bank),
       .buf_banks_log2(head.buf_banks_log2),
       .complete      (buf_complete),
+      .drained       (buf_drained),
+      .stopped       (buf_stopped),
       .overflow      (buf_overflow),
       .events        (buf_events),
       .in_valid      (unpack_valid && writing_q && !head.dw),
@@ -324,6 +330,7 @@ module cmb_dma_eload
       .slices     (head.slices),
       .complete   (scatter_complete),
       .drained    (scatter_drained),
+      .stopped    (scatter_stopped),
       .overflow   (scatter_overflow),
       .events     (scatter_events),
       .in_valid   (unpack_valid && writing_q && head.dw),
@@ -406,13 +413,15 @@ module cmb_dma_eload
   end
 
   // WRITER
-  // On a stop the head job ends once its queued words are written, and a job behind it ends
-  // at once, each with a failed completion.
+  // On a stop the head job ends once no word of it waits for a bank, and a job behind it ends
+  // at once, each with a failed completion. A tile that was stopped fails even if stop falls
+  // before it ends, because its writer has dropped the events it staged.
   assign write_start = head_valid && !writing_q && !stop;
   assign head_complete = writing_q && (head.dw ? scatter_complete : buf_complete);
-  assign head_drained = !writing_q || !head.dw || scatter_drained;
+  assign head_drained = !writing_q || (head.dw ? scatter_drained : buf_drained);
+  assign head_stopped = stop || (writing_q && (head.dw ? scatter_stopped : buf_stopped));
   assign finish        = head_valid && (!done_valid_q || done_ready)
-                         && (stop ? head_drained : head_complete);
+                         && (head_stopped ? head_drained : head_complete);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -432,7 +441,7 @@ module cmb_dma_eload
             kind: JOB_ELOAD,
             tag: head.tag,
             events: !writing_q ? '0 : (head.dw ? scatter_events : buf_events),
-            error: stop,
+            error: head_stopped,
             err_cause: ERR_NONE,
             err_chan: CHAN_NONE,
             err_addr: '0

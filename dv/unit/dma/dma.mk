@@ -1,9 +1,11 @@
 DMA_DIR        := dv/unit/dma
 DMA_BUILD      = $(BUILD)/dma
-DMA_TESTS      := fetch_4k outstanding density_row density_chan halo slices dr10 multicast overflow error rate reset pw_tile \
-                  dense_load dense_zero dense_rate dense_overflow dense_error dense_store dense_store_error dense_store_stop dense_store_starved \
+DMA_TESTS      := fetch_4k outstanding density_row density_chan halo slices dr10 multicast overflow error stop_held rate \
+                  reset pw_tile \
+                  dense_load dense_zero dense_rate dense_stop_held dense_overflow dense_error dense_store dense_store_error dense_store_stop dense_store_starved \
                   dw_channels dw_skew dw_overflow dw_error dw_rate \
-                  two_tiles dw_two_tiles dw_two_error dw_two_overflow dw_two_reset dw_stop_plain dw_regions dw_region_full \
+                  two_tiles dw_two_tiles dw_two_error dw_two_overflow dw_two_reset dw_stop_plain dw_stop_release dw_regions \
+                  dw_region_full \
                   dw_region_overflow ahead
 DMA_PE2_TESTS  := multicast error
 DMA_SEEDS      := 1 2
@@ -46,7 +48,7 @@ endef
 
 # sim_run and elab_run come from tools/tools.mk, included ahead of this file.
 dma-sim: dma-cases
-	$(call dma_run_all,dma-sim,$(call sim_run,$(DMA_DIR)/dma.f,$$TOP,$$SEED,+DIR=$$CASE))
+	$(call dma_run_all,dma-sim,$(call sim_run,$(DMA_DIR)/dma.f,$$TOP,$$SEED,$(UNIT_SIM_FLAGS) +DIR=$$CASE))
 
 $(DMA_BUILD)/vl/%: $(DMA_SOURCES) $(DMA_DIR)/dma.vlt
 	@mkdir -p $(DMA_BUILD)/vl
