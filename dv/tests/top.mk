@@ -11,9 +11,14 @@ TOP_MEASURED := target_56x56 target_pw_64x160 target_dw target_dw_s2 target_dw_c
 		target_network
 TOP_JOBS     ?= $(shell nproc)
 
-# Cases that fail against the model or miss their target, each listed in the README under Known
-# issues.
-TOP_KNOWN    := target_dw target_dw_s2 target_dw_c256
+# Cases that fail against the model, an assertion or their target, each listed in the README under
+# Known issues.
+TOP_KNOWN    := target_dw target_dw_s2 target_dw_c256 \
+		x_pw_e3_g5 x_pw_reset_mid_traffic
+
+# Cases run a second time four-state from X, as x_<case>, so that the known-value assertions act.
+TOP_X_CASES  := conv3x3_s1_p1_relu pw_e3_g5 dw_c32_s1_carry random_fc_1 merge_gap_events dense_rgb \
+		reset_mid_traffic pw_reset_mid_traffic dma_read_error
 
 # Cases left out of top-regress for their run time alone, each run by its own target for the README:
 # the benchmark network's full frame takes about 12 minutes in the simulator.
@@ -266,7 +271,8 @@ TOP_CASES := \
 
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
-.PHONY: top-model top-all top-regress top-verilator top-verilator-all $(addprefix top-,$(TOP_CASES))
+.PHONY: top-model top-all top-regress top-verilator top-verilator-all $(addprefix top-,$(TOP_CASES)) \
+	$(addprefix top-x_,$(TOP_X_CASES))
 
 # MODEL
 top-model:
@@ -301,6 +307,19 @@ endef
 # figure misses its target.
 $(foreach case,$(TOP_CASES),$(eval $(call top_case_rule,$(case))))
 
+# Without the random start state every register begins at X, and only rst_n may make it known.
+define top_x_case_rule
+top-x_$(1): $(TOP_DIR)/cases/$(1)/case.txt
+	@echo "top x_$(1)"
+	@rm -f $(TOP_DIR)/x_$(1).pass
+	@$(call sim_run,$(TOP_TB_F),tb_top,$(SEED),+CASE=$(TOP_DIR)/cases/$(1)) \
+		> $(TOP_DIR)/x_$(1).log 2>&1 || { tail -40 $(TOP_DIR)/x_$(1).log; echo "FAIL top-x_$(1)"; exit 1; }
+	@grep -q "^PASS $(1)$$$$" $(TOP_DIR)/x_$(1).log || { tail -40 $(TOP_DIR)/x_$(1).log; echo "FAIL top-x_$(1): no PASS line"; exit 1; }
+	@touch $(TOP_DIR)/x_$(1).pass
+endef
+
+$(foreach case,$(TOP_X_CASES),$(eval $(call top_x_case_rule,$(case))))
+
 # Every case, in parallel, then one summary line. top-regress leaves out the
 # known failures and the long cases.
 define top_summary
@@ -318,10 +337,10 @@ define top_summary
 endef
 
 top-all:
-	$(call top_summary,$(TOP_CASES))
+	$(call top_summary,$(TOP_CASES) $(addprefix x_,$(TOP_X_CASES)))
 
 top-regress:
-	$(call top_summary,$(filter-out $(TOP_KNOWN) $(TOP_LONG),$(TOP_CASES)))
+	$(call top_summary,$(filter-out $(TOP_KNOWN) $(TOP_LONG),$(TOP_CASES) $(addprefix x_,$(TOP_X_CASES))))
 
 # VERILATOR
 # The same testbench built by Verilator, which later measures coverage.

@@ -160,7 +160,7 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves covers CONV, PW and FC, not depthwise.
 - After a stop is released without a flush, the event loader still writes a stopped depthwise tile's staged words into the per-PE banks after its failed completion. The command processor always flushes before it releases the stop, so no top-level case can see this, and the unit tests release the stop before the flush only to reach the case.
 - The ingest drops a word's valid when its stop rises, which its checker allows, while the scratchpad checker forbids it for a word that waits for its bank. `top-dense_ibuf_overflow` passes because the overflow is raised after the last words have left their queues, which holds only when the bank takes them at once.
-- The known-value checks of unreset registers act only in the unit testbenches and the gate-level cases, which run in four states. The top-level cases start from a random two-state value. Run in four states, 22 of 24 top-level cases pass and `pw_e3_g5` and `pw_reset_mid_traffic` fail the FIFO checker's known-value assertion: a 1x1 layer whose groups leave PEs unused (E x G below 16) still has those PEs' fire lanes load their parameters, from weight words that no load wrote, so their biased sums are unknown. Set-up gives such a lane no channel, so none of its sums is requantized or emitted and both cases match the model, but the lane relies on a power-up value that it then ignores.
+- The top-level cases start from a random two-state value, so the known-value checks of unreset registers act there only in the nine cases that `make top` runs again in four states from X (`x_<case>`, listed in `TOP_X_CASES`). `top-x_pw_e3_g5` and `top-x_pw_reset_mid_traffic` fail the known-value assertions of the fire lane queue's FIFO checker and of the fire lane checker, and are listed in `TOP_KNOWN`: a 1x1 layer whose groups leave PEs unused (E x G below 16) still has those PEs' fire lanes load their parameters, from weight words that no load wrote, so their biased sums are unknown. Set-up gives such a lane no channel, so none of its sums is requantized or emitted and both cases match the model, but the lane relies on a power-up value that it then ignores.
 - The testbench cannot see a command's completion at the ports, so the prefetch order checks compare against the last write response, and the CNT_CYCLES window of a command read ahead is loose (up to about 2,300 cycles wide).
 - The top-level cases other than the `lsb_` cases scale requantization to the spread of each layer's sums, so only the `lsb_` cases are shown to see a one-LSB change of every weight.
 - Depthwise layers on dense input are refused, because the dense path does not scatter.
