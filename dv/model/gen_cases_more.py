@@ -656,6 +656,46 @@ def case_dense_ibuf_overflow(case):
     compare_all(case, [("clean", clean)])
 
 
+def case_dense_overflow_bank_wait(case):
+    """The second tile of a dense layer overflows its one-bank buffer B (bank 1) while words wait for that bank.
+    Every byte of the 16-byte pixels of rows 7 on is nonzero, so each R beat gives two words for the one bank,
+    and the memory offers the beats back to back. The output is channel-major, whose fire writes go to the
+    per-PE event banks, bank 1 among them, and tile 0 holds few events, so that it fires while tile 1 loads.
+    After CLEAR the same layer runs clean with two-bank buffers."""
+    in_w, in_h, channels = 32, 12, 16
+    case.axi = (20, 40, 10, 30, 0, 0, 0, 0, 0)
+    inputs = base.random_codes(case.rng, (in_h, in_w, channels), 0.03)
+    inputs[7:] = base.random_codes(case.rng, (in_h - 7, in_w, channels), 1.0)
+    settings = dict(in_w=in_w, in_h=in_h, in_c=channels, out_c=64, tile_w=32, tile_h=6, pixel_bytes=16,
+                    row_stride=16 * in_w, out_band=0)
+    desc = dense_desc(ibuf_banks_log2=0, **settings)
+    desc.chan_major = 1
+    full = place_layer(case, desc, inputs=inputs)
+    first, second = (int(np.count_nonzero(inputs[max(top, 0):bottom + 1]))
+                     for top, bottom in (desc.input_rows(tile) for tile in (0, 1)))
+    if first > desc.ibuf_events() // 4 or second <= desc.ibuf_events() + 256:
+        raise ValueError(f"{case.name}: tile 0 must fit well and tile 1 overflow well, not {first} and {second}")
+    desc = dense_desc(ibuf_banks_log2=1, **settings)
+    desc.chan_major = 1
+    clean = place_layer(case, desc, inputs=inputs)
+    case.program()
+    case.push(OP_LAYER, full)
+    case.push(OP_LAYER, clean)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.wait_irq("overflow")
+    if case.block.err_cause & 0xFF != ERR_IBUF_OVERFLOW:
+        raise ValueError(f"{case.name}: the input buffer must overflow")
+    expect_chip_error(case, "overflow")
+    case.script.append("axi_idle")
+    case.clear()
+    case.wait_irq("after_clear")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    compare_all(case, [("clean", clean)])
+    case.counters("clean", base.outcome_of(case, clean))
+
+
 def case_dense_one_bank(case):
     """Every byte of 16-byte pixels is nonzero, so each R beat gives two buffer words, and one bank takes a word
     a cycle. The memory offers the beats back to back, so the block has to hold back R."""
@@ -1079,6 +1119,7 @@ CASES = {
     "dense_padded_channels": (333, case_dense_padded_channels),
     "dense_zero_tile": (334, case_dense_zero_tile),
     "dense_ibuf_overflow": (335, case_dense_ibuf_overflow),
+    "dense_overflow_bank_wait": (369, case_dense_overflow_bank_wait),
     "dense_one_bank": (336, case_dense_one_bank),
     "merge_add_relu": (341, case_merge_add_relu),
     "merge_add_saturate": (342, case_merge_add_saturate),

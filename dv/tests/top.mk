@@ -14,7 +14,7 @@ TOP_JOBS     ?= $(shell nproc)
 # Cases that fail against the model, an assertion or their target, each listed in the README under
 # Known issues.
 TOP_KNOWN    := target_dw target_dw_s2 target_dw_c256 \
-		x_pw_e3_g5 x_pw_reset_mid_traffic
+		x_pw_e3_g5 x_pw_reset_mid_traffic dense_overflow_bank_wait
 
 # Cases run a second time four-state from X, as x_<case>, so that the known-value assertions act.
 TOP_X_CASES  := conv3x3_s1_p1_relu pw_e3_g5 dw_c32_s1_carry random_fc_1 merge_gap_events dense_rgb \
@@ -128,6 +128,7 @@ TOP_CASES := \
 	dense_padded_channels \
 	dense_zero_tile \
 	dense_ibuf_overflow \
+	dense_overflow_bank_wait \
 	dense_one_bank \
 	merge_add_relu \
 	merge_add_saturate \

@@ -159,7 +159,7 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The functional coverage report has empty bins only where `dv/coverage/bins.txt` gives the reason: crosses of settings that no generator draws together (kernel, weight width, pooling and order in CONV, PW, depthwise, FC and MERGE), streamed depthwise weights (refused by the specification), and stalls of write responses, which the block drives itself and never stalls. The full benchmark frame is left out of coverage (about an hour in the coverage build). The dispatcher unit run that failed in Verilator before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`).
 - The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves covers CONV, PW and FC, not depthwise.
 - After a stop is released without a flush, the event loader still writes a stopped depthwise tile's staged words into the per-PE banks after its failed completion. The command processor always flushes before it releases the stop, so no top-level case can see this, and the unit tests release the stop before the flush only to reach the case.
-- The ingest drops a word's valid when its stop rises, which its checker allows, while the scratchpad checker forbids it for a word that waits for its bank. `top-dense_ibuf_overflow` passes because the overflow is raised after the last words have left their queues, which holds only when the bank takes them at once.
+- The ingest drops a word's valid when its stop rises, which its checker allows, while the scratchpad checker forbids it for a word that waits for its bank. `top-dense_ibuf_overflow` passes because the overflow is raised after the last words have left their queues, which holds only when the bank takes them at once. `top-dense_overflow_bank_wait` (listed in `TOP_KNOWN`) raises the overflow in the second tile of a one-bank buffer, while fully nonzero beats give two words each, in a layer with channel-major output, and it fails the scratchpad checker's hold assertion (`a_hold` of port 2) some 140 cycles before the error interrupt. The error, its cause and the clean layer after CLEAR match the model.
 - The top-level cases start from a random two-state value, so the known-value checks of unreset registers act there only in the nine cases that `make top` runs again in four states from X (`x_<case>`, listed in `TOP_X_CASES`). `top-x_pw_e3_g5` and `top-x_pw_reset_mid_traffic` fail the known-value assertions of the fire lane queue's FIFO checker and of the fire lane checker, and are listed in `TOP_KNOWN`: a 1x1 layer whose groups leave PEs unused (E x G below 16) still has those PEs' fire lanes load their parameters, from weight words that no load wrote, so their biased sums are unknown. Set-up gives such a lane no channel, so none of its sums is requantized or emitted and both cases match the model, but the lane relies on a power-up value that it then ignores.
 - The testbench cannot see a command's completion at the ports, so the prefetch order checks compare against the last write response, and the CNT_CYCLES window of a command read ahead is loose (up to about 2,300 cycles wide).
 - The top-level cases other than the `lsb_` cases scale requantization to the spread of each layer's sums, so only the `lsb_` cases are shown to see a one-LSB change of every weight.
