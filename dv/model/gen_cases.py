@@ -1232,10 +1232,11 @@ def case_fc_chan_major(case):
     single_layer(case, layer)
 
 
-def random_fc_layer(rng, limits, draw_weights, int4=0):
+def random_fc_layer(rng, limits, draw_weights, int4=0, act=None, chan_major=0):
     """Draws a random legal FC layer: list strips, bands and slices, fc_inputs below or above the list size, and
     parameters ahead of the pointer words or after the entries. limits bounds in_h, in_w, in_c and out_c from above,
-    and draw_weights returns None to draw the layer again."""
+    and draw_weights returns None to draw the layer again. The activation is drawn too unless it is given."""
+    chosen = act
     max_h, max_w, max_c, max_out = limits
     while True:
         in_h = int(rng.integers(1, max_h))
@@ -1249,7 +1250,7 @@ def random_fc_layer(rng, limits, draw_weights, int4=0):
         size = in_w * in_h * in_c
         fc_inputs = int(rng.choice([size, size, max(1, size - int(rng.integers(1, 20))), size + 7]))
         out_c = int(rng.integers(1, max_out))
-        act = int(rng.integers(0, 3))
+        act = int(rng.integers(0, 3)) if chosen is None else chosen
         relu6_code = int(rng.integers(1, 128)) if act == ACT_RELU6 else 0
         params_first = bool(rng.random() < 0.5)
         weights = draw_weights(rng, (out_c, fc_inputs))
@@ -1259,6 +1260,7 @@ def random_fc_layer(rng, limits, draw_weights, int4=0):
                         in_join=in_join, in_band=in_band, in_slices=in_slices, act=act, relu6_code=relu6_code)
         desc = fc_desc(**settings)
         desc.int4 = int4
+        desc.chan_major = chan_major
         if params_first:
             desc.weight_base = desc.fc_ptr_base = param_words(desc)
             desc.fc_entry_base = desc.weight_base + ceil_div(fc_inputs, 8)
@@ -1273,18 +1275,33 @@ def random_fc_layer(rng, limits, draw_weights, int4=0):
             return settings, weights, params_first
 
 
-def case_random_fc(case):
-    """A random legal FC layer."""
+# (act, chan_major) of every FC combination of one weight width
+FC_SETTINGS = [(act, chan_major) for act in (ACT_NONE, ACT_RELU, ACT_RELU6) for chan_major in (0, 1)]
+
+
+def fc_region_slack(out_c, chan_major):
+    """Region slack past the row-major size, which a channel-major list of one packet per neuron needs."""
+    return 16 * out_c + 256 if chan_major else 256
+
+
+def case_random_fc(case, hand):
+    """Random legal FC layers in one ring, whose activation and output order are this case's hand of their
+    combinations."""
     rng = case.rng
-    settings, weights, params_first = random_fc_layer(
-        rng, (7, 25, 13, 700), lambda rng, shape: sparse_weights(rng, shape, float(rng.uniform(0.02, 0.3))))
-    density = float(rng.uniform(0.05, 0.6))
-    case.script.append(f"note FC in {settings['in_w']}x{settings['in_h']}x{settings['in_c']} "
-                       f"strips {settings['in_join']} of {settings['in_strip_w']} band {settings['in_band']} "
-                       f"slices {settings['in_slices']} fc_inputs {settings['fc_inputs']} out_c {settings['out_c']} "
-                       f"act {settings['act']} params_first {int(params_first)} density {density:.2f}")
-    layer = case.fc(weights=weights, params_first=params_first, density=density, **settings)
-    single_layer(case, layer)
+    layers = []
+    for act, chan_major in gen_cases_more.dealt(FC_SETTINGS, hand, FC_HANDS):
+        settings, weights, params_first = random_fc_layer(
+            rng, (7, 25, 13, 700), lambda rng, shape: sparse_weights(rng, shape, float(rng.uniform(0.02, 0.3))),
+            act=act, chan_major=chan_major)
+        density = float(rng.uniform(0.05, 0.6))
+        case.script.append(f"note FC in {settings['in_w']}x{settings['in_h']}x{settings['in_c']} "
+                           f"strips {settings['in_join']} of {settings['in_strip_w']} band {settings['in_band']} "
+                           f"slices {settings['in_slices']} fc_inputs {settings['fc_inputs']} "
+                           f"out_c {settings['out_c']} act {settings['act']} chan_major {chan_major} "
+                           f"params_first {int(params_first)} density {density:.2f}")
+        layers.append(case.fc(weights=weights, params_first=params_first, density=density, chan_major=chan_major,
+                              region_slack=fc_region_slack(settings["out_c"], chan_major), **settings))
+    gen_cases_more.run_ring(case, layers, "layer")
 
 
 # INT4 WEIGHTS
@@ -1528,7 +1545,9 @@ CASES.update({
     "target_pw_64x160": (340, case_target_pw_64x160),
 })
 CASES.update({f"random_pw_{index}": (400 + index, case_random_pw) for index in range(1, 9)})
-CASES.update({f"random_fc_{index}": (500 + index, case_random_fc) for index in range(1, 7)})
+FC_HANDS = len(FC_SETTINGS)
+CASES.update({f"random_fc_{index}": (500 + index, lambda case, hand=index: case_random_fc(case, hand))
+              for index in range(1, FC_HANDS + 1)})
 
 import gen_cases_more  # noqa: E402
 CASES.update(gen_cases_more.cases(sys.modules[__name__]))

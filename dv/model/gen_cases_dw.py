@@ -5,6 +5,7 @@ from cmb_model import (
     ACT_NONE, ACT_RELU, ACT_RELU6, ERR_IBUF_OVERFLOW, ERR_NONE, EVENTS_PER_WORD, ID_VALUE, IRQ_CMD,
     MAX_TILE_COLS, MAX_TILE_ROWS, MODE_CONV, MODE_DW, MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_3X3,
     POOL_NONE, REG_CNT_LAYERS, REG_ID, REG_RING_TAIL, REG_STATUS, SLICE_CH, ceil_div, depthwise_sums,
+    dw_weight_words,
 )
 
 DW_HALF_WORDS = 128
@@ -548,20 +549,25 @@ def case_dw_after_dw(case):
 
 
 # RANDOM LAYERS
-def case_dw_random(case):
-    """A random legal DW layer: stride, padding, tiling, strips, bands, channels, pooling and order."""
+# (stride, act, pool, pool_avg, chan_major) of every DW combination of one weight width
+DW_SETTINGS = [(stride, act, pool, pool_avg, chan_major) for stride in (1, 2)
+               for act in (ACT_NONE, ACT_RELU, ACT_RELU6) for pool, pool_avg in more.POOLS for chan_major in (0, 1)]
+DW_HANDS = 8
+
+
+def random_dw_settings(case, stride, act, pool, pool_avg, chan_major, *, widths, joins, int4=0):
+    """Random legal DW settings around the given ones: padding, tiling, strips, bands and channels. widths are
+    the channel counts to draw from, and joins whether storage strips may be joined."""
     rng = case.rng
-    while True:
-        stride = int(rng.choice([1, 2]))
+    for _ in range(more.DRAWS):
         pad = int(rng.choice([0, 1, 1, 2]))
-        channels = int(rng.choice([4, 16, 24, 48, 64, 100, 128, 200, 600]))
-        out_w = int(rng.integers(2, 30))
-        out_h = int(rng.integers(2, 14))
+        channels = int(rng.choice(widths))
+        out_w = int(rng.integers(2, 30 if joins else 24))
+        out_h = int(rng.integers(2, 14 if joins else 12))
         in_w = (out_w - 1) * stride + 3 - 2 * pad + int(rng.integers(0, stride))
         in_h = (out_h - 1) * stride + 3 - 2 * pad + int(rng.integers(0, stride))
         if min(in_w, in_h) < 1:
             continue
-        pool = int(rng.choice([POOL_NONE, POOL_NONE, POOL_NONE, POOL_2X2, POOL_3X3]))
         carry = bool(rng.random() < 0.4) and pool != POOL_3X3
         if carry:
             tile_h = 6 if pool else 3 * int(rng.integers(1, 3))
@@ -575,22 +581,27 @@ def case_dw_random(case):
         tile_w = int(rng.integers(1, min(widest, out_w) + 1))
         if pool:
             tile_w = max(2, tile_w // 2 * 2)
-        in_join = int(rng.choice([1, 2])) if tile_w * stride % 2 == 0 else 1
-        in_slices = int(rng.choice([1, 2])) if channels % 2 == 0 else 1
         settings = dict(in_w=in_w, in_h=in_h, channels=channels, tile_w=tile_w, tile_h=tile_h, stride=stride,
-                        pad=pad, carry=carry, pool=pool, pool_avg=int(rng.integers(0, 2)) if pool else 0,
-                        act=int(rng.integers(0, 3)), in_join=in_join, in_slices=in_slices,
-                        out_band=int(rng.integers(0, 3)), chan_major=int(rng.random() < 0.25))
-        if settings["act"] == ACT_RELU6:
+                        pad=pad, carry=carry, pool=pool, pool_avg=pool_avg, act=act,
+                        in_slices=int(rng.choice([1, 2])) if channels % 2 == 0 else 1,
+                        out_band=int(rng.integers(0, 3)), chan_major=chan_major)
+        if joins:
+            settings["in_join"] = int(rng.choice([1, 2])) if tile_w * stride % 2 == 0 else 1
+        if act == ACT_RELU6:
             settings["relu6_code"] = int(rng.integers(1, 128))
         desc = dw_desc(**settings)
-        settings["in_band"] = min(3, desc.in_band + int(rng.integers(0, 2)))
-        desc = dw_desc(**settings)
-        desc.weight_words = 9 * desc.slices
+        if joins:
+            settings["in_band"] = min(3, desc.in_band + int(rng.integers(0, 2)))
+            desc = dw_desc(**settings)
+        desc.int4 = int4
+        desc.weight_words = dw_weight_words(desc) if int4 else 9 * desc.slices
         desc.param_words = desc.slices * desc.full_groups
         desc.param_base = desc.weight_words
-        if desc.check() == ERR_NONE:
+        if desc.check() == ERR_NONE and more.loads_every_column(desc):
             break
+    else:
+        raise ValueError(f"{case.name}: no legal DW layer of stride {stride}, act {act}, pool {pool}, "
+                         f"avg {pool_avg}, chan_major {chan_major}")
     # Keep the fullest bank region well inside its limit.
     positions = max((min(bottom, in_h) - max(top, 0)) * (min(right, in_w - 1) - max(left, 0) + 1)
                     for top, bottom in (desc.owned_rows(t) for t in range(desc.tiles))
@@ -598,9 +609,33 @@ def case_dw_random(case):
     budget = 700 * desc.ibuf_events() // 1024
     density = min(float(rng.uniform(0.05, 0.6)), budget / (positions * region_channels(channels)),
                   12000 / (in_w * in_h * channels))
-    case.script.append("note " + " ".join(f"{key} {value}" for key, value in settings.items())
-                       + f" density {density:.2f}")
-    more.single(case, dw_layer(case, dw_desc(**settings), density=density))
+    words = " ".join(f"{key} {value}" for key, value in settings.items())
+    case.script.append(f"note {'INT4 ' if int4 else ''}DW {words} density {density:.2f}")
+    return settings, density
+
+
+def case_dw_random(case, hand):
+    """Random legal DW layers in one ring, whose stride, activation, pooling and order are this case's hand of
+    their combinations."""
+    layers = []
+    for combination in more.dealt(DW_SETTINGS, hand, DW_HANDS):
+        settings, density = random_dw_settings(case, *combination, joins=True,
+                                               widths=[4, 16, 24, 48, 64, 100, 128, 200, 600])
+        layers.append(dw_layer(case, dw_desc(**settings), density=density))
+    more.run_ring(case, layers, "layer")
+
+
+# COUNTERS AFTER A POOLED LAYER
+def case_dw_counter_after_pool(case):
+    """A stride-2 DW layer with 2x2 average pooling and channel-major output, read ahead behind a stride-2 DW layer
+    with 2x2 max pooling and channel-major output. Both outputs match the model, and the second layer's CNT_CYCLES
+    is checked against its window."""
+    first = dw_desc(in_w=18, in_h=14, channels=64, tile_w=8, tile_h=2, stride=2, pool=POOL_2X2, act=ACT_RELU6,
+                    relu6_code=99, out_band=1, chan_major=1, in_band=2)
+    second = dw_desc(in_w=52, in_h=18, channels=24, tile_w=22, tile_h=4, stride=2, pool=POOL_2X2, pool_avg=1,
+                     act=ACT_RELU6, relu6_code=57, in_slices=2, chan_major=1, in_band=2)
+    layers = [dw_layer(case, first, density=0.38), dw_layer(case, second, density=0.53)]
+    more.run_ring(case, layers, "layer")
 
 
 # DEPTHWISE TARGET
@@ -701,6 +736,7 @@ CASES = {
     "dw_c1200_s1": (638, case_dw_c1200_s1),
     "dw_c1200_s2": (639, case_dw_c1200_s2),
     "dw_region_overflow": (640, case_dw_region_overflow),
+    "dw_counter_after_pool": (644, case_dw_counter_after_pool),
     "dw_between_pw_conv": (630, case_dw_between_pw_conv),
     "dw_after_dw": (631, case_dw_after_dw),
     "target_dw": (650, case_target_dw),
@@ -709,7 +745,8 @@ CASES = {
     "target_dw_c256": (653, case_target_dw_c256),
     "time_dw_c960": (654, case_time_dw_c960),
 }
-CASES.update({f"dw_random_{index}": (660 + index, case_dw_random) for index in range(1, 9)})
+CASES.update({f"dw_random_{index}": (660 + index, lambda case, hand=index: case_dw_random(case, hand))
+              for index in range(1, DW_HANDS + 1)})
 
 
 def cases(module):

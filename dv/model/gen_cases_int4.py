@@ -4,8 +4,7 @@ import gen_cases_dw as dw
 import gen_cases_more as more
 from cmb_model import (
     ACT_NONE, ACT_RELU, ACT_RELU6, ERR_NONE, FC_INT4_NEURONS, MODE_CONV, MODE_PW, POOL_2X2,
-    POOL_3X3, POOL_NONE, ceil_div, depthwise_sums, dw_weight_words, fc_neuron_place,
-    param_words,
+    depthwise_sums, dw_weight_words, fc_neuron_place, param_words,
 )
 
 # Filled in by cases() with the module that defines Case and the shared helpers.
@@ -72,55 +71,15 @@ def case_int4_dw_desc_error_dense(case):
     dw.run_refused(case, layer)
 
 
-def case_int4_dw_random(case):
-    """A random legal INT4 DW layer: stride, padding, tiling, strips, channels, pooling and order."""
-    rng = case.rng
-    while True:
-        stride = int(rng.choice([1, 2]))
-        pad = int(rng.choice([0, 1, 1, 2]))
-        channels = int(rng.choice([16, 40, 64, 130, 192, 320, 450, 700]))
-        out_w = int(rng.integers(2, 24))
-        out_h = int(rng.integers(2, 12))
-        in_w = (out_w - 1) * stride + 3 - 2 * pad + int(rng.integers(0, stride))
-        in_h = (out_h - 1) * stride + 3 - 2 * pad + int(rng.integers(0, stride))
-        if min(in_w, in_h) < 1:
-            continue
-        pool = int(rng.choice([POOL_NONE, POOL_NONE, POOL_2X2, POOL_3X3]))
-        carry = bool(rng.random() < 0.4) and pool != POOL_3X3
-        if carry:
-            tile_h = 6 if pool else 3 * int(rng.integers(1, 3))
-        else:
-            tile_h = 2 * int(rng.integers(1, 4)) if pool else int(rng.integers(1, 7))
-        extra = 1 if pool == POOL_3X3 else 0
-        groups = min(9, ceil_div(channels, 64))
-        widest = 3 * (28 // (groups * ceil_div(tile_h + extra, 3))) - extra
-        if widest < 2:
-            continue
-        tile_w = int(rng.integers(1, min(widest, out_w) + 1))
-        if pool:
-            tile_w = max(2, tile_w // 2 * 2)
-        settings = dict(in_w=in_w, in_h=in_h, channels=channels, tile_w=tile_w, tile_h=tile_h, stride=stride,
-                        pad=pad, carry=carry, pool=pool, pool_avg=int(rng.integers(0, 2)) if pool else 0,
-                        act=int(rng.integers(0, 3)), in_slices=int(rng.choice([1, 2])) if channels % 2 == 0 else 1,
-                        out_band=int(rng.integers(0, 3)), chan_major=int(rng.random() < 0.25))
-        if settings["act"] == ACT_RELU6:
-            settings["relu6_code"] = int(rng.integers(1, 128))
-        desc = dw.dw_desc(**settings)
-        desc.int4 = 1
-        desc.weight_words = dw_weight_words(desc)
-        desc.param_words = desc.slices * desc.full_groups
-        desc.param_base = desc.weight_words
-        if desc.check() == ERR_NONE:
-            break
-    positions = max((min(bottom, in_h) - max(top, 0)) * (min(right, in_w - 1) - max(left, 0) + 1)
-                    for top, bottom in (desc.owned_rows(t) for t in range(desc.tiles))
-                    for left, right in (desc.input_cols(j) for j in range(desc.strips)))
-    budget = 700 * desc.ibuf_events() // 1024
-    density = min(float(rng.uniform(0.05, 0.6)), budget / (positions * dw.region_channels(channels)),
-                  12000 / (in_w * in_h * channels))
-    case.script.append("note INT4 DW " + " ".join(f"{key} {value}" for key, value in settings.items())
-                       + f" density {density:.2f}")
-    more.single(case, int4_dw_layer(case, dw.dw_desc(**settings), density=density))
+def case_int4_dw_random(case, hand):
+    """Random legal INT4 DW layers in one ring, whose stride, activation, pooling and order are this case's hand
+    of their combinations."""
+    layers = []
+    for combination in more.dealt(dw.DW_SETTINGS, hand, INT4_DW_HANDS):
+        settings, density = dw.random_dw_settings(case, *combination, joins=False, int4=1,
+                                                  widths=[16, 40, 64, 130, 192, 320, 450, 700])
+        layers.append(int4_dw_layer(case, dw.dw_desc(**settings), density=density))
+    more.run_ring(case, layers, "layer")
 
 
 # FULLY CONNECTED
@@ -177,17 +136,24 @@ def int4_fc_weights(rng, shape):
     return weights if (weights == -8).any() and (weights == 7).any() else None
 
 
-def case_int4_fc_random(case):
-    """A random legal INT4 FC layer, in which both ends of the weight range occur."""
+def case_int4_fc_random(case, hand):
+    """Random legal INT4 FC layers in one ring, in which both ends of the weight range occur, whose activation
+    and output order are this case's hand of their combinations."""
     rng = case.rng
-    settings, weights, params_first = base.random_fc_layer(rng, (6, 20, 11, 2400), int4_fc_weights, int4=1)
-    density = float(rng.uniform(0.05, 0.6))
-    case.script.append(f"note INT4 FC in {settings['in_w']}x{settings['in_h']}x{settings['in_c']} "
-                       f"strips {settings['in_join']} of {settings['in_strip_w']} band {settings['in_band']} "
-                       f"slices {settings['in_slices']} fc_inputs {settings['fc_inputs']} out_c {settings['out_c']} "
-                       f"act {settings['act']} params_first {int(params_first)} density {density:.2f}")
-    layer = case.fc(weights=weights, params_first=params_first, density=density, int4=1, **settings)
-    more.single(case, layer)
+    layers = []
+    for act, chan_major in more.dealt(base.FC_SETTINGS, hand, INT4_FC_HANDS):
+        settings, weights, params_first = base.random_fc_layer(rng, (6, 20, 11, 2400), int4_fc_weights, int4=1,
+                                                               act=act, chan_major=chan_major)
+        density = float(rng.uniform(0.05, 0.6))
+        case.script.append(f"note INT4 FC in {settings['in_w']}x{settings['in_h']}x{settings['in_c']} "
+                           f"strips {settings['in_join']} of {settings['in_strip_w']} band {settings['in_band']} "
+                           f"slices {settings['in_slices']} fc_inputs {settings['fc_inputs']} "
+                           f"out_c {settings['out_c']} act {settings['act']} chan_major {chan_major} "
+                           f"params_first {int(params_first)} density {density:.2f}")
+        layers.append(case.fc(weights=weights, params_first=params_first, density=density, int4=1,
+                              chan_major=chan_major, region_slack=base.fc_region_slack(settings["out_c"], chan_major),
+                              **settings))
+    more.run_ring(case, layers, "layer")
 
 
 # MIXED RING
@@ -242,8 +208,12 @@ CASES = {
     "int4_fc_desc_error_neurons": (1113, case_int4_fc_desc_error_neurons),
     "int4_ring_mixed": (1121, case_int4_ring_mixed),
 }
-CASES.update({f"int4_dw_random_{index}": (1130 + index, case_int4_dw_random) for index in range(1, 5)})
-CASES.update({f"int4_fc_random_{index}": (1140 + index, case_int4_fc_random) for index in range(1, 5)})
+INT4_DW_HANDS = 4
+CASES.update({f"int4_dw_random_{index}": (1130 + index, lambda case, hand=index: case_int4_dw_random(case, hand))
+              for index in range(1, INT4_DW_HANDS + 1)})
+INT4_FC_HANDS = 4
+CASES.update({f"int4_fc_random_{index}": (1140 + index, lambda case, hand=index: case_int4_fc_random(case, hand))
+              for index in range(1, INT4_FC_HANDS + 1)})
 
 
 def cases(module):

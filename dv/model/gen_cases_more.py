@@ -4,9 +4,9 @@ import numpy as np
 
 from cmb_model import (
     ACT_NONE, ACT_RELU, ACT_RELU6, CHAN_DENSE_RD, CHAN_DENSE_WR, CHAN_EVT_RD, CHAN_EVT_WR, ERR_IBUF_OVERFLOW, ERR_NONE,
-    ID_VALUE, IRQ_CMD, MERGE_ADD, MERGE_GAP_DENSE, MERGE_GAP_EVENTS, MODE_CONV, MODE_PW, MULTIPLIERS, OP_INTERRUPT,
-    OP_LAYER, OP_MERGE, POOL_2X2, POOL_3X3, POOL_NONE, REG_CNT_LAYERS, REG_CTRL, REG_ERR_ADDR_HI, REG_ERR_ADDR_LO,
-    REG_ERR_CAUSE, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_LAST_TAG, REG_RING_HEAD, REG_RING_SIZE,
+    ID_VALUE, IRQ_CMD, MERGE_ADD, MERGE_GAP_DENSE, MERGE_GAP_EVENTS, MODE_CONV, MODE_FC, MODE_PW, MULTIPLIERS,
+    OP_INTERRUPT, OP_LAYER, OP_MERGE, POOL_2X2, POOL_3X3, POOL_NONE, REG_CNT_LAYERS, REG_CTRL, REG_ERR_ADDR_HI,
+    REG_ERR_ADDR_LO, REG_ERR_CAUSE, REG_ID, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_LAST_TAG, REG_RING_HEAD, REG_RING_SIZE,
     REG_RING_TAIL, REG_STATUS, RESP_DECERR, RESP_SLVERR, Layer, LayerDesc, ListLayout, Merge, MergeDesc, align16,
     conv_sums, dense_image, hex_lines, slice_bounds, store_list,
 )
@@ -201,7 +201,7 @@ def run_commands(case, commands, label="run"):
     # Commands are placed in the initial DRAM image, so a case runs the ring once.
     if case.ring_base is not None:
         raise ValueError(f"{case.name}: the ring is already programmed")
-    case.program()
+    case.program(slots=max(16, len(commands) + 2))
     for item in commands:
         case.push(OP_MERGE if isinstance(item, Merge) else OP_LAYER, item)
     case.push(OP_INTERRUPT)
@@ -415,25 +415,61 @@ def case_pool_random(case):
     single(case, place_layer(case, desc, density=density))
 
 
-def case_random_setting(case):
-    """A small random legal CONV or PW layer, with kernel, stride, weight width, activation, pooling and output
-    order drawn together."""
+# SETTING CROSSES
+# The functional coverage crosses kernel, stride, weight width, activation, pooling and output order in every
+# mode. Each random case of a mode takes its own hand of those combinations, so that the cases of the mode draw
+# every one of them together, and draws the remaining settings at random.
+POOLS = [(POOL_NONE, 0), (POOL_2X2, 0), (POOL_3X3, 0), (POOL_2X2, 1), (POOL_3X3, 1)]
+DRAWS = 20000
+
+
+def dealt(combinations, hand, hands):
+    """Hand `hand` (from 1) of `hands`, dealt from a fixed shuffle of the combinations."""
+    order = np.random.default_rng(hands).permutation(len(combinations))
+    return [combinations[index] for index in order[hand - 1::hands]]
+
+
+def layer_settings():
+    """(mode, kernel, stride, int4, act, pool, pool_avg, chan_major) of every CONV and PW combination."""
+    shapes = [(MODE_CONV, ksize) for ksize in (3, 5, 7)] + [(MODE_PW, 1)]
+    return [(mode, ksize, stride, int4, act, pool, pool_avg, chan_major)
+            for mode, ksize in shapes for stride in (1, 2) for int4 in (0, 1)
+            for act in (ACT_NONE, ACT_RELU, ACT_RELU6) for pool, pool_avg in POOLS for chan_major in (0, 1)]
+
+
+def loads_every_column(desc):
+    """Whether the loading rule brings every input column that a consumer strip needs into its tile. It does not
+    when a list of one strip, narrower than two bands, is read by several consumer strips: the columns a later
+    strip needs lie in the left band or in no loaded strip, and the model still counts their events."""
+    if desc.in_dense or desc.mode == MODE_FC:
+        return True
+    layout = desc.input_layout()
+    join = desc.in_join
+    for strip in range(desc.strips):
+        left, right = desc.input_cols(strip)
+        needed = set(range(max(left, 0), min(right, desc.in_w - 1) + 1))
+        loaded = set()
+        for storage in range(strip * join, min(strip * join + join, layout.strips)):
+            loaded.update(range(layout.segments(storage)[0][0], layout.segments(storage)[2][1]))
+        if 0 < strip * join <= layout.strips:
+            loaded.update(range(*layout.segments(strip * join - 1)[2]))
+        if strip * join + join < layout.strips:
+            loaded.update(range(*layout.segments(strip * join + join)[0]))
+        if not needed <= loaded:
+            return False
+    return True
+
+
+def setting_layer(case, mode, ksize, stride, int4, act, pool, pool_avg, chan_major):
+    """A small random legal CONV or PW layer with the given settings."""
     rng = case.rng
-    while True:
-        mode = int(rng.choice([MODE_CONV, MODE_PW]))
-        ksize = int(rng.choice([3, 5, 7])) if mode == MODE_CONV else 1
-        stride = int(rng.choice([1, 2]))
-        int4 = int(rng.integers(0, 2))
-        act = int(rng.integers(0, 3))
-        relu6_code = int(rng.integers(1, 128)) if act == ACT_RELU6 else 0
-        pool = int(rng.choice([POOL_NONE, POOL_2X2, POOL_3X3]))
-        pool_avg = int(rng.integers(0, 2)) if pool != POOL_NONE else 0
-        chan_major = int(rng.integers(0, 2))
+    relu6_code = int(rng.integers(1, 128)) if act == ACT_RELU6 else 0
+    for _ in range(DRAWS):
         tile_h = 2 * int(rng.integers(1, 3))
         tile_w = 2 * int(rng.integers(1, 5))
         out_w = int(rng.integers(2, 17))
         out_h = int(rng.integers(2, 11))
-        in_c = int(rng.integers(1, 17))
+        in_c = int(rng.integers(1, 17 if ksize < 7 else 9))
         if mode == MODE_CONV:
             pad = int(rng.integers(0, ksize // 2 + 1))
             out_c = int(rng.choice([4, 16, 40, 64]))
@@ -452,6 +488,8 @@ def case_random_setting(case):
         desc = layer_desc(mode, in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, tile_w=tile_w, tile_h=tile_h,
                           ksize=ksize, stride=stride, pad=pad, act=act, relu6_code=relu6_code, pool=pool,
                           pool_avg=pool_avg, chan_major=chan_major, groups=groups, ibuf_banks_log2=2)
+        # A 7x7 kernel of stride 2 under 3x3 pooling needs a halo past the widest band, so it is drawn as one strip.
+        desc.in_band = min(desc.in_band, 3)
         desc.int4 = int4
         words = (in_c + 1) // 2 if int4 else in_c
         if mode == MODE_CONV:
@@ -461,15 +499,32 @@ def case_random_setting(case):
             desc.weight_words = desc.slices * words
             desc.param_words = 9 * desc.slices
         desc.param_base = desc.weight_words
-        if desc.check() == ERR_NONE:
+        if desc.check() == ERR_NONE and loads_every_column(desc):
             break
+    else:
+        raise ValueError(f"{case.name}: no legal layer of mode {mode}, K {ksize}, S {stride}, int4 {int4}, "
+                         f"act {act}, pool {pool}, avg {pool_avg}, chan_major {chan_major}")
     low, high = (-8, 8) if int4 else (-128, 128)
     weights = rng.integers(low, high, size=(out_c, in_c, ksize, ksize)).astype(np.int64)
     density = float(rng.uniform(0.05, 0.3))
     case.script.append(f"note mode {mode} K {ksize} S {stride} pad {pad} int4 {int4} act {act} pool {pool} "
                        f"avg {pool_avg} chan_major {chan_major} out {out_w}x{out_h} in_c {in_c} out_c {out_c} "
                        f"groups {groups} tile {tile_w}x{tile_h}")
-    single(case, place_layer(case, desc, weights=weights, density=density))
+    return place_layer(case, desc, weights=weights, density=density)
+
+
+def run_ring(case, items, label):
+    """Runs the layers or merges in one ring, compares each output and checks the last one's counters."""
+    run_commands(case, items, label)
+    compare_all(case, [(f"{label}{index}", item) for index, item in enumerate(items)])
+    case.counters(f"{label}{len(items) - 1}", base.outcome_of(case, items[-1]))
+
+
+def case_random_setting(case, hand):
+    """A ring of small random legal CONV and PW layers, whose kernel, stride, weight width, activation, pooling and
+    output order are this case's hand of their combinations."""
+    layers = [setting_layer(case, *settings) for settings in dealt(layer_settings(), hand, SETTING_HANDS)]
+    run_ring(case, layers, "layer")
 
 
 def expect_chip_error(case, label):
@@ -835,10 +890,15 @@ def case_merge_gap_chan_major(case):
     compare_all(case, [("gap", merge)])
 
 
-def case_merge_random(case):
-    """A random legal merge: op, shape, storage, order, activation and rescaling."""
+# (op, act, order) of every merge combination
+MERGE_SETTINGS = [(op, act, order) for op in (MERGE_ADD, MERGE_GAP_EVENTS, MERGE_GAP_DENSE)
+                  for act in (ACT_NONE, ACT_RELU, ACT_RELU6) for order in ("row", "chan")]
+MERGE_HANDS = 6
+
+
+def random_merge(case, op, act, order):
+    """A random legal merge of the given op, activation and order: shape, storage and rescaling."""
     rng = case.rng
-    op = int(rng.choice([MERGE_ADD, MERGE_ADD, MERGE_GAP_EVENTS, MERGE_GAP_DENSE]))
     height, width = int(rng.integers(1, 9)), int(rng.integers(1, 41))
     channels = int(rng.integers(1, 200))
     strip_w = int(rng.integers(1, width + 1))
@@ -846,8 +906,6 @@ def case_merge_random(case):
     if strip_w < width:
         band = min(band, strip_w // 2)
     per_slice = int(rng.integers(1, channels + 1))
-    order = "chan" if rng.random() < 0.5 else "row"
-    act = int(rng.integers(0, 3))
     relu6_code = int(rng.integers(1, 128)) if act == ACT_RELU6 else 0
     shift = int(rng.integers(1, 31))
     mult_a, mult_b = (int(v) for v in rng.integers(1, 1 << min(31, shift + 3), size=2))
@@ -864,10 +922,14 @@ def case_merge_random(case):
     else:
         a, b = place_list(case, base.random_codes(rng, (height, width, channels), density), strip_w, band, bounds,
                           order), None
-    merge = place_merge(case, op, a, b, act=act, relu6_code=relu6_code, mult_a=mult_a, mult_b=mult_b, shift=shift)
-    run_commands(case, [merge])
-    compare_all(case, [("merge", merge)])
-    case.counters("merge", base.outcome_of(case, merge))
+    return place_merge(case, op, a, b, act=act, relu6_code=relu6_code, mult_a=mult_a, mult_b=mult_b, shift=shift)
+
+
+def case_merge_random(case, hand):
+    """Random legal merges in one ring, whose op, activation and order are this case's hand of their
+    combinations."""
+    merges = [random_merge(case, *settings) for settings in dealt(MERGE_SETTINGS, hand, MERGE_HANDS)]
+    run_ring(case, merges, "merge")
 
 
 def case_target_merge(case):
@@ -1143,8 +1205,11 @@ CASES = {
     "target_merge": (357, case_target_merge),
 }
 CASES.update({f"pool_random_{index}": (360 + index, case_pool_random) for index in range(1, 9)})
-CASES.update({f"merge_random_{index}": (380 + index, case_merge_random) for index in range(1, 7)})
-CASES.update({f"random_setting_{index}": (390 + index, case_random_setting) for index in range(1, 9)})
+CASES.update({f"merge_random_{index}": (380 + index, lambda case, hand=index: case_merge_random(case, hand))
+              for index in range(1, MERGE_HANDS + 1)})
+SETTING_HANDS = 8
+CASES.update({f"random_setting_{index}": (390 + index, lambda case, hand=index: case_random_setting(case, hand))
+              for index in range(1, SETTING_HANDS + 1)})
 
 
 def cases(module):
