@@ -625,6 +625,24 @@ def case_dw_random(case, hand):
     more.run_ring(case, layers, "layer")
 
 
+# NARROW INPUT LISTS
+# The strip check passes an input list of one storage strip narrower than two bands however many consumer strips
+# read it, and then the loading rule never loads some columns that the layer's sums need. The model counts their
+# events, as the arithmetic of the specification does.
+def case_dw_narrow_list_join(case):
+    # One input column, 3 x 3 outputs in strips of 2 columns, two storage strips joined per consumer strip: strip 1
+    # needs column 0, which lies in storage strip 0, and strip 1 loads only the right band of the missing strip 1.
+    more.single(case, dw_layer(case, dw_desc(in_w=1, in_h=1, channels=4, tile_w=2, tile_h=2, pad=2, act=ACT_NONE,
+                                             in_slices=2, chan_major=1, in_join=2, in_band=2), density=1.0))
+
+
+def case_dw_narrow_list_carry(case):
+    # One input column at stride 2 under carry tiling: the list's one column lies in its left band, and strip 1
+    # loads the right band, which is empty.
+    more.single(case, dw_layer(case, dw_desc(in_w=1, in_h=8, channels=24, tile_w=1, tile_h=3, stride=2, pad=2,
+                                             carry=True, act=ACT_NONE, chan_major=1, in_band=3), density=0.3))
+
+
 # COUNTERS AFTER A POOLED LAYER
 def case_dw_counter_after_pool(case):
     """A stride-2 DW layer with 2x2 average pooling and channel-major output, read ahead behind a stride-2 DW layer
@@ -736,6 +754,8 @@ CASES = {
     "dw_c1200_s1": (638, case_dw_c1200_s1),
     "dw_c1200_s2": (639, case_dw_c1200_s2),
     "dw_region_overflow": (640, case_dw_region_overflow),
+    "dw_narrow_list_join": (642, case_dw_narrow_list_join),
+    "dw_narrow_list_carry": (643, case_dw_narrow_list_carry),
     "dw_counter_after_pool": (644, case_dw_counter_after_pool),
     "dw_between_pw_conv": (630, case_dw_between_pw_conv),
     "dw_after_dw": (631, case_dw_after_dw),

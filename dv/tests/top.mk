@@ -13,7 +13,8 @@ TOP_JOBS     ?= $(shell nproc)
 
 # Known cases that fail in the testbench itself, not only on a measured target. Coverage leaves them out,
 # because a failing run fails its report.
-TOP_FAILING  := dense_overflow_bank_wait merge_random_1 dw_random_2 dw_random_4 dw_counter_after_pool
+TOP_FAILING  := dense_overflow_bank_wait merge_random_1 dw_random_2 dw_random_4 dw_narrow_list_join \
+		dw_narrow_list_carry dw_counter_after_pool
 
 # Cases that fail against the model, an assertion or their target, each listed in the README under
 # Known issues.
@@ -195,6 +196,8 @@ TOP_CASES := \
 	dw_c1200_s1 \
 	dw_c1200_s2 \
 	dw_region_overflow \
+	dw_narrow_list_join \
+	dw_narrow_list_carry \
 	dw_counter_after_pool \
 	$(addprefix dw_random_,1 2 3 4 5 6 7 8) \
 	target_dw \
