@@ -625,6 +625,16 @@ def case_dw_random(case, hand):
     more.run_ring(case, layers, "layer")
 
 
+def case_dw_random_again(case):
+    """The hands of dw_random_2 and dw_random_4 drawn afresh, because coverage leaves out those two known cases."""
+    layers = []
+    for combination in more.dealt(DW_SETTINGS, 2, DW_HANDS) + more.dealt(DW_SETTINGS, 4, DW_HANDS):
+        settings, density = random_dw_settings(case, *combination, joins=True,
+                                               widths=[4, 16, 24, 48, 64, 100, 128, 200, 600])
+        layers.append(dw_layer(case, dw_desc(**settings), density=density))
+    more.run_ring(case, layers, "layer")
+
+
 # NARROW INPUT LISTS
 # The strip check passes an input list of one storage strip narrower than two bands however many consumer strips
 # read it, and then the loading rule never loads some columns that the layer's sums need. The model counts their
@@ -757,6 +767,7 @@ CASES = {
     "dw_narrow_list_join": (642, case_dw_narrow_list_join),
     "dw_narrow_list_carry": (643, case_dw_narrow_list_carry),
     "dw_counter_after_pool": (644, case_dw_counter_after_pool),
+    "dw_random_again": (645, case_dw_random_again),
     "dw_between_pw_conv": (630, case_dw_between_pw_conv),
     "dw_after_dw": (631, case_dw_after_dw),
     "target_dw": (650, case_target_dw),

@@ -200,6 +200,7 @@ TOP_CASES := \
 	dw_narrow_list_carry \
 	dw_counter_after_pool \
 	$(addprefix dw_random_,1 2 3 4 5 6 7 8) \
+	dw_random_again \
 	target_dw \
 	target_dw_s2 \
 	target_dw_c16 \
