@@ -863,6 +863,16 @@ def gap_input(case, channels, density=0.3, order="row", shape=(4, 5)):
     return place_list(case, codes, 5, 1, slice_bounds(channels, 576), order)
 
 
+def case_merge_add_narrow_strip(case):
+    """A residual add of 33 columns in strips of 32 with band 1, so the last strip is one column wide. It fails
+    the command processor checker's two-stores assertion, which a 9-column add in strips of 8 does not."""
+    a, b = (place_list(case, base.random_codes(case.rng, (7, 33, 128), 0.3), 32, 1, slice_bounds(128, 128))
+            for _ in range(2))
+    merge = place_merge(case, MERGE_ADD, a, b, act=ACT_RELU, mult_a=19530, mult_b=30188, shift=12)
+    run_commands(case, [merge])
+    compare_all(case, [("add", merge)])
+
+
 def case_merge_gap_events(case):
     # 1,280 channels in slices of 576, 576 and 128.
     source = gap_input(case, 1280)
@@ -1194,6 +1204,7 @@ CASES = {
     "desc_error_merge": (349, case_desc_error_merge),
     "merge_out_overflow": (350, case_merge_out_overflow),
     "merge_ibuf_overflow": (360, case_merge_ibuf_overflow),
+    "merge_add_narrow_strip": (370, case_merge_add_narrow_strip),
     "dma_error_dense_load": (351, case_dma_error_dense_load),
     "dma_error_dense_store": (352, case_dma_error_dense_store),
     "dma_error_merge": (353, case_dma_error_merge),
