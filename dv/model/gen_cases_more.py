@@ -716,7 +716,8 @@ def case_dense_overflow_bank_wait(case):
     Every byte of the 16-byte pixels of rows 7 on is nonzero, so each R beat gives two words for the one bank,
     and the memory offers the beats back to back. The output is channel-major, whose fire writes go to the
     per-PE event banks, bank 1 among them, and tile 0 holds few events, so that it fires while tile 1 loads.
-    After CLEAR the same layer runs clean with two-bank buffers."""
+    After CLEAR the same layer runs clean with two-bank buffers. With row-major output the design fails the same
+    way."""
     in_w, in_h, channels = 32, 12, 16
     case.axi = (20, 40, 10, 30, 0, 0, 0, 0, 0)
     inputs = base.random_codes(case.rng, (in_h, in_w, channels), 0.03)
