@@ -829,6 +829,142 @@ module tb_top #(
       $display("UTILIZATION %s misses the %0d%% target", label, target);
   endtask
 
+  // DEPTHWISE TIMELINE
+  // Printout only. Internal signals are read here to show where a layer's cycles go, and never
+  // for a check. Loads are input tiles, units are the dispatcher's tile jobs (tile and slice).
+  typedef struct {
+    longint signed taken;        // event load taken by the DMA
+    longint signed pointer;      // first pointer read accepted after that
+    longint signed first_beat;   // first and last event packet beat
+    longint signed last_beat;
+    longint signed done;
+    longint signed idle_before;  // read channel cycles without a beat since the previous load's last beat
+  } load_time_t;
+
+  typedef struct {
+    longint signed taken;        // tile job taken by the dispatcher
+    longint signed first_issue;
+    longint signed last_issue;
+    longint signed hazard;       // cycles in which a stream of the unit waited for a fired half
+    longint signed starved;      // cycles in which a stream of the unit waited for loaded words
+    longint signed fire_start;
+    longint signed fire_end;
+  } unit_time_t;
+
+  load_time_t      load_times[$];
+  unit_time_t      unit_times[$];
+  int unsigned     loads_done;
+  int unsigned     fires_started;
+  int unsigned     fires_ended;
+  longint signed   weight_taken[$];
+  longint signed   weight_done[$];
+  longint unsigned read_idle;    // read channel cycles without a beat since the last event beat
+  int unsigned     stream_unit[NUM_PE_P];
+
+`ifndef CMB_GATE
+  always @(posedge clk) begin
+    bit hazard_seen[int];
+    bit input_seen[int];
+    int unit;
+
+    hazard_seen.delete();
+    input_seen.delete();
+
+    if (rst_n !== 1'b1) begin
+      load_times.delete();
+      unit_times.delete();
+      weight_taken.delete();
+      weight_done.delete();
+      loads_done    = 0;
+      fires_started = 0;
+      fires_ended   = 0;
+      read_idle     = 0;
+      foreach (stream_unit[p]) stream_unit[p] = 0;
+    end else begin
+      // DMA jobs
+      if (u_dut.dma_ctl.job_valid && u_dut.dma_ctl.job_ready) begin
+        if (u_dut.dma_ctl.job.kind == cmb_pkg::JOB_ELOAD)
+          load_times.push_back('{longint'(cycle), -1, -1, -1, -1, -1});
+        if (u_dut.dma_ctl.job.kind == cmb_pkg::JOB_WLOAD) weight_taken.push_back(longint'(cycle));
+      end
+      if (u_dut.dma_ctl.done_valid && u_dut.dma_ctl.done.kind == cmb_pkg::JOB_WLOAD)
+        weight_done.push_back(longint'(cycle));
+
+      // pointer reads and event beats
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == 4'd2)
+        foreach (load_times[n])
+          if (n >= loads_done && load_times[n].pointer < 0 && load_times[n].first_beat < 0) begin
+            load_times[n].pointer = longint'(cycle);
+            break;
+          end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rid == 4'd3 && loads_done < load_times.size()) begin
+        if (load_times[loads_done].first_beat < 0) begin
+          load_times[loads_done].first_beat  = longint'(cycle);
+          load_times[loads_done].idle_before = longint'(read_idle);
+        end
+        load_times[loads_done].last_beat = longint'(cycle);
+        read_idle = 0;
+      end else if (!(m_axi_rvalid && m_axi_rready)) begin
+        read_idle++;
+      end
+      if (u_dut.dma_ctl.done_valid && u_dut.dma_ctl.done.kind == cmb_pkg::JOB_ELOAD
+          && loads_done < load_times.size()) begin
+        load_times[loads_done].done = longint'(cycle);
+        loads_done++;
+      end
+
+      // dispatch
+      if (u_dut.tile.job_valid && u_dut.tile.job_ready)
+        unit_times.push_back('{longint'(cycle), -1, -1, 0, 0, -1, -1});
+      for (int p = 0; p < NUM_PE_P; p++) begin
+        unit = int'(stream_unit[p]);
+        if (unit < unit_times.size()) begin
+          if (u_dut.u_dispatch.u_dw.event_issued[p]) begin
+            if (unit_times[unit].first_issue < 0) unit_times[unit].first_issue = longint'(cycle);
+            unit_times[unit].last_issue = longint'(cycle);
+          end
+          if (u_dut.u_dispatch.u_dw.stream_hazard[p]) hazard_seen[unit] = 1'b1;
+          if (u_dut.u_dispatch.u_dw.stream_input[p]) input_seen[unit] = 1'b1;
+        end
+        if (u_dut.u_dispatch.u_dw.token_issued[p]) stream_unit[p]++;
+      end
+      foreach (hazard_seen[u]) unit_times[u].hazard++;
+      foreach (input_seen[u]) unit_times[u].starved++;
+
+      // fire
+      if (u_dut.fire_job.job_valid && u_dut.fire_job.job_ready && fires_started < unit_times.size()) begin
+        unit_times[fires_started].fire_start = longint'(cycle);
+        fires_started++;
+      end
+      if (u_dut.fire_job.done && fires_ended < unit_times.size()) begin
+        unit_times[fires_ended].fire_end = longint'(cycle);
+        fires_ended++;
+      end
+    end
+  end
+`endif
+
+  // Cycles count from the layer's first command fetch, and a step that did not happen prints -1.
+  function automatic longint signed since_start(longint signed when);
+    return (when < 0 || first_fetch < 0) ? -1 : when - first_fetch;
+  endfunction
+
+  task automatic timeline(string label);
+    foreach (weight_taken[i])
+      $display("TIMELINE %s weights %0d: taken %0d done %0d", label, i, since_start(weight_taken[i]),
+               since_start(i < weight_done.size() ? weight_done[i] : -1));
+    foreach (load_times[n])
+      $display("TIMELINE %s load %0d: taken %0d pointer %0d beats %0d to %0d done %0d, read idle before %0d",
+               label, n, since_start(load_times[n].taken), since_start(load_times[n].pointer),
+               since_start(load_times[n].first_beat), since_start(load_times[n].last_beat),
+               since_start(load_times[n].done), load_times[n].idle_before);
+    foreach (unit_times[n])
+      $display("TIMELINE %s unit %0d: taken %0d issue %0d to %0d hazard wait %0d input wait %0d fire %0d to %0d",
+               label, n, since_start(unit_times[n].taken), since_start(unit_times[n].first_issue),
+               since_start(unit_times[n].last_issue), unit_times[n].hazard, unit_times[n].starved,
+               since_start(unit_times[n].fire_start), since_start(unit_times[n].fire_end));
+  endtask
+
   // DEPTHWISE CYCLE BOUND
   typedef struct {
     longint unsigned low;
@@ -858,6 +994,7 @@ module tb_top #(
     longint unsigned first_spent = 0;
 
     read_counters(values);
+    timeline(label);
     previous = (first_fetch < 0) ? 0 : 64'(first_fetch);
     foreach (tile_spans[t]) begin
       done = 0;
