@@ -749,10 +749,12 @@ Every weight-bank word is 36 bytes, and byte b of a word lies in bits ``8 b + 7`
      - ``s * in_c + c``
      - filter ``s G F + F i + 4 m + l`` for channel c (F is ``pe_filters``, i the image PE)
    * - DW, INT8
-     - ``s * 9 + g``
+     - ``s * G9 + g``
      - channel ``576 s + 64 g + 16 l + p``, kernel position m
 
 Here s is the slice, g the filter group, G9 the number of groups in a full slice (9, or fewer for a layer with fewer channels: ``ceil(out_c / 64)`` capped at 9), P the number of 3x3 passes (1 for K = 3, 4 for K = 5, 9 for K = 7) and PX the passes per kernel row (1, 2 or 3). Kernel positions at or beyond K, and filters at or beyond ``out_c``, hold zero.
+
+A DW image holds only the filter groups that exist, G9 words per slice, so ``weight_words`` is ``slices * G9``. A layer of more than one slice has G9 of 9, and in every DW layer word ``s * G9 + g`` is therefore the same as word ``9 s + g``.
 
 INT4 weights pack two channels in a word. In CONV and PW mode, ``c div 2`` takes the place of c in the index of the table and ``ceil(in_c / 2)`` the place of ``in_c``. The word holds channel c in nibbles ``36 (c mod 2) + 9 l + m``, nibble n in bits ``4 n + 3`` to ``4 n``, as two's complement -8 to 7.
 

@@ -1087,7 +1087,7 @@ def pw_block_image(desc, weights, first):
 def dw_weight_words(desc):
     if desc.int4:
         return desc.slices * ceil_div(desc.full_groups, 2)
-    return desc.slices * 9
+    return desc.slices * desc.full_groups
 
 
 def dw_weight_image(desc, weights):
@@ -1108,7 +1108,7 @@ def dw_weight_image(desc, weights):
                         if desc.int4:
                             set_weight(words[s * pairs + g // 2], 36 * (g % 2) + 9 * lane + m, value, True)
                         else:
-                            set_weight(words[s * 9 + g], 9 * lane + m, value, False)
+                            set_weight(words[s * desc.full_groups + g], 9 * lane + m, value, False)
         image.append(b"".join(words))
     return b"".join(image), count
 

@@ -4,7 +4,7 @@ import gen_cases_more as more
 from cmb_model import (
     ACT_NONE, ACT_RELU, ACT_RELU6, ERR_IBUF_OVERFLOW, ERR_NONE, EVENTS_PER_WORD, ID_VALUE, IRQ_CMD,
     MAX_TILE_COLS, MAX_TILE_ROWS, MODE_CONV, MODE_DW, MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_3X3,
-    POOL_NONE, REG_CNT_LAYERS, REG_ID, REG_RING_TAIL, REG_STATUS, SLICE_CH, ceil_div, depthwise_sums,
+    POOL_NONE, REG_CNT_LAYERS, REG_ID, REG_RING_TAIL, REG_STATUS, SLICE_CH, ceil_div, depthwise_sums, dw_weight_words,
 )
 
 DW_HALF_WORDS = 128
@@ -586,7 +586,7 @@ def case_dw_random(case):
         desc = dw_desc(**settings)
         settings["in_band"] = min(3, desc.in_band + int(rng.integers(0, 2)))
         desc = dw_desc(**settings)
-        desc.weight_words = 9 * desc.slices
+        desc.weight_words = dw_weight_words(desc)
         desc.param_words = desc.slices * desc.full_groups
         desc.param_base = desc.weight_words
         if desc.check() == ERR_NONE:

@@ -318,7 +318,7 @@ class DepthwiseTilingTest(unittest.TestCase):
     @staticmethod
     def described(tiling):
         desc = gen_cases_dw.dw_desc(**tiling)
-        desc.weight_words = 9 * desc.slices
+        desc.weight_words = m.dw_weight_words(desc)
         desc.param_words = desc.slices * desc.full_groups
         desc.param_base = desc.weight_words
         return desc
