@@ -32,7 +32,7 @@ module cmb_dma_ptr
     output logic              seg_end     // no segment follows
 );
 
-  localparam int HALF = 28;  // entries per buffer half, so the buffer stays a flop array
+  localparam int HALF = 32;  // entries per buffer half
   localparam int MAX_CHUNK_LOG2 = 5;  // rows per chunk, up to the rows of a tile
   localparam int ENTRY_W = AXI_AW - 4;  // entry index, one beat each
   localparam int STRIP_W = 17;
@@ -40,6 +40,7 @@ module cmb_dma_ptr
   localparam int BLK_W = 13;
   localparam int WORDS_W = 33;
   localparam int START_W = AXI_AW - 2;
+  localparam int KEY_W = ENTRY_W + STRIP_W + NSTRIP_W + 2;
 
   typedef enum logic [1:0] {
     ROLE_WHOLE,
@@ -109,6 +110,9 @@ module cmb_dma_ptr
   logic         [         5:0]       ahead_count_q;
   logic         [ ENTRY_W-1:0]       ahead_offset_q;
   logic                              ahead_mode_q;  // the job keeps half 0 when it is done
+  logic         [KEY_W-1:0]          ahead_key_q;  // table, blocks and band roles of the entries kept
+  logic         [KEY_W-1:0]          job_key;
+  logic         [         5:0]       ahead_fill;
   logic                              single;
   logic                              hit;
   logic                              drop_ahead;
@@ -312,12 +316,15 @@ module cmb_dma_ptr
   assign busy = (state_q != S_IDLE);
 
   // ENTRIES READ AHEAD
-  // A job of one strip and slice whose rows fit one chunk may read the entries of up to HALF rows
-  // from its first on into half 0 and keep them. A later job of the same kind whose entries all
-  // lie there takes them without a pointer read. The table does not change while jobs follow
-  // each other, but it may between layers, so the entries are dropped once no job is in flight.
-  assign single = (nblock_q == BLK_W'(1)) && !grouped_q && !nothing && (nrows_q <= 16'(chunk_rows));
-  assign hit = ahead_valid_q && single && (ahead_offset_q < ENTRY_W'(HALF))
+  // A job whose rows fit one chunk may read a whole chunk of every block, from its first row on,
+  // into half 0 and keep it. A later job of the same blocks whose entries all lie there takes them
+  // without a pointer read. Segments are formed by the band role of their block, so the table,
+  // the blocks and their roles must match as well. The table does not change while jobs follow each other, but it may
+  // between layers, so the entries are dropped once no job is in flight.
+  assign single = !grouped_q && !nothing && (nrows_q <= 16'(chunk_rows));
+  assign job_key = {job_q.addr[AXI_AW-1:4], strip_lo_q, nstrip_q, use_left_q, use_right_q};
+  assign ahead_fill = (ahead_rows_q < chunk_rows) ? ahead_rows_q : chunk_rows;
+  assign hit = ahead_valid_q && single && (ahead_key_q == job_key) && (ahead_offset_q < ENTRY_W'(HALF))
                && (7'(ahead_offset_q[5:0]) + 7'(nrows_q[5:0]) <= 7'(ahead_count_q));
   assign drop_ahead = ((state_q == S_AHEAD) && !hit) || ((state_q == S_IDLE) && forget);
 
@@ -326,13 +333,15 @@ module cmb_dma_ptr
       ahead_valid_q <= 1'b0;
       ahead_base_q  <= '0;
       ahead_count_q <= '0;
+      ahead_key_q   <= '0;
       ahead_mode_q  <= 1'b0;
     end else if (state_q == S_AHEAD) begin
       ahead_mode_q <= hit || (single && ahead_wanted_q);
       if (!hit) begin
         ahead_valid_q <= single && ahead_wanted_q;
         ahead_base_q  <= base_q;
-        ahead_count_q <= ahead_rows_q;
+        ahead_count_q <= ahead_fill;
+        ahead_key_q   <= job_key;
       end
     end else if (drop_ahead) begin
       ahead_valid_q <= 1'b0;
