@@ -89,11 +89,11 @@ make lint elab test mutants coverage
 | the same layer run after another layer, with its weights read ahead, from its own counters | at least 80 % | 93.4 % | `make top-pf_target_56x56_chain` |
 | multiplier utilization, 56x56 64-to-160 1x1, E = 3, G = 5, 50 % sparsity | at least 75 % | 75.2 % | `make top-target_pw_64x160` |
 | the same layer run after another layer, with its weights read ahead | at least 75 % | 75.9 % | `make top-pf_target_pw_64x160_chain` |
-| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 14,731, worst tile 708 against 703 (missed after two attempts) | `make top-target_dw` |
-| the same at stride 2, tiles by the depthwise tiling rule | at most 13,624 | 15,114, worst tile 1,060 against 715 (missed after two attempts) | `make top-target_dw_s2` |
-| the same with 16 channels | at most 7,568 | 7,194, worst tile 476 against 401 | `make top-target_dw_c16` |
-| the same, 28x28 with 256 channels | at most 14,088 | 16,616, worst tile 1,135 against 875 (missed after two attempts) | `make top-target_dw_c256` |
-| depthwise 7x7 with 960 channels, cycles (a timing, not a target) | sum of tile bounds 17,271 (28 tiles by the depthwise tiling rule) | 23,963 | `make top-time_dw_c960` |
+| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 14,598, worst tile 709 against 701 (missed after three attempts) | `make top-target_dw` |
+| the same at stride 2, tiles by the depthwise tiling rule | at most 13,624 | 14,426, worst tile 1,050 against 715 (missed after three attempts) | `make top-target_dw_s2` |
+| the same with 16 channels | at most 7,568 | 7,086 | `make top-target_dw_c16` |
+| the same, 28x28 with 256 channels | at most 14,088 | 15,415, worst tile 1,187 against 875 (missed after three attempts) | `make top-target_dw_c256` |
+| depthwise 7x7 with 960 channels, cycles (a timing, not a target) | sum of tile bounds 17,271 (28 tiles by the depthwise tiling rule) | 19,303 | `make top-time_dw_c960` |
 | benchmark scene network, one 640x480 frame (`doc/network.rst`): sustained multiplier utilization from the first command fetch to the last write response | at least 65 % | 65.1 % | `make top-target_network` |
 | the same network, frame time | at most 1,600,000 cycles | 1,181,093 | `make top-target_network` |
 | dense ingest, cycles in which RREADY is held low while a dense tile's beats are offered, worst tile load | at most 16 | 0 in every tile load | `make top-target_ingest` |
@@ -151,8 +151,8 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 
 - The clock of 384 MHz is missed at 16 PEs after two attempts with changes of microarchitecture (`make synth`): the layout estimate is -46 ps (-99 before the first attempt, -67 after it), and three units are short with area-based wire loads, the DMA at -219 ps, fire at -188 ps and the merge at -88 ps (worst paths in the synthesis table above). In the second attempt the store took its job fields from registers and its burst former and packer were cut into further stages, the command processor's flush became one kept register per unit, fire took registered copies of the layer fields with a second set-up cycle and a seventh requantizer stage, the dispatcher's PW values were copied per group, the merge took its own copies of the command parameters, a seventh rescaler stage and an ordering compare that the storage order selects at its end, and the stager's layer settings were copied per PE. The DMA's worst path is now the rank count of the event loader's unpacker, fire's the accumulator's read data into a fire lane's queue and the merge's the stream's word count. Most of the remaining paths are high-fanout nets that synthesis does not buffer across the kept borders. In the "cells only" column, which leaves wires out, the PE array (-1,085 ps) is led by its flush copy, whose net reaches every accumulator slice, and fire (-1,988 ps) by the average-pooling flag of its set-up, which reaches every fire lane.
 - `make equiv` on the netlist of the final RTL proved the top and 45 of the 46 kept modules equal to the RTL, among them every stitching proof and every part of the DMA, fire, the merge and the stager (table in `tools/README.rst`). The command processor (3,040 s) and the event loader's scatter (5,410 s) were decided in a second run with a budget of 7,200 s. The depthwise dispatcher (`cmb_dispatch_dw`, a part of the dispatcher) is not decided: it was stopped after 27 minutes on a loaded machine, and it was undecided at the 7,200 s budget (9,510 s of processor time, 7.1 GB) in the second run. A border around its 16 streams decided it in a trial at reduced size, but cost the dispatcher about 400 ps, so it is not kept. Every register that the reset probe of the equivalence flow lists as shown at a port without a reset is read only under a valid bit or state that has a reset. `tools/README.rst` gives the qualifier of each, and a known-value assertion in the unit's checker fails a four-state run in which such a read sees a power-up value.
-- The depthwise cycle targets at 64 and 256 channels are missed after two attempts (`top-target_dw`, `top-target_dw_s2`, `top-target_dw_c256`, listed in `TOP_KNOWN`). A tile's streams now start as soon as its load is taken, which cut the first tile's start-up, and tiles after the first run at about their bound at stride 1. The rest is the first tile's load on the read channel (the weight image of a depthwise layer has 9 words per slice and PE, so a 64-channel layer reads some 288 beats of zero words), the first tile of each strip, and, under carry tiling, a tile's spill events waiting for the previous tile's fire.
-- A depthwise layer of several slices now reads only its own slice's region, but that did not shorten `top-time_dw_c960`: its streams wait for input words in most of its cycles, so its time goes on the tile loads (figure in the results table). The regions are `floor(128 / S)` words of a bank half for S slices, so with three slices or more the depthwise tiling rule leaves a stride-1 layer only one-column strips, which the strip check refuses: the widest depthwise layer of stride 1 that can be tiled has 1,152 channels (1,360 with the single region before). The per-region partial words of the event loader are about 28,700 flops.
+- The depthwise cycle targets at 64 and 256 channels are missed after three attempts (`top-target_dw`, `top-target_dw_s2`, `top-target_dw_c256`, listed in `TOP_KNOWN`). The target cases print a per-tile timeline (`TIMELINE` lines in the case log). In the third attempt the depthwise weight image lost its words of groups that do not exist, and the pointer reader keeps a chunk of entries read ahead for tiles of several storage strips too, so that most tiles of a strip with a band no longer wait for a pointer read. What is left differs by layer. At stride 1 and 64 channels the tiles after the first run below their bound, but every tile's spill events wait for the previous tile's whole fire (about 350 cycles per tile), and the first tile takes about 1,900 cycles above its bound for the command fetch, the first load and the first fire and store. At stride 2 the layer is bound by the read channel, and every second tile of the second strip still waits for a pointer read (about 150 cycles each). At 256 channels the first tile and the first tile of the second strip carry most of the excess.
+- A depthwise layer of several slices reads only its own slice's region. `top-time_dw_c960` fell from 23,963 to 19,303 cycles once its tiles took their pointer entries from those read ahead, and its streams still wait for input words in most of its cycles (figure in the results table). The regions are `floor(128 / S)` words of a bank half for S slices, so with three slices or more the depthwise tiling rule leaves a stride-1 layer only one-column strips, which the strip check refuses: the widest depthwise layer of stride 1 that can be tiled has 1,152 channels (1,360 with the single region before). The per-region partial words of the event loader are about 28,700 flops.
 - The benchmark network meets its sustained utilization target by a thin margin (results table). The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle, the resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. `top-target_network` runs for about 12 minutes, so it stands in `TOP_LONG`, outside `make top`, and is run by its own target for this README.
 - The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
 - A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
