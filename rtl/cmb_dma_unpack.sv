@@ -59,6 +59,16 @@ module cmb_dma_unpack
   } slot_t;
 
   typedef struct packed {
+    logic             valid;
+    logic [31:0]      data;
+    header_t          header;
+    logic [31:0]      mask;
+    logic [2:0]       index;
+    logic [31:0][3:0] rank;       // set bits below each bit within its half
+    logic [4:0]       low_total;  // set bits of the lower half
+  } counted_t;
+
+  typedef struct packed {
     logic                   valid;
     logic [31:0]            data;
     header_t                header;
@@ -99,6 +109,15 @@ module cmb_dma_unpack
   logic       [         15:0]              s1_col_q;
   slot_t      [    WORDS-1:0]              s1_slots_q;
 
+  // COUNT
+  counted_t   [    WORDS-1:0]              counted;
+  logic                                    count_valid_q;
+  logic                                    count_end_q;
+  logic       [ EV_ROW_W-1:0]              count_row_q;
+  logic                                    count_row_ok_q;
+  logic       [         15:0]              count_col_q;
+  counted_t   [    WORDS-1:0]              count_slots_q;
+
   // RANK
   ranked_t    [    WORDS-1:0]              ranked;
   logic                                    rank_valid_q;
@@ -136,24 +155,24 @@ module cmb_dma_unpack
   assign pipe_en = out_ready;
 
   // PREFIX COUNTS
-  // Set bits below each position, summed in log depth (Sklansky): at level k
+  // Set bits below each position of a 16-bit half, summed in log depth (Sklansky): at level k
   // every position with bit k set adds the total of the lower half of its block.
-  function automatic logic [31:0][5:0] mask_ranks(logic [31:0] bits);
-    logic [31:0][5:0] sum;
-    logic [31:0][5:0] below;
-    for (int i = 0; i < 32; i++) begin
-      sum[i] = 6'(bits[i]);
+  function automatic logic [15:0][3:0] half_ranks(logic [15:0] bits);
+    logic [15:0][4:0] sum;
+    logic [15:0][3:0] below;
+    for (int i = 0; i < 16; i++) begin
+      sum[i] = 5'(bits[i]);
     end
-    for (int k = 0; k < 5; k++) begin
-      for (int i = 0; i < 32; i++) begin
+    for (int k = 0; k < 4; k++) begin
+      for (int i = 0; i < 16; i++) begin
         if (((i >> k) & 1) == 1) begin
           sum[i] = sum[i] + sum[((i>>k)<<k)-1];
         end
       end
     end
     below[0] = '0;
-    for (int i = 1; i < 32; i++) begin
-      below[i] = sum[i-1];
+    for (int i = 1; i < 16; i++) begin
+      below[i] = 4'(sum[i-1]);
     end
     return below;
   endfunction
@@ -294,21 +313,63 @@ module cmb_dma_unpack
     end
   end
 
+  // COUNT MASK BITS
+  // Each half of the mask is counted on its own, and the upper half's ranks take the lower half's
+  // total in the next stage, so that no stage holds a 32-bit prefix count and the compare.
+  always_comb begin
+    counted = '0;
+    for (int w = 0; w < WORDS; w++) begin
+      counted[w].valid = s1_slots_q[w].valid;
+      counted[w].data = s1_slots_q[w].data;
+      counted[w].header = s1_slots_q[w].header;
+      counted[w].mask = s1_slots_q[w].mask;
+      counted[w].index = s1_slots_q[w].index;
+      counted[w].rank = {
+        half_ranks(s1_slots_q[w].mask[31:16]), half_ranks(s1_slots_q[w].mask[15:0])
+      };
+      counted[w].low_total = 5'($countones(s1_slots_q[w].mask[15:0]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      count_valid_q  <= 1'b0;
+      count_end_q    <= 1'b0;
+      count_row_q    <= '0;
+      count_row_ok_q <= 1'b0;
+      count_col_q    <= '0;
+      count_slots_q  <= '0;
+    end else if (pipe_en) begin
+      count_valid_q  <= s1_valid_q;
+      count_end_q    <= s1_end_q;
+      count_row_q    <= s1_row_q;
+      count_row_ok_q <= s1_row_ok_q;
+      count_col_q    <= s1_col_q;
+      count_slots_q  <= counted;
+    end
+  end
+
   // RANK MASK BITS
-  // Byte b of value word v is the value of the mask bit whose rank (set bits
-  // below it) is 4v + b. The picks are registered before the select, because the
-  // prefix count and the compare fill most of a cycle.
+  // Byte b of value word v is the value of the mask bit whose rank (set bits below it) is 4v + b.
+  // An upper bit matches when its rank within the half is 4v + b less the lower half's total.
   always_comb begin
     ranked = '0;
     for (int w = 0; w < WORDS; w++) begin
-      logic [31:0][5:0] rank;
-      rank             = mask_ranks(s1_slots_q[w].mask);
-      ranked[w].valid  = s1_slots_q[w].valid;
-      ranked[w].data   = s1_slots_q[w].data;
-      ranked[w].header = s1_slots_q[w].header;
+      ranked[w].valid  = count_slots_q[w].valid;
+      ranked[w].data   = count_slots_q[w].data;
+      ranked[w].header = count_slots_q[w].header;
       for (int b = 0; b < BYTES; b++) begin
-        for (int i = 0; i < 32; i++) begin
-          ranked[w].pick[b][i] = s1_slots_q[w].mask[i] && (rank[i] == {1'b0, s1_slots_q[w].index, 2'(b)});
+        logic [4:0] target;
+        logic [5:0] upper_target;
+        target       = {count_slots_q[w].index, 2'(b)};
+        upper_target = {1'b0, target} - {1'b0, count_slots_q[w].low_total};
+        for (int i = 0; i < 16; i++) begin
+          ranked[w].pick[b][i] = count_slots_q[w].mask[i] && !target[4]
+                                 && (count_slots_q[w].rank[i] == target[3:0]);
+        end
+        for (int i = 16; i < 32; i++) begin
+          ranked[w].pick[b][i] = count_slots_q[w].mask[i] && (upper_target[5:4] == 2'b00)
+                                 && (count_slots_q[w].rank[i] == upper_target[3:0]);
         end
       end
     end
@@ -323,11 +384,11 @@ module cmb_dma_unpack
       rank_col_q    <= '0;
       rank_slots_q  <= '0;
     end else if (pipe_en) begin
-      rank_valid_q  <= s1_valid_q;
-      rank_end_q    <= s1_end_q;
-      rank_row_q    <= s1_row_q;
-      rank_row_ok_q <= s1_row_ok_q;
-      rank_col_q    <= s1_col_q;
+      rank_valid_q  <= count_valid_q;
+      rank_end_q    <= count_end_q;
+      rank_row_q    <= count_row_q;
+      rank_row_ok_q <= count_row_ok_q;
+      rank_col_q    <= count_col_q;
       rank_slots_q  <= ranked;
     end
   end
