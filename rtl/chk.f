@@ -20,6 +20,7 @@ rtl/chk/cmb_ingest_chk.sv
 rtl/chk/cmb_ingest_buf_chk.sv
 rtl/chk/cmb_merge_chk.sv
 rtl/chk/cmb_merge_sum_chk.sv
+rtl/chk/cmb_merge_stream_chk.sv
 rtl/chk/cmb_pe_chk.sv
 rtl/chk/cmb_rr_arb_chk.sv
 rtl/chk/cmb_spad_chk.sv

@@ -32,7 +32,6 @@ module cmb_merge_stream
   localparam int DEPTH = 4;
   localparam int CREDIT_W = $clog2(DEPTH + 1);
   localparam int WORD_W = 13;  // words of up to 2^16 events
-  localparam logic [2:0] LAST_SLOT = 3'(EVT_PER_WORD - 1);
 
   // READS
   logic [  EVT_BANK_W-1:0]      bank_q;
@@ -128,19 +127,58 @@ module cmb_merge_stream
   logic [            15:0]       left_q;
   logic [  EVT_PER_WORD:0][15:0] left_less;  // remaining count less 0 to 8
   logic [             3:0]       slot_next;
+  logic [             2:0]       step;  // slots advanced, modulo a word
+  logic                          slot_restart;
+
+  // The heads are selected by one-hot copies of the slot and of the slot after it, so that the
+  // select reaches the merge's compares through an AND-OR and no register drives every head bit.
+  (* keep *)logic [EVT_PER_WORD-1:0]       head_select_q;
+  (* keep *)logic [EVT_PER_WORD-1:0]       next_select_q;
+  logic [EVT_PER_WORD-1:0]       head_select_next;
+  logic                          next_last;  // the slot after the head is the next word's first
+
+  assign next_last = next_select_q[0];
 
   always_comb begin
-    head[0] = cur_q[32*slot_q+:32];
-    head[1] = (slot_q == LAST_SLOT) ? fifo_head[31:0] : cur_q[32*(3'(slot_q+3'd1))+:32];
-    head_seg[0] = cur_seg_q[slot_q];
-    head_seg[1] = (slot_q == LAST_SLOT) ? fifo_seg[0] : cur_seg_q[3'(slot_q+3'd1)];
+    head[0]     = '0;
+    head[1]     = '0;
+    head_seg[0] = '0;
+    head_seg[1] = '0;
+    for (int e = 0; e < EVT_PER_WORD; e++) begin
+      if (head_select_q[e]) begin
+        head[0]     = head[0] | cur_q[32*e+:32];
+        head_seg[0] = head_seg[0] | cur_seg_q[e];
+      end
+      if (next_select_q[e] && (e != 0)) begin
+        head[1]     = head[1] | cur_q[32*e+:32];
+        head_seg[1] = head_seg[1] | cur_seg_q[e];
+      end
+    end
+    if (next_last) begin
+      head[1]     = fifo_head[31:0];
+      head_seg[1] = fifo_seg[0];
+    end
     head_valid[0] = cur_valid_q && (left_q != '0);
-    head_valid[1] = head_valid[0] && (left_q > 16'd1) && ((slot_q != LAST_SLOT) || fifo_valid);
+    head_valid[1] = head_valid[0] && (left_q > 16'd1) && (!next_last || fifo_valid);
   end
 
   assign exhausted = (left_q == '0);
   assign left_small = (left_q > 16'd2) ? 2'd3 : left_q[1:0];
   assign slot_next = 4'(slot_q) + (4'(pop) | word_pop);
+  assign step = 3'(pop) | word_pop[2:0];
+  assign slot_restart = fifo_pop && !cur_valid_q;
+
+  // The one-hot slot turns by the same step as the slot, in a shifter of three levels.
+  always_comb begin
+    logic [EVT_PER_WORD-1:0] turned;
+    turned = head_select_q;
+    for (int k = 0; k < 3; k++) begin
+      if (step[k]) begin
+        turned = (turned << (1 << k)) | (turned >> (EVT_PER_WORD - (1 << k)));
+      end
+    end
+    head_select_next = slot_restart ? EVT_PER_WORD'(1) : turned;
+  end
   assign fifo_pop = fifo_valid && (!cur_valid_q || slot_next[3]);
 
   assign word = cur_q;
@@ -156,6 +194,16 @@ module cmb_merge_stream
   // Every decrement is formed from the register, so the late pops only select one of them.
   always_comb begin
     for (int k = 0; k <= EVT_PER_WORD; k++) left_less[k] = left_q - 16'(k);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || start) begin
+      head_select_q <= EVT_PER_WORD'(1);
+      next_select_q <= EVT_PER_WORD'(2);
+    end else begin
+      head_select_q <= head_select_next;
+      next_select_q <= {head_select_next[EVT_PER_WORD-2:0], head_select_next[EVT_PER_WORD-1]};
+    end
   end
 
   always_ff @(posedge clk) begin

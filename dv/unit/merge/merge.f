@@ -13,4 +13,5 @@ rtl/cmb_merge.sv
 rtl/chk/cmb_fifo_chk.sv
 rtl/chk/cmb_merge_chk.sv
 rtl/chk/cmb_merge_sum_chk.sv
+rtl/chk/cmb_merge_stream_chk.sv
 dv/unit/merge/tb_merge.sv
