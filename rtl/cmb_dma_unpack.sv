@@ -89,6 +89,17 @@ module cmb_dma_unpack
   logic                                    take_beat;
   logic                                    take_end;
 
+  // INTAKE
+  logic                                    in_valid_q;
+  logic                                    in_beat_q;
+  logic                                    in_end_q;
+  logic                                    in_first_q;
+  logic       [    WORDS-1:0]              in_word_valid_q;
+  logic       [   AXI_DW-1:0]              in_data_q;
+  logic       [ EV_ROW_W-1:0]              in_row_q;
+  logic                                    in_row_ok_q;
+  logic       [         15:0]              in_col_q;
+
   // CLASSIFY
   phase_e                                  phase_q;
   logic       [          3:0]              values_left_q;
@@ -220,6 +231,36 @@ module cmb_dma_unpack
     end
   end
 
+  // The beat and its word valids are registered before the packets are classified, so that the
+  // range queue's read and the beat compare stay out of the classify chain.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      in_valid_q      <= 1'b0;
+      in_beat_q       <= 1'b0;
+      in_end_q        <= 1'b0;
+      in_first_q      <= 1'b0;
+      in_word_valid_q <= '0;
+      in_row_q        <= '0;
+      in_row_ok_q     <= 1'b0;
+      in_col_q        <= '0;
+    end else if (pipe_en) begin
+      in_valid_q      <= take_beat || take_end;
+      in_beat_q       <= take_beat;
+      in_end_q        <= take_end;
+      in_first_q      <= first_beat;
+      in_word_valid_q <= take_beat ? word_valid : '0;
+      in_row_q        <= range_row;
+      in_row_ok_q     <= range_row_ok;
+      in_col_q        <= range_frame_col;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_beat) begin
+      in_data_q <= beat_data;
+    end
+  end
+
   // CLASSIFY WORDS
   // Each packet is a header, a mask and ceil(popcount / 4) value words. The
   // state restarts at every range, as packets never span two segments.
@@ -231,7 +272,7 @@ module cmb_dma_unpack
     logic    [31:0] mask;
     logic    [ 5:0] present;
 
-    phase       = first_beat ? P_HEADER : phase_q;
+    phase       = in_first_q ? P_HEADER : phase_q;
     values_left = values_left_q;
     value_index = value_index_q;
     header      = header_q;
@@ -240,9 +281,9 @@ module cmb_dma_unpack
 
     for (int w = 0; w < WORDS; w++) begin
       logic [31:0] word;
-      word    = beat_data[32*w+:32];
+      word    = in_data_q[32*w+:32];
       present = 6'($countones(word));
-      if (word_valid[w]) begin
+      if (in_word_valid_q[w]) begin
         case (phase)
           P_HEADER: begin
             header = '{chan: word[23:12], col: word[11:0]};
@@ -286,7 +327,7 @@ module cmb_dma_unpack
       value_index_q <= '0;
       header_q      <= '0;
       mask_q        <= '0;
-    end else if (take_beat) begin
+    end else if (pipe_en && in_beat_q) begin
       phase_q       <= phase_next;
       values_left_q <= values_left_next;
       value_index_q <= value_index_next;
@@ -304,12 +345,12 @@ module cmb_dma_unpack
       s1_col_q    <= '0;
       s1_slots_q  <= '0;
     end else if (pipe_en) begin
-      s1_valid_q  <= take_beat || take_end;
-      s1_end_q    <= take_end;
-      s1_row_q    <= range_row;
-      s1_row_ok_q <= range_row_ok;
-      s1_col_q    <= range_frame_col;
-      s1_slots_q  <= take_beat ? slots : '0;
+      s1_valid_q  <= in_valid_q;
+      s1_end_q    <= in_end_q;
+      s1_row_q    <= in_row_q;
+      s1_row_ok_q <= in_row_ok_q;
+      s1_col_q    <= in_col_q;
+      s1_slots_q  <= in_beat_q ? slots : '0;
     end
   end
 
