@@ -1,4 +1,4 @@
-// Requantizer of one fire lane: one sum per cycle through a seven-stage pipeline.
+// Requantizer of one fire lane: one sum per cycle through an eight-stage pipeline.
 module cmb_fire_requant
   import cmb_pkg::*;
 #(
@@ -19,31 +19,31 @@ module cmb_fire_requant
     output logic signed [      7:0] out_value
 );
 
-  localparam int STAGES = 7;
+  localparam int STAGES = 8;
   localparam int HALF_W = SUM_W / 2;
   localparam int PROD_W = 2 * SUM_W;
   localparam int WINDOW_W = 16;  // product bits that the fine shift can reach
 
-  logic        [STAGES-1:0]            valid_q;
-  logic        [STAGES-1:0][TAG_W-1:0] tag_q;
-  logic        [       4:0][      5:0] shift_q;  // to the shift stages
+  logic [STAGES-1:0]            valid_q;
+  logic [STAGES-1:0][TAG_W-1:0] tag_q;
+  logic [       5:0][      5:0] shift_q;  // to the shift stages
 
   // OPERANDS
   // The operands are registered first, because the lane's queue head and lane select come
-  // straight from its FIFO. Each operand is registered twice, one copy for the low and one for
-  // the high multiplier bytes, so that no operand bit drives all eight multipliers.
-  (* keep *)logic signed [ SUM_W-1:0]            x_low_bytes_q;
-  (* keep *)logic signed [ SUM_W-1:0]            x_high_bytes_q;
-  (* keep *)logic        [ SUM_W-2:0]            mult_low_q;  // to the x_low products
-  (* keep *)logic        [ SUM_W-2:0]            mult_high_q;  // to the x_high products
-  logic        [       5:0]            shift_in_q;
+  // straight from its FIFO. x is registered once for each multiplier byte, and the multiplier
+  // twice, so that every operand bit reaches two of the 16x4 products at most.
+  localparam int BYTES = 4;
+
+  (* keep *)logic signed [BYTES-1:0][SUM_W-1:0] x_q;  // to the products of byte b
+  (* keep *)logic        [SUM_W-2:0]            mult_low_q;  // to the x_low products
+  (* keep *)logic        [SUM_W-2:0]            mult_high_q;  // to the x_high products
+  logic        [      5:0]            shift_in_q;
 
   always_ff @(posedge clk) begin
-    x_low_bytes_q  <= in_x;
-    x_high_bytes_q <= in_x;
-    mult_low_q     <= in_mult;
-    mult_high_q    <= in_mult;
-    shift_in_q     <= in_shift;
+    x_q         <= {BYTES{in_x}};
+    mult_low_q  <= in_mult;
+    mult_high_q <= in_mult;
+    shift_in_q  <= in_shift;
   end
 
   // CONTROL PIPE
@@ -57,37 +57,55 @@ module cmb_fire_requant
 
   always_ff @(posedge clk) begin
     tag_q   <= {tag_q[STAGES-2:0], in_tag};
-    shift_q <= {shift_q[3:0], shift_in_q};
+    shift_q <= {shift_q[4:0], shift_in_q};
   end
 
   // PARTIAL PRODUCTS
   // x is split into a signed high half and an unsigned low half, and the multiplier into four
-  // unsigned bytes, so that each product is a 16x8 multiply. The next stage adds them in pairs.
-  localparam int BYTES = 4;
+  // unsigned bytes, so that each product is a 16x8 multiply. Each is formed from two 16x4
+  // products in two stages, because a 16x8 multiply and its carry chain fill more than a cycle.
+  // The stage after them adds the products in pairs.
+  localparam int LOW_NIBBLE_W = HALF_W + 4;
+  localparam int HIGH_NIBBLE_W = HALF_W + 5;
   localparam int LOW_PART_W = HALF_W + 8;
   localparam int HIGH_PART_W = HALF_W + 9;
 
-  logic signed [BYTES-1:0][     HALF_W-1:0] x_high;
-  logic        [BYTES-1:0][     HALF_W-1:0] x_low;
-  logic        [BYTES-1:0][            7:0] mult_low_byte;
-  logic        [BYTES-1:0][            7:0] mult_high_byte;
-  logic        [BYTES-1:0][ LOW_PART_W-1:0] low_part_q;  // x_low times byte b
-  logic        [BYTES-1:0][HIGH_PART_W-1:0] high_part_q;  // x_high times byte b, signed
+  logic signed [BYTES-1:0][HALF_W-1:0] x_high;
+  logic [BYTES-1:0][HALF_W-1:0] x_low;
+  logic [BYTES-1:0][7:0] mult_low_byte;
+  logic [BYTES-1:0][7:0] mult_high_byte;
+  logic [BYTES-1:0][1:0][LOW_NIBBLE_W-1:0] low_nibble_q;  // x_low times nibble n of byte b
+  logic [BYTES-1:0][1:0][HIGH_NIBBLE_W-1:0] high_nibble_q;  // x_high times nibble n, signed
+  logic [BYTES-1:0][LOW_PART_W-1:0] low_part_q;  // x_low times byte b
+  logic [BYTES-1:0][HIGH_PART_W-1:0] high_part_q;  // x_high times byte b, signed
 
   assign mult_low_byte  = {1'b0, mult_low_q};
   assign mult_high_byte = {1'b0, mult_high_q};
 
   always_comb begin
     for (int b = 0; b < BYTES; b++) begin
-      x_low[b]  = (b < 2) ? x_low_bytes_q[HALF_W-1:0] : x_high_bytes_q[HALF_W-1:0];
-      x_high[b] = (b < 2) ? x_low_bytes_q[SUM_W-1:HALF_W] : x_high_bytes_q[SUM_W-1:HALF_W];
+      x_low[b]  = x_q[b][HALF_W-1:0];
+      x_high[b] = x_q[b][SUM_W-1:HALF_W];
     end
   end
 
   always_ff @(posedge clk) begin
     for (int b = 0; b < BYTES; b++) begin
-      low_part_q[b]  <= x_low[b] * mult_low_byte[b];
-      high_part_q[b] <= $signed(x_high[b]) * $signed({1'b0, mult_high_byte[b]});
+      for (int n = 0; n < 2; n++) begin
+        low_nibble_q[b][n]  <= x_low[b] * mult_low_byte[b][4*n+:4];
+        high_nibble_q[b][n] <= $signed(x_high[b]) * $signed({1'b0, mult_high_byte[b][4*n+:4]});
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < BYTES; b++) begin
+      low_part_q[b] <= LOW_PART_W'(low_nibble_q[b][0]) + (LOW_PART_W'(low_nibble_q[b][1]) << 4);
+      high_part_q[b] <= HIGH_PART_W'($signed(
+          high_nibble_q[b][0]
+      )) + (HIGH_PART_W'($signed(
+          high_nibble_q[b][1]
+      )) <<< 4);
     end
   end
 
@@ -139,13 +157,13 @@ module cmb_fire_requant
   logic                       above_q;  // bits above the window equal the sign
   logic                       coarse_round_q;  // the bit below the byte shift
 
-  assign coarse = product_q >>> {shift_q[3][5:3], 3'b000};
+  assign coarse = product_q >>> {shift_q[4][5:3], 3'b000};
 
   always_ff @(posedge clk) begin
     window_q       <= coarse[WINDOW_W-1:0];
     sign_q         <= product_q[PROD_W-1];
     above_q        <= (coarse[PROD_W-1:WINDOW_W] == {(PROD_W - WINDOW_W) {product_q[PROD_W-1]}});
-    coarse_round_q <= (shift_q[3][5:3] != '0) && product_q[{shift_q[3][5:3], 3'b000}-6'd1];
+    coarse_round_q <= (shift_q[4][5:3] != '0) && product_q[{shift_q[4][5:3], 3'b000}-6'd1];
   end
 
   // FINE SHIFT, ROUND AND CLAMP
@@ -159,7 +177,7 @@ module cmb_fire_requant
   logic signed [       9:0] upper;
   logic signed [       7:0] value_q;
 
-  assign fine      = shift_q[4][2:0];
+  assign fine      = shift_q[5][2:0];
   assign quotient  = $signed({sign_q, window_q}) >>> fine;
   assign round_bit = (fine != '0) ? window_q[4'(fine)-4'd1] : coarse_round_q;
 
