@@ -26,10 +26,11 @@ module cmb_fire #(
   localparam int CHAN_W = EV_CHAN_W + 1;
   localparam int SLOT_W = $clog2(MAX_GROUPS);
   localparam int STEP_W = 7;
-  localparam int QUEUE_DEPTH = 5;  // covers the read credit loop
+  localparam int QUEUE_DEPTH = 6;  // covers the read credit loop
   localparam int RESULT_DEPTH = 12;  // covers the requantizer and collector latency
   localparam int QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int ACC_LATENCY = 3;  // read issue to sums, through the group register
+  localparam int FLIGHT_STAGES = ACC_LATENCY + 1;  // and the lane's sum register
   localparam int READ_GROUP = 4;  // PEs behind one copy of the read request
   localparam int READ_GROUPS = (NUM_PE + READ_GROUP - 1) / READ_GROUP;
   localparam int INFO_DEPTH = 16;  // steps between read and merger
@@ -346,19 +347,18 @@ module cmb_fire #(
   // READ CREDITS
   // A read is issued only when every lane queue can take it together with the reads in flight,
   // because the accumulator port has no backpressure.
-  logic [ACC_LATENCY-1:0]               flight_valid_q;
+  logic [FLIGHT_STAGES-1:0]             flight_valid_q;
   logic [ACC_LATENCY-1:0][FLIGHT_W-1:0] flight_tag_q;
   logic [ACC_LATENCY-1:0]               flight_last_q;
   logic [     QCOUNT_W:0]               in_flight;
   logic [     SLOT_W-1:0]               sum_slot;
-  logic [     SLOT_W-1:0]               sum_slot_next;  // slot of the sums of the next cycle
   logic                                 sum_first;
   logic                                 sum_end;
   logic [            3:0]               sum_count;
 
   always_comb begin
     in_flight = '0;
-    for (int s = 0; s < ACC_LATENCY; s++) begin
+    for (int s = 0; s < FLIGHT_STAGES; s++) begin
       in_flight = in_flight + (QCOUNT_W + 1)'(flight_valid_q[s]);
     end
   end
@@ -380,7 +380,7 @@ module cmb_fire #(
       flight_valid_q <= '0;
       flight_last_q  <= '0;
     end else begin
-      flight_valid_q <= {flight_valid_q[ACC_LATENCY-2:0], issue};
+      flight_valid_q <= {flight_valid_q[FLIGHT_STAGES-2:0], issue};
       flight_last_q  <= {flight_last_q[ACC_LATENCY-2:0], last_issued};
     end
   end
@@ -390,7 +390,6 @@ module cmb_fire #(
   end
 
   assign {sum_slot, sum_first, sum_end, sum_count} = flight_tag_q[ACC_LATENCY-1];
-  assign sum_slot_next = flight_tag_q[ACC_LATENCY-2][FLIGHT_W-1-:SLOT_W];
 
   // READ REQUEST COPIES
   // Each group of PEs takes the read request from a copy of its own, so that no net reaches all the
@@ -530,7 +529,6 @@ module cmb_fire #(
         .prm_rdata    (prm.rdata[p]),
         .sum_valid    (flight_valid_q[ACC_LATENCY-1] && acc_rd.rvalid[p]),
         .sum_slot     (sum_slot),
-        .sum_slot_next(sum_slot_next),
         .sum_first    (sum_first),
         .sum_end      (sum_end),
         .sum_count    (sum_count),

@@ -40,7 +40,6 @@ module cmb_fire_lane #(
     // SUMS
     input  logic                                          sum_valid,
     input  logic [        SLOT_W-1:0]                     sum_slot,
-    input  logic [        SLOT_W-1:0]                     sum_slot_next,
     input  logic                                          sum_first,
     input  logic                                          sum_end,
     input  logic [               3:0]                     sum_count,
@@ -68,7 +67,33 @@ module cmb_fire_lane #(
   localparam int TOTAL_W = 12;  // nine INT8 outputs
   localparam int RECIP_W = 17;
 
+  // LAYER SETTINGS
+  // The settings are copied into every lane, so that no net from set-up reaches all the lanes. They
+  // change only at a job's set-up, cycles before its first sum arrives.
+  (* keep *)cmb_act_e       act_q;
+  (* keep *)logic     [7:0] relu6_code_q;
+  (* keep *)logic           pool_max_q;
+  (* keep *)logic           pool_avg_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      act_q        <= ACT_NONE;
+      relu6_code_q <= '0;
+      pool_max_q   <= 1'b0;
+      pool_avg_q   <= 1'b0;
+    end else begin
+      act_q        <= act;
+      relu6_code_q <= relu6_code;
+      pool_max_q   <= pool_max;
+      pool_avg_q   <= pool_avg;
+    end
+  end
+
   // PARAMETER LOAD
+  // A lane whose first channel lies at or past chan_end holds no channel in any word. It loads
+  // nothing, and its sums and biases enter the queue as zeros, because its parameter words were
+  // never written.
+  logic                     channel_q;
   logic                     loading_q;
   logic                     loaded_q;
   logic [       STEP_W-1:0] request_count_q;
@@ -92,10 +117,11 @@ module cmb_fire_lane #(
   assign prm_addr = load_word + WGT_AW'(request_count_q);
   assign load_done = loaded_q;
   assign param_write = loading_q && prm_rvalid && (response_count_q < load_words);
-  assign param_have = (response_count_q > param_need);
+  assign param_have = !channel_q || (response_count_q > param_need);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
+      channel_q        <= 1'b0;
       loading_q        <= 1'b0;
       loaded_q         <= 1'b0;
       request_count_q  <= '0;
@@ -104,8 +130,9 @@ module cmb_fire_lane #(
       write_slot_q     <= '0;
       response_chan_q  <= '0;
     end else if (load_start) begin
-      loading_q        <= 1'b1;
-      loaded_q         <= 1'b0;
+      channel_q        <= (chan_first < chan_end);
+      loading_q        <= (chan_first < chan_end);
+      loaded_q         <= (chan_first >= chan_end);
       request_count_q  <= '0;
       response_count_q <= '0;
       pop_count_q      <= '0;
@@ -153,22 +180,30 @@ module cmb_fire_lane #(
   logic [LANES*SCALE_W-1:0] scale_rdata;
   logic [       SLOT_W-1:0] head_slot;
 
-  // The bias is read a cycle ahead of its sums, so that the add starts from a register. Its slot
-  // was written before the read was issued, and cannot be loaded again until the step has left the
-  // queue.
+  // The bias is read as the sums arrive and registered beside them, so that the add starts from
+  // registers. Its slot was written before the read was issued, and cannot be loaded again until
+  // the step has left the queue.
+  logic [ LANES*BIAS_W-1:0] bias_read;
+
   cmb_ram_1r1w #(
       .WIDTH          (LANES * BIAS_W),
       .DEPTH          (MAX_GROUPS),
-      .REGISTERED_READ(1'b1)
+      .REGISTERED_READ(1'b0)
   ) u_bias_ram (
       .clk  (clk),
       .we   (param_write),
       .waddr(write_slot_q),
       .wdata(bias_wdata),
       .re   (1'b1),
-      .raddr(sum_slot_next),
-      .rdata(bias_rdata)
+      .raddr(sum_slot),
+      .rdata(bias_read)
   );
+
+  always_ff @(posedge clk) begin
+    if (sum_valid) begin
+      bias_rdata <= channel_q ? bias_read : '0;
+    end
+  end
 
   cmb_ram_1r1w #(
       .WIDTH          (LANES * SCALE_W),
@@ -184,6 +219,34 @@ module cmb_fire_lane #(
       .rdata(scale_rdata)
   );
 
+  // SUM REGISTER
+  // The sums are registered as they arrive from the accumulator. A lane without a channel takes
+  // zeros.
+  logic                         in_valid_q;
+  logic [SLOT_W-1:0]            in_slot_q;
+  logic                         in_first_q;
+  logic                         in_end_q;
+  logic [       3:0]            in_count_q;
+  logic [ LANES-1:0][SUM_W-1:0] in_sums_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= sum_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sum_valid) begin
+      in_slot_q  <= sum_slot;
+      in_first_q <= sum_first;
+      in_end_q   <= sum_end;
+      in_count_q <= sum_count;
+      in_sums_q  <= channel_q ? sum_data : '0;
+    end
+  end
+
   // BIAS AND MAX POOLING
   // Max pooling compares the biased sums, because requantization with a positive multiplier keeps
   // their order. Only the window's last read enters the queue.
@@ -196,14 +259,14 @@ module cmb_fire_lane #(
   logic                        queue_in_ready;  // for the bound checker
   // verilator lint_on UNUSEDSIGNAL
 
-  assign skip_nonpositive = (act == ACT_RELU) || (act == ACT_RELU6);
-  assign queue_push       = sum_valid && (!pool_max || sum_end);
+  assign skip_nonpositive = (act_q == ACT_RELU) || (act_q == ACT_RELU6);
+  assign queue_push       = in_valid_q && (!pool_max_q || in_end_q);
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       logic signed [SUM_W-1:0] x;
-      x = sum_data[k] + bias_rdata[BIAS_W*k+:SUM_W];
-      if (pool_max && !sum_first && ($signed(largest_q[k]) > x)) begin
+      x = in_sums_q[k] + bias_rdata[BIAS_W*k+:SUM_W];
+      if (pool_max_q && !in_first_q && ($signed(largest_q[k]) > x)) begin
         x = largest_q[k];
       end
       sum_biased[k]  = x;
@@ -212,7 +275,7 @@ module cmb_fire_lane #(
   end
 
   always_ff @(posedge clk) begin
-    if (sum_valid) begin
+    if (in_valid_q) begin
       largest_q <= sum_biased;
     end
   end
@@ -229,15 +292,17 @@ module cmb_fire_lane #(
       .WIDTH(ENTRY_W),
       .DEPTH(QUEUE_DEPTH)
   ) u_queue (
-      .clk      (clk),
-      .rst_n    (rst_n && !flush),
-      .in_valid (queue_push),
-      .in_ready (queue_in_ready),
-      .in_data  ({sum_slot, sum_first || pool_max, sum_end, sum_count, sum_requant, sum_biased}),
+      .clk(clk),
+      .rst_n(rst_n && !flush),
+      .in_valid(queue_push),
+      .in_ready(queue_in_ready),
+      .in_data({
+        in_slot_q, in_first_q || pool_max_q, in_end_q, in_count_q, sum_requant, sum_biased
+      }),
       .out_valid(head_valid),
       .out_ready(head_pop),
-      .out_data (head_entry),
-      .count    (queue_count)
+      .out_data(head_entry),
+      .count(queue_count)
   );
 
   assign {head_slot, head_first, head_end, head_count, head_requant, head_sums} = head_entry;
@@ -309,8 +374,8 @@ module cmb_fire_lane #(
       .clk       (clk),
       .rst_n     (rst_n),
       .flush     (flush),
-      .act       (act),
-      .relu6_code(relu6_code),
+      .act       (act_q),
+      .relu6_code(relu6_code_q),
       .in_valid  (issue),
       .in_tag    ({head_end, head_count, last_slot, lane_found, lane}),
       .in_x      (head_sums[lane]),
@@ -404,7 +469,7 @@ module cmb_fire_lane #(
       logic signed [TOTAL_W+RECIP_W:0] scaled;
       scaled = $signed(final_totals_q[k]) * $signed({1'b0, final_recip_q}) +
           (TOTAL_W + RECIP_W + 1)'(1 << 15);
-      final_values[k] = pool_avg ? 8'(scaled >>> 16) : final_values_q[k];
+      final_values[k] = pool_avg_q ? 8'(scaled >>> 16) : final_values_q[k];
     end
   end
 
