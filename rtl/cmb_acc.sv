@@ -9,6 +9,7 @@ module cmb_acc
   input logic clk,
   input logic rst_n,
   input logic flush,
+  input logic flush_out,  // a cycle ahead of flush, for the registers read outside the array
 
   // UPDATES
   input logic [ACC_BANKS-1:0][LANES-1:0]                upd_valid,
@@ -55,16 +56,24 @@ module cmb_acc
       add_retire_q     <= '0;
       add_token_q      <= 1'b0;
       add_token_half_q <= 1'b0;
-      retire           <= '0;
-      token            <= 1'b0;
-      token_half       <= 1'b0;
     end else begin
       add_retire_q     <= upd_retire;
       add_token_q      <= upd_token;
       add_token_half_q <= upd_token_half;
-      retire           <= add_retire_q;
-      token            <= add_token_q;
-      token_half       <= add_token_half_q;
+    end
+  end
+
+  // The outputs clear at both flushes, so that nothing in flight at the unit's flush reaches
+  // the dispatcher or fire while the slices still drain it.
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush_out || flush) begin
+      retire     <= '0;
+      token      <= 1'b0;
+      token_half <= 1'b0;
+    end else begin
+      retire     <= add_retire_q;
+      token      <= add_token_q;
+      token_half <= add_token_half_q;
     end
   end
 
@@ -149,7 +158,7 @@ module cmb_acc
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || flush_out || flush) begin
       rd_rvalid <= 1'b0;
     end else begin
       rd_rvalid <= fire_valid_q;

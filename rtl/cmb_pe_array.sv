@@ -28,15 +28,35 @@ module cmb_pe_array #(
   logic [NUM_PE-1:0]                                          token_half;
   logic [NUM_PE-1:0]                                          rd_rvalid;
   logic [NUM_PE-1:0][    LANES-1:0][SUM_W-1:0]                rd_data;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NUM_PE-1:0]                                          flush_pe;  // for the bound checker
+  // verilator lint_on UNUSEDSIGNAL
 
   for (genvar p = 0; p < NUM_PE; p++) begin : g_pe
+
+    // FLUSH COPY
+    // Each PE and its accumulator take the flush from a register of their own, because a single
+    // net would reach every accumulator slice. The copy acts a cycle after the unit's flush, so the
+    // array takes no operation, read or release in that cycle, and the outputs to the dispatcher
+    // and fire are cleared by the unit's flush as well.
+    (* keep *) logic flush_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        flush_q <= 1'b0;
+      end else begin
+        flush_q <= flush;
+      end
+    end
+
+    assign flush_pe[p] = flush_q;
 
     cmb_pe #(
       .PRODUCT_W(PRODUCT_W)
     ) u_pe (
       .clk           (clk),
       .rst_n         (rst_n),
-      .flush         (flush),
+      .flush         (flush_q),
       .in_valid      (pe.valid[p]),
       .in_token      (pe.token[p]),
       .in_token_half (pe.token_half[p]),
@@ -58,7 +78,8 @@ module cmb_pe_array #(
     ) u_acc (
       .clk           (clk),
       .rst_n         (rst_n),
-      .flush         (flush),
+      .flush         (flush_q),
+      .flush_out     (flush),
       .upd_valid     (upd_valid[p]),
       .upd_half      (upd_half[p]),
       .upd_addr      (upd_addr[p]),

@@ -9,7 +9,8 @@ module cmb_pe_chk
 ) (
   input logic                                                                 clk,
   input logic                                                                 rst_n,
-  input logic                                                                 flush,
+  input logic         [PE_COUNT-1:0]                                          flush,       // either flush of the PE
+  input logic         [PE_COUNT-1:0]                                          flush_copy,  // the PE's own, a cycle later
   input logic         [PE_COUNT-1:0]                                          in_valid,
   input logic         [PE_COUNT-1:0]                                          in_token,
   input logic         [PE_COUNT-1:0]                                          in_token_half,
@@ -39,9 +40,16 @@ module cmb_pe_chk
 
   for (genvar p = 0; p < PE_COUNT; p++) begin : g_pe
 
+    // FLUSH COPY
+    // The PE drops what it takes while its own flush copy is set, so nothing may come then.
+    a_idle_after_flush :
+    assert property (@(posedge clk) (rst_n && flush_copy[p])
+      |-> !in_valid[p] && !in_token[p] && !rd_valid[p] && (release_half == '0))
+    else $error("PE %0d: input in the cycle after a flush", p);
+
     // VALUE COPIES
     a_value_copies :
-    assert property (@(posedge clk) (rst_n && !flush && in_valid[p])
+    assert property (@(posedge clk) (rst_n && !flush[p] && in_valid[p])
       |-> (in_value[p] == {(LANES * 3 - 1) {in_op[p].value}}))
     else $error("PE %0d: a copy of the value differs from the operation's", p);
 
@@ -80,19 +88,19 @@ module cmb_pe_chk
     // Reset and flush terms sit inside the properties, because the simulators sample a
     // disable clause at different times.
     a_distinct_banks :
-    assert property (@(posedge clk) (rst_n && !flush && in_valid[p]) |-> !bank_clash)
+    assert property (@(posedge clk) (rst_n && !flush[p] && in_valid[p]) |-> !bank_clash)
     else $error("PE %0d: two multipliers of one operation in the same bank", p);
 
     a_bank_range :
-    assert property (@(posedge clk) (rst_n && !flush && in_valid[p]) |-> bank_range)
+    assert property (@(posedge clk) (rst_n && !flush[p] && in_valid[p]) |-> bank_range)
     else $error("PE %0d: target bank beyond the banks", p);
 
     a_addr_range :
-    assert property (@(posedge clk) (rst_n && !flush && in_valid[p]) |-> addr_range)
+    assert property (@(posedge clk) (rst_n && !flush[p] && in_valid[p]) |-> addr_range)
     else $error("PE %0d: target address beyond the accumulator depth", p);
 
     a_event_or_token :
-    assert property (@(posedge clk) (rst_n && !flush) |-> !(in_valid[p] && in_token[p]))
+    assert property (@(posedge clk) (rst_n && !flush[p]) |-> !(in_valid[p] && in_token[p]))
     else $error("PE %0d: event and token in one cycle", p);
 
     // PRODUCT ROUTING
@@ -129,7 +137,7 @@ module cmb_pe_chk
 
     // The delay lines drop what enters during reset and flush, as the pipelines do.
     always_ff @(posedge clk) begin
-      if (!rst_n || flush) begin
+      if (!rst_n || flush[p]) begin
         route_valid_q <= '0;
       end else begin
         route_valid_q <= {route_valid_q[ROUTE_DELAY-2:0], route_valid};
@@ -142,7 +150,7 @@ module cmb_pe_chk
     for (genvar b = 0; b < ACC_BANKS; b++) begin : g_bank
 
       a_route_valid :
-      assert property (@(posedge clk) (rst_n && !flush) |->
+      assert property (@(posedge clk) (rst_n && !flush[p]) |->
         upd_valid[p][b] == route_valid_q[ROUTE_DELAY-1][b])
       else
         $error(
@@ -154,18 +162,18 @@ module cmb_pe_chk
         );
 
       a_route_half :
-      assert property (@(posedge clk) (rst_n && !flush && (upd_valid[p][b] != '0))
+      assert property (@(posedge clk) (rst_n && !flush[p] && (upd_valid[p][b] != '0))
         |-> (upd_half[p][b] == route_half_q[ROUTE_DELAY-1][b]))
       else $error("PE %0d bank %0d: update to the wrong half", p, b);
 
       for (genvar l = 0; l < LANES; l++) begin : g_lane
         a_route_addr :
-        assert property (@(posedge clk) (rst_n && !flush && upd_valid[p][b][l])
+        assert property (@(posedge clk) (rst_n && !flush[p] && upd_valid[p][b][l])
           |-> (upd_addr[p][b][l] == route_addr_q[ROUTE_DELAY-1][b][l]))
         else $error("PE %0d bank %0d lane %0d: update to the wrong address", p, b, l);
 
         a_route_product :
-        assert property (@(posedge clk) (rst_n && !flush && upd_valid[p][b][l])
+        assert property (@(posedge clk) (rst_n && !flush[p] && upd_valid[p][b][l])
           |-> (upd_product[p][b][l] == route_product_q[ROUTE_DELAY-1][b][l]))
         else $error("PE %0d bank %0d lane %0d: wrong product", p, b, l);
       end
@@ -189,7 +197,7 @@ module cmb_pe_chk
     assign order_pop   = (retire[p] != '0) || token[p];
 
     always_ff @(posedge clk) begin
-      if (!rst_n || flush) begin
+      if (!rst_n || flush[p]) begin
         order_head_q  <= '0;
         order_tail_q  <= '0;
         order_count_q <= '0;
@@ -207,18 +215,18 @@ module cmb_pe_chk
     end
 
     a_order_room :
-    assert property (@(posedge clk) (rst_n && !flush) |->
+    assert property (@(posedge clk) (rst_n && !flush[p]) |->
       !(order_push && (int'(order_count_q) == ORDER_DEPTH)))
     else $error("PE %0d: more items in flight than the order check holds", p);
 
     a_retire_in_order :
-    assert property (@(posedge clk) (rst_n && !flush && (retire[p] != '0))
+    assert property (@(posedge clk) (rst_n && !flush[p] && (retire[p] != '0))
       |-> (order_count_q != '0) && !order_token[order_head_q]
        && (retire[p] == order_halves[order_head_q]) && !token[p])
     else $error("PE %0d: retire %b out of order", p, retire[p]);
 
     a_token_in_order :
-    assert property (@(posedge clk) (rst_n && !flush && token[p])
+    assert property (@(posedge clk) (rst_n && !flush[p] && token[p])
       |-> (order_count_q != '0) && order_token[order_head_q]
        && (order_halves[order_head_q] == {token_half[p], !token_half[p]}))
     else $error("PE %0d: token overtook an operation or carries the wrong half", p);
@@ -229,7 +237,7 @@ module cmb_pe_chk
     logic [           1:0]      busy;
 
     always_ff @(posedge clk) begin
-      if (!rst_n || flush) begin
+      if (!rst_n || flush[p]) begin
         busy_q <= '0;
       end else begin
         busy_q <= {busy_q[BUSY_DELAY-2:0], in_valid[p] ? op_halves : 2'b00};
@@ -244,27 +252,27 @@ module cmb_pe_chk
     end
 
     a_fire_idle_half :
-    assert property (@(posedge clk) (rst_n && !flush && rd_valid[p]) |-> !busy[rd_half[p]])
+    assert property (@(posedge clk) (rst_n && !flush[p] && rd_valid[p]) |-> !busy[rd_half[p]])
     else $error("PE %0d: fire read of half %0d with updates in flight", p, rd_half[p]);
 
     a_fire_bank :
-    assert property (@(posedge clk) (rst_n && !flush && rd_valid[p])
+    assert property (@(posedge clk) (rst_n && !flush[p] && rd_valid[p])
       |-> (int'(rd_bank[p]) < ACC_BANKS))
     else $error("PE %0d: fire read of bank %0d", p, rd_bank[p]);
 
     a_fire_addr :
-    assert property (@(posedge clk) (rst_n && !flush && rd_valid[p]) |-> (int'(rd_addr[p]) < DEPTH))
+    assert property (@(posedge clk) (rst_n && !flush[p] && rd_valid[p]) |-> (int'(rd_addr[p]) < DEPTH))
     else $error("PE %0d: fire read of word %0d", p, rd_addr[p]);
 
     a_release_idle_half :
-    assert property (@(posedge clk) (rst_n && !flush) |-> (release_half & busy) == '0)
+    assert property (@(posedge clk) (rst_n && !flush[p]) |-> (release_half & busy) == '0)
     else $error("PE %0d: half released with updates in flight", p);
 
     // FIRE READ LATENCY
     logic [RD_LATENCY-1:0] read_q;
 
     always_ff @(posedge clk) begin
-      if (!rst_n || flush) begin
+      if (!rst_n || flush[p]) begin
         read_q <= '0;
       end else begin
         read_q <= {read_q[RD_LATENCY-2:0], rd_valid[p]};
@@ -272,27 +280,27 @@ module cmb_pe_chk
     end
 
     a_read_latency :
-    assert property (@(posedge clk) (rst_n && !flush) |-> rd_rvalid[p] == read_q[RD_LATENCY-1])
+    assert property (@(posedge clk) (rst_n && !flush[p]) |-> rd_rvalid[p] == read_q[RD_LATENCY-1])
     else $error("PE %0d: fire read data not returned after %0d cycles", p, RD_LATENCY);
 
     // KNOWN DATA
     // The update and read data registers have no reset. Each is read only under its own valid
     // bit.
     a_valid_known :
-    assert property (@(posedge clk) (rst_n && !flush) |-> !$isunknown({upd_valid[p], rd_rvalid[p]}))
+    assert property (@(posedge clk) (rst_n && !flush[p]) |-> !$isunknown({upd_valid[p], rd_rvalid[p]}))
     else $error("PE %0d: unknown valid bit", p);
 
     for (genvar b = 0; b < ACC_BANKS; b++) begin : g_update_bank
       for (genvar l = 0; l < LANES; l++) begin : g_lane
         a_update_known :
-        assert property (@(posedge clk) (rst_n && !flush && upd_valid[p][b][l])
+        assert property (@(posedge clk) (rst_n && !flush[p] && upd_valid[p][b][l])
           |-> !$isunknown({upd_half[p][b], upd_addr[p][b][l], upd_product[p][b][l]}))
         else $error("PE %0d: unknown bit in the update of bank %0d lane %0d", p, b, l);
       end
     end
 
     a_read_data_known :
-    assert property (@(posedge clk) (rst_n && !flush && rd_rvalid[p]) |-> !$isunknown(rd_data[p]))
+    assert property (@(posedge clk) (rst_n && !flush[p] && rd_rvalid[p]) |-> !$isunknown(rd_data[p]))
     else $error("PE %0d: unknown bit in fire read data", p);
 
   end
@@ -306,7 +314,8 @@ bind cmb_pe_array cmb_pe_chk #(
 ) u_cmb_pe_chk (
   .clk          (clk),
   .rst_n        (rst_n),
-  .flush        (flush),
+  .flush        ({NUM_PE{flush}} | flush_pe),
+  .flush_copy   (flush_pe),
   .in_valid     (pe.valid),
   .in_token     (pe.token),
   .in_token_half(pe.token_half),

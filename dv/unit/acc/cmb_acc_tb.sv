@@ -578,6 +578,10 @@ module cmb_acc_tb #(
           end
           step();
         end
+        // The array's flush copies act in the next cycle, which must carry no traffic.
+        if (phase.ending == END_FLUSH) begin
+          step();
+        end
       end
 
       // Eight updates of one word in every bank, at the given distance, with bubbles or with

@@ -372,6 +372,9 @@ module cmb_stream_tb #(
         @(posedge clk);
         #1;
         flush = 1'b0;
+        // The array's flush copies act in this cycle, which must carry no traffic.
+        @(posedge clk);
+        #1;
         for (int p = 0; p < NUM_PE; p++) begin
           offers[p].delete();
           retires[p].delete();
