@@ -59,6 +59,16 @@ module cmb_dma_unpack
   } slot_t;
 
   typedef struct packed {
+    logic             valid;
+    logic [31:0]      data;
+    header_t          header;
+    logic [31:0]      mask;
+    logic [2:0]       index;
+    logic [31:0][3:0] rank;       // set bits below each bit within its half
+    logic [4:0]       low_total;  // set bits of the lower half
+  } counted_t;
+
+  typedef struct packed {
     logic                   valid;
     logic [31:0]            data;
     header_t                header;
@@ -79,6 +89,17 @@ module cmb_dma_unpack
   logic                                    take_beat;
   logic                                    take_end;
 
+  // INTAKE
+  logic                                    in_valid_q;
+  logic                                    in_beat_q;
+  logic                                    in_end_q;
+  logic                                    in_first_q;
+  logic       [    WORDS-1:0]              in_word_valid_q;
+  logic       [   AXI_DW-1:0]              in_data_q;
+  logic       [ EV_ROW_W-1:0]              in_row_q;
+  logic                                    in_row_ok_q;
+  logic       [         15:0]              in_col_q;
+
   // CLASSIFY
   phase_e                                  phase_q;
   logic       [          3:0]              values_left_q;
@@ -98,6 +119,15 @@ module cmb_dma_unpack
   logic                                    s1_row_ok_q;
   logic       [         15:0]              s1_col_q;
   slot_t      [    WORDS-1:0]              s1_slots_q;
+
+  // COUNT
+  counted_t   [    WORDS-1:0]              counted;
+  logic                                    count_valid_q;
+  logic                                    count_end_q;
+  logic       [ EV_ROW_W-1:0]              count_row_q;
+  logic                                    count_row_ok_q;
+  logic       [         15:0]              count_col_q;
+  counted_t   [    WORDS-1:0]              count_slots_q;
 
   // RANK
   ranked_t    [    WORDS-1:0]              ranked;
@@ -136,24 +166,24 @@ module cmb_dma_unpack
   assign pipe_en = out_ready;
 
   // PREFIX COUNTS
-  // Set bits below each position, summed in log depth (Sklansky): at level k
+  // Set bits below each position of a 16-bit half, summed in log depth (Sklansky): at level k
   // every position with bit k set adds the total of the lower half of its block.
-  function automatic logic [31:0][5:0] mask_ranks(logic [31:0] bits);
-    logic [31:0][5:0] sum;
-    logic [31:0][5:0] below;
-    for (int i = 0; i < 32; i++) begin
-      sum[i] = 6'(bits[i]);
+  function automatic logic [15:0][3:0] half_ranks(logic [15:0] bits);
+    logic [15:0][4:0] sum;
+    logic [15:0][3:0] below;
+    for (int i = 0; i < 16; i++) begin
+      sum[i] = 5'(bits[i]);
     end
-    for (int k = 0; k < 5; k++) begin
-      for (int i = 0; i < 32; i++) begin
+    for (int k = 0; k < 4; k++) begin
+      for (int i = 0; i < 16; i++) begin
         if (((i >> k) & 1) == 1) begin
           sum[i] = sum[i] + sum[((i>>k)<<k)-1];
         end
       end
     end
     below[0] = '0;
-    for (int i = 1; i < 32; i++) begin
-      below[i] = sum[i-1];
+    for (int i = 1; i < 16; i++) begin
+      below[i] = 4'(sum[i-1]);
     end
     return below;
   endfunction
@@ -201,6 +231,36 @@ module cmb_dma_unpack
     end
   end
 
+  // The beat and its word valids are registered before the packets are classified, so that the
+  // range queue's read and the beat compare stay out of the classify chain.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      in_valid_q      <= 1'b0;
+      in_beat_q       <= 1'b0;
+      in_end_q        <= 1'b0;
+      in_first_q      <= 1'b0;
+      in_word_valid_q <= '0;
+      in_row_q        <= '0;
+      in_row_ok_q     <= 1'b0;
+      in_col_q        <= '0;
+    end else if (pipe_en) begin
+      in_valid_q      <= take_beat || take_end;
+      in_beat_q       <= take_beat;
+      in_end_q        <= take_end;
+      in_first_q      <= first_beat;
+      in_word_valid_q <= take_beat ? word_valid : '0;
+      in_row_q        <= range_row;
+      in_row_ok_q     <= range_row_ok;
+      in_col_q        <= range_frame_col;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_beat) begin
+      in_data_q <= beat_data;
+    end
+  end
+
   // CLASSIFY WORDS
   // Each packet is a header, a mask and ceil(popcount / 4) value words. The
   // state restarts at every range, as packets never span two segments.
@@ -212,7 +272,7 @@ module cmb_dma_unpack
     logic    [31:0] mask;
     logic    [ 5:0] present;
 
-    phase       = first_beat ? P_HEADER : phase_q;
+    phase       = in_first_q ? P_HEADER : phase_q;
     values_left = values_left_q;
     value_index = value_index_q;
     header      = header_q;
@@ -221,9 +281,9 @@ module cmb_dma_unpack
 
     for (int w = 0; w < WORDS; w++) begin
       logic [31:0] word;
-      word    = beat_data[32*w+:32];
+      word    = in_data_q[32*w+:32];
       present = 6'($countones(word));
-      if (word_valid[w]) begin
+      if (in_word_valid_q[w]) begin
         case (phase)
           P_HEADER: begin
             header = '{chan: word[23:12], col: word[11:0]};
@@ -267,7 +327,7 @@ module cmb_dma_unpack
       value_index_q <= '0;
       header_q      <= '0;
       mask_q        <= '0;
-    end else if (take_beat) begin
+    end else if (pipe_en && in_beat_q) begin
       phase_q       <= phase_next;
       values_left_q <= values_left_next;
       value_index_q <= value_index_next;
@@ -285,30 +345,72 @@ module cmb_dma_unpack
       s1_col_q    <= '0;
       s1_slots_q  <= '0;
     end else if (pipe_en) begin
-      s1_valid_q  <= take_beat || take_end;
-      s1_end_q    <= take_end;
-      s1_row_q    <= range_row;
-      s1_row_ok_q <= range_row_ok;
-      s1_col_q    <= range_frame_col;
-      s1_slots_q  <= take_beat ? slots : '0;
+      s1_valid_q  <= in_valid_q;
+      s1_end_q    <= in_end_q;
+      s1_row_q    <= in_row_q;
+      s1_row_ok_q <= in_row_ok_q;
+      s1_col_q    <= in_col_q;
+      s1_slots_q  <= in_beat_q ? slots : '0;
+    end
+  end
+
+  // COUNT MASK BITS
+  // Each half of the mask is counted on its own, and the upper half's ranks take the lower half's
+  // total in the next stage, so that no stage holds a 32-bit prefix count and the compare.
+  always_comb begin
+    counted = '0;
+    for (int w = 0; w < WORDS; w++) begin
+      counted[w].valid = s1_slots_q[w].valid;
+      counted[w].data = s1_slots_q[w].data;
+      counted[w].header = s1_slots_q[w].header;
+      counted[w].mask = s1_slots_q[w].mask;
+      counted[w].index = s1_slots_q[w].index;
+      counted[w].rank = {
+        half_ranks(s1_slots_q[w].mask[31:16]), half_ranks(s1_slots_q[w].mask[15:0])
+      };
+      counted[w].low_total = 5'($countones(s1_slots_q[w].mask[15:0]));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      count_valid_q  <= 1'b0;
+      count_end_q    <= 1'b0;
+      count_row_q    <= '0;
+      count_row_ok_q <= 1'b0;
+      count_col_q    <= '0;
+      count_slots_q  <= '0;
+    end else if (pipe_en) begin
+      count_valid_q  <= s1_valid_q;
+      count_end_q    <= s1_end_q;
+      count_row_q    <= s1_row_q;
+      count_row_ok_q <= s1_row_ok_q;
+      count_col_q    <= s1_col_q;
+      count_slots_q  <= counted;
     end
   end
 
   // RANK MASK BITS
-  // Byte b of value word v is the value of the mask bit whose rank (set bits
-  // below it) is 4v + b. The picks are registered before the select, because the
-  // prefix count and the compare fill most of a cycle.
+  // Byte b of value word v is the value of the mask bit whose rank (set bits below it) is 4v + b.
+  // An upper bit matches when its rank within the half is 4v + b less the lower half's total.
   always_comb begin
     ranked = '0;
     for (int w = 0; w < WORDS; w++) begin
-      logic [31:0][5:0] rank;
-      rank             = mask_ranks(s1_slots_q[w].mask);
-      ranked[w].valid  = s1_slots_q[w].valid;
-      ranked[w].data   = s1_slots_q[w].data;
-      ranked[w].header = s1_slots_q[w].header;
+      ranked[w].valid  = count_slots_q[w].valid;
+      ranked[w].data   = count_slots_q[w].data;
+      ranked[w].header = count_slots_q[w].header;
       for (int b = 0; b < BYTES; b++) begin
-        for (int i = 0; i < 32; i++) begin
-          ranked[w].pick[b][i] = s1_slots_q[w].mask[i] && (rank[i] == {1'b0, s1_slots_q[w].index, 2'(b)});
+        logic [4:0] target;
+        logic [5:0] upper_target;
+        target       = {count_slots_q[w].index, 2'(b)};
+        upper_target = {1'b0, target} - {1'b0, count_slots_q[w].low_total};
+        for (int i = 0; i < 16; i++) begin
+          ranked[w].pick[b][i] = count_slots_q[w].mask[i] && !target[4]
+                                 && (count_slots_q[w].rank[i] == target[3:0]);
+        end
+        for (int i = 16; i < 32; i++) begin
+          ranked[w].pick[b][i] = count_slots_q[w].mask[i] && (upper_target[5:4] == 2'b00)
+                                 && (count_slots_q[w].rank[i] == upper_target[3:0]);
         end
       end
     end
@@ -323,11 +425,11 @@ module cmb_dma_unpack
       rank_col_q    <= '0;
       rank_slots_q  <= '0;
     end else if (pipe_en) begin
-      rank_valid_q  <= s1_valid_q;
-      rank_end_q    <= s1_end_q;
-      rank_row_q    <= s1_row_q;
-      rank_row_ok_q <= s1_row_ok_q;
-      rank_col_q    <= s1_col_q;
+      rank_valid_q  <= count_valid_q;
+      rank_end_q    <= count_end_q;
+      rank_row_q    <= count_row_q;
+      rank_row_ok_q <= count_row_ok_q;
+      rank_col_q    <= count_col_q;
       rank_slots_q  <= ranked;
     end
   end
