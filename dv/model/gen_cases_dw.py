@@ -626,7 +626,7 @@ def case_dw_random(case, hand):
 
 
 def case_dw_random_again(case):
-    """The hands of dw_random_2 and dw_random_4 drawn afresh, because coverage leaves out those two known cases."""
+    """The hands of dw_random_2 and dw_random_4 drawn again with shapes of their own."""
     layers = []
     for combination in more.dealt(DW_SETTINGS, 2, DW_HANDS) + more.dealt(DW_SETTINGS, 4, DW_HANDS):
         settings, density = random_dw_settings(case, *combination, joins=True,
@@ -656,8 +656,9 @@ def case_dw_narrow_list_carry(case):
 # COUNTERS AFTER A POOLED LAYER
 def case_dw_counter_after_pool(case):
     """A stride-2 DW layer with 2x2 average pooling and channel-major output, read ahead behind a stride-2 DW layer
-    with 2x2 max pooling and channel-major output. Both outputs match the model, and the second layer's CNT_CYCLES
-    is checked against its window."""
+    with 2x2 max pooling and channel-major output. The first layer's last conv strip is one column wide and gives no
+    pooling window, so its loads follow its last write response. Both outputs match the model, and the second
+    layer's CNT_CYCLES is checked against its window."""
     first = dw_desc(in_w=18, in_h=14, channels=64, tile_w=8, tile_h=2, stride=2, pool=POOL_2X2, act=ACT_RELU6,
                     relu6_code=99, out_band=1, chan_major=1, in_band=2)
     second = dw_desc(in_w=52, in_h=18, channels=24, tile_w=22, tile_h=4, stride=2, pool=POOL_2X2, pool_avg=1,

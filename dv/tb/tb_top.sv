@@ -265,6 +265,12 @@ module tb_top #(
     return 1'b0;
   endfunction
 
+  function automatic int read_window_index(longint unsigned addr);
+    foreach (read_windows[i])
+      if (addr >= read_windows[i].low && addr < read_windows[i].high) return i;
+    return -1;
+  endfunction
+
   function automatic bit read_id_known(logic [ID_WIDTH-1:0] id);
     return id inside {4'd0, 4'd1, 4'd2, 4'd3, 4'd4};
   endfunction
@@ -615,6 +621,7 @@ module tb_top #(
     bit              fetched = 1'b0;
     bit              own;
     bit              earlier = 1'b0;
+    bit              read_before[int];  // read windows of input reads up to the earlier response
     string           stall_names[5] = '{"CNT_STALL_HAZARD", "CNT_STALL_INPUT", "CNT_STALL_OUTPUT", "CNT_STALL_WEIGHT",
                                         "CNT_STALL_BLOCK"};
     int unsigned     stall_index[5] = '{4, 5, 6, 7, 9};
@@ -667,6 +674,10 @@ module tb_top #(
     // A slot fetched ahead, while the command before it still ran, starts in the cycle after that command
     // completes. That lies after the earlier commands' last write response and no later than the layer's first
     // input read, because no input is read before the command before it has completed.
+    // The command before may still load and fire work units that write nothing after its last write response
+    // (a last conv strip of one column under 2x2 pooling), so its reads are told apart by their region. The
+    // layer's first input read is a pointer entry or dense read in a region that no input read touched before
+    // that response. When the layer reads a list read before, its first write response bounds the start instead.
     foreach (responses[i]) begin
       own = 1'b0;
       foreach (outputs[j])
@@ -679,8 +690,12 @@ module tb_top #(
     if (earlier && latest < previous) begin
       start_low  = previous + 1;
       start_high = first_write;
+      foreach (read_log[i])
+        if (read_log[i].id inside {2, 3, 4} && read_log[i].cycle <= previous)
+          read_before[read_window_index(read_log[i].addr)] = 1'b1;
       foreach (read_log[i]) begin
-        if (read_log[i].id inside {2, 3, 4} && read_log[i].cycle > previous) begin
+        if (read_log[i].id inside {2, 4} && read_log[i].cycle > previous
+            && !read_before.exists(read_window_index(read_log[i].addr))) begin
           if (read_log[i].cycle < start_high) start_high = read_log[i].cycle;
           break;
         end

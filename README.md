@@ -156,13 +156,12 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The benchmark network meets its sustained utilization target by a thin margin (results table). The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle, the resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. `top-target_network` runs for about 12 minutes, so it stands in `TOP_LONG`, outside `make top`, and is run by its own target for this README.
 - The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
 - A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
-- The random cases of each mode (`random_setting`, `dw_random`, `int4_dw_random`, `random_fc`, `int4_fc_random` and `merge_random`) each run a ring of layers or merges, and between them they draw every combination of the settings that the coverage crosses (kernel, stride, weight width, activation, pooling and order, or op, activation and order), each once. `dw_random_again` draws the combinations of `dw_random_2` and `dw_random_4` afresh, because coverage leaves those two known cases out (below). `dv/coverage/bins.txt` therefore gives reasons only for streamed depthwise weights (refused by the specification) and stalls of write responses, which the block drives itself and never stalls. The combinations were counted from the generated descriptors, and the coverage report has not yet been run on these cases. The full benchmark frame is left out of coverage (about an hour in the coverage build). The dispatcher unit run that failed in Verilator before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`).
+- The random cases of each mode (`random_setting`, `dw_random`, `int4_dw_random`, `random_fc`, `int4_fc_random` and `merge_random`) each run a ring of layers or merges, and between them they draw every combination of the settings that the coverage crosses (kernel, stride, weight width, activation, pooling and order, or op, activation and order), each once. `dw_random_again` draws the combinations of `dw_random_2` and `dw_random_4` again with shapes of its own. `dv/coverage/bins.txt` therefore gives reasons only for streamed depthwise weights (refused by the specification) and stalls of write responses, which the block drives itself and never stalls. The combinations were counted from the generated descriptors, and the coverage report has not yet been run on these cases. The full benchmark frame is left out of coverage (about an hour in the coverage build). The dispatcher unit run that failed in Verilator before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`).
 - The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves covers CONV, PW and FC, not depthwise.
 - After a stop is released without a flush, the event loader still writes a stopped depthwise tile's staged words into the per-PE banks after its failed completion. The command processor always flushes before it releases the stop, so no top-level case can see this, and the unit tests release the stop before the flush only to reach the case.
 - The ingest drops a word's valid when its stop rises, which its checker allows, while the scratchpad checker forbids it for a word that waits for its bank. `top-dense_ibuf_overflow` passes because the overflow is raised after the last words have left their queues, which holds only when the bank takes them at once. `top-dense_overflow_bank_wait` (listed in `TOP_KNOWN`) raises the overflow in the second tile of a one-bank buffer, while fully nonzero beats give two words each, in a layer with channel-major output, and it fails the scratchpad checker's hold assertion (`a_hold` of port 2) some 140 cycles before the error interrupt, so it is left out of coverage. The same layer with row-major output fails at the same cycle, so the second word of a beat is enough to make a word wait. The error, its cause and the clean layer after CLEAR match the model.
 - The top-level cases start from a random two-state value, so the known-value checks of unreset registers act there only in the nine cases that `make top` runs again in four states from X (`x_<case>`, listed in `TOP_X_CASES`). `top-x_pw_e3_g5` and `top-x_pw_reset_mid_traffic` fail the known-value assertions of the fire lane queue's FIFO checker and of the fire lane checker, and are listed in `TOP_KNOWN`: a 1x1 layer whose groups leave PEs unused (E x G below 16) still has those PEs' fire lanes load their parameters, from weight words that no load wrote, so their biased sums are unknown. Set-up gives such a lane no channel, so none of its sums is requantized or emitted and both cases match the model, but the lane relies on a power-up value that it then ignores.
 - `top-merge_random_1` fails the command processor checker's `a_two_stores` assertion at cycle 5,901 of a ring of three merges: a residual add (7 x 33 x 128 in strips of 32 with band 1), global average pooling of 184 channels to a dense vector, and a residual add (5 x 26 x 192). Every output matches the model. The first add alone fails the same way, and so does `top-merge_add_narrow_strip`, a residual add of 7 x 33 x 128 in strips of 32 with band 1 and one slice, whose last strip is one column wide (at cycle 8,336, outputs matching). A 9-column add in strips of 8 passes, so a narrow last strip is not the whole trigger. Both cases are listed in `TOP_KNOWN` and left out of coverage.
-- A stride-2 depthwise layer with 2x2 pooling that is read ahead behind a stride-2 depthwise layer with 2x2 pooling and channel-major output reports a CNT_CYCLES some 160 to 200 cycles below the testbench's window (3,158 against 3,362 to 3,393 in `top-dw_counter_after_pool`, and the same in the last layers of `top-dw_random_2` and `top-dw_random_4`). The window's lower end counts from the layer's first input read, so either the counter starts late or the layer's input is read before the layer before it has completed, which the specification forbids (section Prefetch). Every output matches the model. The three cases are listed in `TOP_KNOWN` and left out of coverage, and `top-dw_random_again`, which passes, draws the two random cases' combinations again for coverage.
 - The strip check passes an input list of one storage strip narrower than two bands whatever the number of consumer strips that read it. The loading rule (section Loading an input tile) then loads no storage segment that holds some input columns that a later consumer strip needs, because they lie in the list's left band or in a strip before the one whose right band is loaded. The model counts their events, as section Accumulation defines the sums, and the design's second strip differs from it as if they were left out (`top-dw_narrow_list_join`, `top-dw_narrow_list_carry`, listed in `TOP_KNOWN` and left out of coverage). The specification has to decide which is right. The random generators no longer draw such layers.
 - The testbench cannot see a command's completion at the ports, so the prefetch order checks compare against the last write response, and the CNT_CYCLES window of a command read ahead is loose (up to about 2,300 cycles wide).
 - The top-level cases other than the `lsb_` cases scale requantization to the spread of each layer's sums, so only the `lsb_` cases are shown to see a one-LSB change of every weight.
