@@ -722,6 +722,8 @@ A consumer strip j covers storage strips ``j J`` to ``j J + J - 1`` of the list 
 #. the storage tiles of strips ``j J`` to ``j J + J - 1`` whole,
 #. the left band of strip ``j J + J``, if it exists and the right halo ``K - 1 - pad - (S - 1)`` is above zero.
 
+The block loads whole segments only. In a list narrower than two bands the halo columns of a later consumer strip can lie in a left band, which is never loaded as halo. Such a list can therefore be read only whole, by a layer of one strip, and only when the list itself has one strip. The descriptor check refuses any other use with ``ERR_DESC_STRIP``.
+
 Rows go in ascending order. Each event is rewritten into the tile's frame, and an event outside the frame is dropped. Events go into the tile's input buffer densely, 8 to a word, and the last word is filled with null events. Input tiles alternate between buffers A and B from the start of each layer. A tile with more events than its buffer holds (``2^n`` banks of 256 words of 8 events) stops the layer with ``ERR_IBUF_OVERFLOW``. In DW mode the buffers are the per-PE event banks: events of channel c go to bank ``c mod 16``, A in words 0 to 127 and B in words 128 to 255. A DW layer of S output-channel slices divides each half into S regions of ``floor(128 / S)`` words, and events of channel c go to region ``c div 576``, so that the streams of a slice read only that slice's events. The overflow limit is ``8 floor(128 / S)`` events per PE, slice and tile, which is 1,024 with one slice. Words of a half beyond the last region are not used.
 
 Dense input
@@ -981,7 +983,7 @@ For an AXI error the channel is the AXI ID of the failing burst and the address 
      - carry tiling that breaks a rule of section Input tile, or carry tiling with streamed weights
    * - 0x15
      - ``ERR_DESC_STRIP``
-     - ``tile_w * S`` not equal to ``in_join * in_strip_w``, ``in_band`` below a halo the layer needs, or a list of more than one strip whose strips are narrower than two bands (``in_strip_w < 2 in_band`` for the input, ``tile_w`` divided by the pooling stride below ``2 out_band`` for the output)
+     - ``tile_w * S`` not equal to ``in_join * in_strip_w``, ``in_band`` below a halo the layer needs, an input list narrower than two bands (``in_strip_w < 2 in_band``) that has more than one strip or is read by a layer of more than one strip, or an output list of more than one strip narrower than two bands (``tile_w`` divided by the pooling stride below ``2 out_band``)
    * - 0x16
      - ``ERR_DESC_WEIGHTS``
      - weights or parameters past word 255 of the sub-bank, overlapping each other, or weight blocks that break a rule of section Streamed weights
