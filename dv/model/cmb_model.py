@@ -902,8 +902,9 @@ class LayerDesc:
             return True
         if self.tile_w * self.stride != self.in_join * self.in_strip_w:
             return False
-        # A list of several strips needs strips at least two bands wide.
-        if ceil_div(self.in_w, self.in_strip_w) > 1 and self.in_strip_w < 2 * self.in_band:
+        # A list narrower than two bands can keep a later strip's halo columns in its left band, which the loader
+        # never takes as halo, so it is read only whole, as one strip by a layer of one strip.
+        if (ceil_div(self.in_w, self.in_strip_w) > 1 or self.strips > 1) and self.in_strip_w < 2 * self.in_band:
             return False
         left, right = self.halo()
         # Under 3x3 pooling a strip's conv region starts one conv column left of the strip.
