@@ -426,7 +426,9 @@ module cmb_cmdproc_check
   logic fc_strip_bad;
   logic [3:0] left_halo;  // pad, plus S for the 3x3 pooling column of a strip after the first
   logic tile_bad;
+  logic in_list_narrow;
   logic in_strip_narrow;
+  logic in_split_narrow;  // narrow list read by a layer of several strips
   logic out_strip_narrow;
   logic weights_overlap;
   logic blocks_bad;
@@ -465,9 +467,12 @@ module cmb_cmdproc_check
                          || ({5'd0, desc.tile_h} < 13'(ksize) - 13'd1)
                          || (pooled && desc.tile_h[0]) || pool3 || streamed);
 
-  // A strip narrower than two bands keeps its right band empty, so its neighbours would miss
-  // halo columns. Such strips are refused wherever a list has more than one.
-  assign in_strip_narrow = (in_strips_q > 16'd1) && (desc.in_strip_w < {9'd0, desc.in_band, 1'b0});
+  // A strip narrower than two bands can keep a neighbour's halo columns in its left band, which
+  // only a whole load reads. Such a list is refused unless it has one strip and the layer reading
+  // it has one strip too.
+  assign in_list_narrow = (desc.in_strip_w < {9'd0, desc.in_band, 1'b0});
+  assign in_strip_narrow = (in_strips_q > 16'd1) && in_list_narrow;
+  assign in_split_narrow = (strips_q > 16'd1) && in_list_narrow;
   assign out_strip_narrow = (strips_q > 16'd1)
                             && ((desc.tile_w >> pooled) < {5'd0, desc.out_band, 1'b0});
 
@@ -486,7 +491,7 @@ module cmb_cmdproc_check
     end else begin
       strip_bad = ((16'(desc.tile_w) << stride2) != join_cols_q)
                   || ({2'b00, desc.in_band} < left_halo) || (band_signed < right_halo_q)
-                  || in_strip_narrow || out_strip_narrow;
+                  || in_strip_narrow || in_split_narrow || out_strip_narrow;
     end
   end
 
