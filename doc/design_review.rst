@@ -118,6 +118,10 @@ Found while building
      - high
      - A list of more than one strip must have strips at least two bands wide, and the descriptor check refuses narrower ones.
      - ``unit-cmdproc`` (narrow input and output strips), ``top-desc_error_strip``.
+   * - An input list of one storage strip narrower than two bands, read by a depthwise layer of two strips. The columns that the second strip needs lie in the list's left band, which is never loaded as halo, so its sums leave their events out.
+     - high
+     - A list narrower than two bands must have one strip and be read by a layer of one strip. The descriptor check refuses any other use.
+     - ``top-dw_narrow_list_join``, ``top-dw_narrow_list_carry``.
    * - An output row of one slice larger than the output ring. Fire hands a storage tile to the store only when its row is complete, and the store frees ring words only after a record, so the block hangs.
      - high
      - The ring must hold one output row of a slice plus a word per segment, and at most 8 banks. The descriptor check refuses a smaller ring.

@@ -2,7 +2,7 @@ import numpy as np
 
 import gen_cases_more as more
 from cmb_model import (
-    ACT_NONE, ACT_RELU, ACT_RELU6, ERR_IBUF_OVERFLOW, ERR_NONE, EVENTS_PER_WORD, ID_VALUE, IRQ_CMD,
+    ACT_NONE, ACT_RELU, ACT_RELU6, ERR_DESC_STRIP, ERR_IBUF_OVERFLOW, ERR_NONE, EVENTS_PER_WORD, ID_VALUE, IRQ_CMD,
     MAX_TILE_COLS, MAX_TILE_ROWS, MODE_CONV, MODE_DW, MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_3X3,
     POOL_NONE, REG_CNT_LAYERS, REG_ID, REG_RING_TAIL, REG_STATUS, SLICE_CH, ceil_div, depthwise_sums,
     dw_weight_words,
@@ -636,21 +636,27 @@ def case_dw_random_again(case):
 
 
 # NARROW INPUT LISTS
-# The strip check passes an input list of one storage strip narrower than two bands however many consumer strips
-# read it, and then the loading rule never loads some columns that the layer's sums need. The model counts their
-# events, as the arithmetic of the specification does.
+# A list of one storage strip narrower than two bands keeps columns that a later consumer strip needs in its left
+# band, which the loader never reads as halo, so the strip check refuses a layer of several strips reading it.
+def narrow_list_refused(case, desc, density):
+    layer = dw_layer(case, desc, density=density, check=False)
+    if desc.check() != ERR_DESC_STRIP:
+        raise ValueError(f"{case.name}: the strip check must refuse the layer")
+    run_refused(case, layer)
+
+
 def case_dw_narrow_list_join(case):
     # One input column, 3 x 3 outputs in strips of 2 columns, two storage strips joined per consumer strip: strip 1
-    # needs column 0, which lies in storage strip 0, and strip 1 loads only the right band of the missing strip 1.
-    more.single(case, dw_layer(case, dw_desc(in_w=1, in_h=1, channels=4, tile_w=2, tile_h=2, pad=2, act=ACT_NONE,
-                                             in_slices=2, chan_major=1, in_join=2, in_band=2), density=1.0))
+    # needs column 0, which lies in storage strip 0.
+    narrow_list_refused(case, dw_desc(in_w=1, in_h=1, channels=4, tile_w=2, tile_h=2, pad=2, act=ACT_NONE,
+                                      in_slices=2, chan_major=1, in_join=2, in_band=2), density=1.0)
 
 
 def case_dw_narrow_list_carry(case):
     # One input column at stride 2 under carry tiling: the list's one column lies in its left band, and strip 1
-    # loads the right band, which is empty.
-    more.single(case, dw_layer(case, dw_desc(in_w=1, in_h=8, channels=24, tile_w=1, tile_h=3, stride=2, pad=2,
-                                             carry=True, act=ACT_NONE, chan_major=1, in_band=3), density=0.3))
+    # would load only the right band, which is empty.
+    narrow_list_refused(case, dw_desc(in_w=1, in_h=8, channels=24, tile_w=1, tile_h=3, stride=2, pad=2,
+                                      carry=True, act=ACT_NONE, chan_major=1, in_band=3), density=0.3)
 
 
 # COUNTERS AFTER A POOLED LAYER
