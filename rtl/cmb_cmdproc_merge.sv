@@ -125,6 +125,7 @@ module cmb_cmdproc_merge
   logic        last_tile;
   logic        first_store_q;
   logic [15:0] stores_open_q;
+  logic        store_room;
   logic        store_issue;
   logic        store_done;
   logic        load_done;
@@ -187,6 +188,11 @@ module cmb_cmdproc_merge
   assign strip_cols = ((width - current.col_base) < 16'(strip_w)) ? 12'(width - current.col_base)
                                                                    : strip_w;
   assign store_request = (merge_state_q == G_STORE) || (state_q == M_STORE);
+
+  // A store is offered only while fewer than two are open, a done of this cycle counted, as in
+  // the layer sequencer. A due store keeps the port from the loads even while it waits, so that
+  // the merge of its tile starts as soon as a slot frees.
+  assign store_room = (stores_open_q < 16'd2) || store_done;
 
   // JOBS
   // The loads and the stores share the job port. The source of an offered job is held until it
@@ -320,7 +326,7 @@ module cmb_cmdproc_merge
       // JOB OFFERS
       if (!job_valid_q && (state_q == M_TILES || state_q == M_STORE)) begin
         if (store_request) begin
-          job_valid_q  <= 1'b1;
+          job_valid_q  <= store_room;
           job_source_q <= J_STORE;
         end else if (load_request) begin
           job_valid_q  <= 1'b1;

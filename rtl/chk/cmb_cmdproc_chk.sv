@@ -198,7 +198,8 @@ module cmb_cmdproc_chk
   assert property (job_take && (job.kind == JOB_ESTORE) |-> dma_open_q[JOB_ESTORE] < 2'd2);
 
   // The layer sequencer offers a load or store only when its engine has room, so that it never
-  // blocks the port for the other jobs of the layer.
+  // blocks the port for the other jobs of the layer. The merge sequencer does the same with its
+  // stores.
   a_load_offer :
   assert property (job_sources[1] && (job.kind == JOB_DLOAD)
                    |-> (dma_open_q[JOB_ELOAD] == '0) && (dma_open_q[JOB_DLOAD] == '0));
@@ -208,7 +209,8 @@ module cmb_cmdproc_chk
                    |-> (dma_open_q[JOB_ELOAD] < 2'd2) && (dma_open_q[JOB_DLOAD] == '0));
 
   a_store_offer :
-  assert property (job_sources[1] && (job.kind == JOB_ESTORE) |-> dma_open_q[JOB_ESTORE] < 2'd2);
+  assert property ((job_sources[1] || job_sources[2]) && (job.kind == JOB_ESTORE)
+                   |-> dma_open_q[JOB_ESTORE] < 2'd2);
 
   a_done_of_open_job :
   assert property (done_valid |-> dma_open_q[done_kind] != '0);
