@@ -13,7 +13,7 @@ TOP_JOBS     ?= $(shell nproc)
 
 # Known cases that fail in the testbench itself, not only on a measured target. Coverage leaves them out,
 # because a failing run fails its report.
-TOP_FAILING  := dense_overflow_bank_wait merge_random_1 merge_add_narrow_strip dw_random_2 dw_random_4 \
+TOP_FAILING  := dense_overflow_bank_wait dw_random_2 dw_random_4 \
 		dw_narrow_list_join dw_narrow_list_carry dw_counter_after_pool
 
 # Cases that fail against the model, an assertion or their target, each listed in the README under

@@ -161,7 +161,6 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - After a stop is released without a flush, the event loader still writes a stopped depthwise tile's staged words into the per-PE banks after its failed completion. The command processor always flushes before it releases the stop, so no top-level case can see this, and the unit tests release the stop before the flush only to reach the case.
 - The ingest drops a word's valid when its stop rises, which its checker allows, while the scratchpad checker forbids it for a word that waits for its bank. `top-dense_ibuf_overflow` passes because the overflow is raised after the last words have left their queues, which holds only when the bank takes them at once. `top-dense_overflow_bank_wait` (listed in `TOP_KNOWN`) raises the overflow in the second tile of a one-bank buffer, while fully nonzero beats give two words each, in a layer with channel-major output, and it fails the scratchpad checker's hold assertion (`a_hold` of port 2) some 140 cycles before the error interrupt, so it is left out of coverage. The same layer with row-major output fails at the same cycle, so the second word of a beat is enough to make a word wait. The error, its cause and the clean layer after CLEAR match the model.
 - The top-level cases start from a random two-state value, so the known-value checks of unreset registers act there only in the nine cases that `make top` runs again in four states from X (`x_<case>`, listed in `TOP_X_CASES`). `top-x_pw_e3_g5` and `top-x_pw_reset_mid_traffic` fail the known-value assertions of the fire lane queue's FIFO checker and of the fire lane checker, and are listed in `TOP_KNOWN`: a 1x1 layer whose groups leave PEs unused (E x G below 16) still has those PEs' fire lanes load their parameters, from weight words that no load wrote, so their biased sums are unknown. Set-up gives such a lane no channel, so none of its sums is requantized or emitted and both cases match the model, but the lane relies on a power-up value that it then ignores.
-- `top-merge_random_1` fails the command processor checker's `a_two_stores` assertion at cycle 5,901 of a ring of three merges: a residual add (7 x 33 x 128 in strips of 32 with band 1), global average pooling of 184 channels to a dense vector, and a residual add (5 x 26 x 192). Every output matches the model. The first add alone fails the same way, and so does `top-merge_add_narrow_strip`, a residual add of 7 x 33 x 128 in strips of 32 with band 1 and one slice, whose last strip is one column wide (at cycle 8,336, outputs matching). A 9-column add in strips of 8 passes, so a narrow last strip is not the whole trigger. Both cases are listed in `TOP_KNOWN` and left out of coverage.
 - A stride-2 depthwise layer with 2x2 pooling that is read ahead behind a stride-2 depthwise layer with 2x2 pooling and channel-major output reports a CNT_CYCLES some 160 to 200 cycles below the testbench's window (3,158 against 3,362 to 3,393 in `top-dw_counter_after_pool`, and the same in the last layers of `top-dw_random_2` and `top-dw_random_4`). The window's lower end counts from the layer's first input read, so either the counter starts late or the layer's input is read before the layer before it has completed, which the specification forbids (section Prefetch). Every output matches the model. The three cases are listed in `TOP_KNOWN` and left out of coverage, and `top-dw_random_again`, which passes, draws the two random cases' combinations again for coverage.
 - The strip check passes an input list of one storage strip narrower than two bands whatever the number of consumer strips that read it. The loading rule (section Loading an input tile) then loads no storage segment that holds some input columns that a later consumer strip needs, because they lie in the list's left band or in a strip before the one whose right band is loaded. The model counts their events, as section Accumulation defines the sums, and the design's second strip differs from it as if they were left out (`top-dw_narrow_list_join`, `top-dw_narrow_list_carry`, listed in `TOP_KNOWN` and left out of coverage). The specification has to decide which is right. The random generators no longer draw such layers.
 - The testbench cannot see a command's completion at the ports, so the prefetch order checks compare against the last write response, and the CNT_CYCLES window of a command read ahead is loose (up to about 2,300 cycles wide).
