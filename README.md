@@ -160,7 +160,6 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves covers CONV, PW and FC, not depthwise.
 - Four handshakes of the DMA still withdraw an offered valid when a stop rises: the weight loader's write request to the scratchpad, the read port's beats to the engines, the burst formers' read requests to the read port, and the row runs that the pointer reader and the dense loader offer to their burst formers. The read port and the burst formers take nothing while the stop is high, so no address or beat is lost on AXI. The weight write breaks the rule that the scratchpad checker enforces, which then fails if a stop rises while a weight word waits for its bank. Whether a top-level case reaches that point has not been checked.
 - The top-level cases start from a random two-state value, so the known-value checks of unreset registers act there only in the nine cases that `make top` runs again in four states from X (`x_<case>`, listed in `TOP_X_CASES`).
-- `top-merge_random_1` fails the command processor checker's `a_two_stores` assertion at cycle 5,901 of a ring of three merges: a residual add (7 x 33 x 128 in strips of 32 with band 1), global average pooling of 184 channels to a dense vector, and a residual add (5 x 26 x 192). Every output matches the model. The first add alone fails the same way, and so does `top-merge_add_narrow_strip`, a residual add of 7 x 33 x 128 in strips of 32 with band 1 and one slice, whose last strip is one column wide (at cycle 8,336, outputs matching). A 9-column add in strips of 8 passes, so a narrow last strip is not the whole trigger. Both cases are listed in `TOP_KNOWN` and left out of coverage.
 - The testbench cannot see a command's completion at the ports, so the prefetch order checks compare against the last write response, and the CNT_CYCLES window of a command read ahead is loose (up to about 2,300 cycles wide).
 - The top-level cases other than the `lsb_` cases scale requantization to the spread of each layer's sums, so only the `lsb_` cases are shown to see a one-LSB change of every weight.
 - Depthwise layers on dense input are refused, because the dense path does not scatter.
