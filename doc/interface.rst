@@ -546,6 +546,8 @@ Tiling
 
 A layer's conv output is cut into column strips of ``tile_w`` columns (the last one narrower), and each strip into tiles of ``tile_h`` rows (the last one shorter). Strips are processed left to right and the tiles of a strip top to bottom. The output channels are cut into slices. Each slice of a tile is accumulated and fired on its own, as one work unit. Work units run in the order strip, tile, slice.
 
+In CONV and DW mode a slice and a filter group follow the number of PEs, N. The block has N = 16, so a slice holds 576 channels and a group 64. The reduced array (N = 2), which is built for layout and the formal proofs, runs the same rules with N = 2, so its slices hold 72 channels and its groups 8. Every other rule of this page that names 16 PEs, 64 or 576 channels in CONV or DW mode reads N, 4N and 36N there.
+
 .. list-table:: Slices
    :header-rows: 1
 
@@ -553,14 +555,14 @@ A layer's conv output is cut into column strips of ``tile_w`` columns (the last 
      - channels per slice
      - PE p, lane l, multiplier m of a slice hold
    * - CONV
-     - 576, in filter groups of 64
-     - filter ``64 g + 4 p + l`` of group g, kernel position m
+     - 36N, in filter groups of 4N
+     - filter ``4N g + 4 p + l`` of group g, kernel position m
    * - PW
      - ``G * pe_filters``
      - filter ``pe_filters * i + 4 m + l`` of the group's PE i
    * - DW
-     - 576, in groups of 64
-     - channel ``64 g + 16 l + p``, kernel position m
+     - 36N, in groups of 4N
+     - channel ``4N g + N l + p``, kernel position m
    * - FC
      - all neurons
      - index-tagged entries, section Fully connected layers
@@ -590,7 +592,7 @@ With pooling, ``tile_h`` and ``tile_w`` must be even. 2x2 pooling gives ``floor(
 Depthwise tiling
 ~~~~~~~~~~~~~~~~
 
-A driver chooses the tiles of a DW layer so that no input tile can overflow an event bank region (section Loading an input tile), whatever the density of its input. With one slice the fullest bank takes ``ceil(out_c / 16)`` channels, so an input tile may cover at most ``floor(1024 / ceil(out_c / 16))`` input positions. With S slices (S above 1) the fullest region takes 36 channels, so the limit is ``floor(8 floor(128 / S) / 36)`` positions. With three slices or more that is 9 positions or fewer, which leaves a stride-1 layer only strips of one column, narrower than two bands of the list it reads. The rule therefore finds a tiling for a DW layer of stride 1 only up to 1,152 channels. The positions of an input tile are its rows and columns (section Input tile) that lie inside the layer. The driver follows these steps for every DW layer:
+A driver chooses the tiles of a DW layer so that no input tile can overflow an event bank region (section Loading an input tile), whatever the density of its input. With one slice the fullest bank takes ``ceil(out_c / N)`` channels, so an input tile may cover at most ``floor(1024 / ceil(out_c / N))`` input positions. With S slices (S above 1) the fullest region takes 36 channels, so the limit is ``floor(8 floor(128 / S) / 36)`` positions. With three slices or more that is 9 positions or fewer, which leaves a stride-1 layer only strips of one column, narrower than two bands of the list it reads. The rule therefore finds a tiling for a DW layer of stride 1 only up to two slices, which is 1,152 channels with 16 PEs and 144 in the reduced array. The positions of an input tile are its rows and columns (section Input tile) that lie inside the layer. The driver follows these steps for every DW layer:
 
 #. It uses carry tiling when the layer has one output-channel slice and no 3x3 pooling, and halo tiling otherwise. Under carry tiling ``tile_h`` is a multiple of 3, or of 6 with 2x2 pooling.
 #. Of the tile sizes whose sums fit the accumulator (section Accumulator capacity), whose input tiles have at most 32 rows and 128 columns and whose largest input tile stays within the position limit, it takes the one with the fewest strips, and of those the one with the fewest tiles.
@@ -722,7 +724,7 @@ A consumer strip j covers storage strips ``j J`` to ``j J + J - 1`` of the list 
 #. the storage tiles of strips ``j J`` to ``j J + J - 1`` whole,
 #. the left band of strip ``j J + J``, if it exists and the right halo ``K - 1 - pad - (S - 1)`` is above zero.
 
-Rows go in ascending order. Each event is rewritten into the tile's frame, and an event outside the frame is dropped. Events go into the tile's input buffer densely, 8 to a word, and the last word is filled with null events. Input tiles alternate between buffers A and B from the start of each layer. A tile with more events than its buffer holds (``2^n`` banks of 256 words of 8 events) stops the layer with ``ERR_IBUF_OVERFLOW``. In DW mode the buffers are the per-PE event banks: events of channel c go to bank ``c mod 16``, A in words 0 to 127 and B in words 128 to 255. A DW layer of S output-channel slices divides each half into S regions of ``floor(128 / S)`` words, and events of channel c go to region ``c div 576``, so that the streams of a slice read only that slice's events. The overflow limit is ``8 floor(128 / S)`` events per PE, slice and tile, which is 1,024 with one slice. Words of a half beyond the last region are not used.
+Rows go in ascending order. Each event is rewritten into the tile's frame, and an event outside the frame is dropped. Events go into the tile's input buffer densely, 8 to a word, and the last word is filled with null events. Input tiles alternate between buffers A and B from the start of each layer. A tile with more events than its buffer holds (``2^n`` banks of 256 words of 8 events) stops the layer with ``ERR_IBUF_OVERFLOW``. In DW mode the buffers are the per-PE event banks: events of channel c go to bank ``c mod N``, A in words 0 to 127 and B in words 128 to 255. A DW layer of S output-channel slices divides each half into S regions of ``floor(128 / S)`` words, and events of channel c go to region ``c div 36N``, so that the streams of a slice read only that slice's events. The overflow limit is ``8 floor(128 / S)`` events per PE, slice and tile, which is 1,024 with one slice. Words of a half beyond the last region are not used.
 
 Dense input
 ~~~~~~~~~~~
@@ -734,7 +736,7 @@ The block takes the R beats of a dense tile load at one beat per cycle, whatever
 Weights and parameters
 ----------------------
 
-Every weight-bank word is 36 bytes, and byte b of a word lies in bits ``8 b + 7`` to ``8 b``. In DRAM an image holds ``weight_words`` words per image PE, each 36 bytes, PE 0's words first, with no gaps. The block copies word i of image PE p into sub-bank ``weight_sub`` at word ``weight_base + i`` of PE p. In PW mode the image has G PEs, and image PE i goes to PEs ``i + k G`` for every k below E. In other modes it has 16. The parameter image is built and copied the same way, at ``param_base``.
+Every weight-bank word is 36 bytes, and byte b of a word lies in bits ``8 b + 7`` to ``8 b``. In DRAM an image holds ``weight_words`` words per image PE, each 36 bytes, PE 0's words first, with no gaps. The block copies word i of image PE p into sub-bank ``weight_sub`` at word ``weight_base + i`` of PE p. In PW mode the image has G PEs, and image PE i goes to PEs ``i + k G`` for every k below E. In other modes it has N, the number of PEs (16). The parameter image is built and copied the same way, at ``param_base``.
 
 .. list-table:: Weight words
    :header-rows: 1
@@ -744,19 +746,19 @@ Every weight-bank word is 36 bytes, and byte b of a word lies in bits ``8 b + 7`
      - byte ``9 l + m`` holds
    * - CONV, INT8
      - ``((s * G9 + g) * P + pass) * in_c + c``
-     - filter ``576 s + 64 g + 4 p + l``, channel c, kernel position ``(3 (pass div PX) + m div 3, 3 (pass mod PX) + m mod 3)``
+     - filter ``36N s + 4N g + 4 p + l``, channel c, kernel position ``(3 (pass div PX) + m div 3, 3 (pass mod PX) + m mod 3)``
    * - PW, INT8
      - ``s * in_c + c``
      - filter ``s G F + F i + 4 m + l`` for channel c (F is ``pe_filters``, i the image PE)
    * - DW, INT8
      - ``s * 9 + g``
-     - channel ``576 s + 64 g + 16 l + p``, kernel position m
+     - channel ``36N s + 4N g + N l + p``, kernel position m
 
-Here s is the slice, g the filter group, G9 the number of groups in a full slice (9, or fewer for a layer with fewer channels: ``ceil(out_c / 64)`` capped at 9), P the number of 3x3 passes (1 for K = 3, 4 for K = 5, 9 for K = 7) and PX the passes per kernel row (1, 2 or 3). Kernel positions at or beyond K, and filters at or beyond ``out_c``, hold zero.
+Here s is the slice, g the filter group, G9 the number of groups in a full slice (9, or fewer for a layer with fewer channels: ``ceil(out_c / 4N)`` capped at 9), P the number of 3x3 passes (1 for K = 3, 4 for K = 5, 9 for K = 7) and PX the passes per kernel row (1, 2 or 3). Kernel positions at or beyond K, and filters at or beyond ``out_c``, hold zero.
 
 INT4 weights pack two channels in a word. In CONV and PW mode, ``c div 2`` takes the place of c in the index of the table and ``ceil(in_c / 2)`` the place of ``in_c``. The word holds channel c in nibbles ``36 (c mod 2) + 9 l + m``, nibble n in bits ``4 n + 3`` to ``4 n``, as two's complement -8 to 7.
 
-In DW mode two filter groups share a word, so that both channels of a word are placed in the same PE. The word index is ``s * ceil(G9 / 2) + g div 2``, and the word holds group g in nibbles ``36 (g mod 2) + 9 l + m``, which is channel ``576 s + 64 g + 16 l + p`` at kernel position m. When G9 is odd, the high nibbles of the last word of each slice are zero. ``weight_words`` counts these words. Everything else about a DW layer is the same as with INT8 weights.
+In DW mode two filter groups share a word, so that both channels of a word are placed in the same PE. The word index is ``s * ceil(G9 / 2) + g div 2``, and the word holds group g in nibbles ``36 (g mod 2) + 9 l + m``, which is channel ``36N s + 4N g + N l + p`` at kernel position m. When G9 is odd, the high nibbles of the last word of each slice are zero. ``weight_words`` counts these words. Everything else about a DW layer is the same as with INT8 weights.
 
 FC layers with INT4 weights use their own entry format (section Fully connected layers).
 
@@ -969,7 +971,7 @@ For an AXI error the channel is the AXI ID of the failing burst and the address 
      - a mode, kernel size, stride, padding, pooling or activation value not listed, stride 2, pooling, carry tiling or dense input with FC, dense input with DW, streamed weights with DW or FC, a nonzero reserved field, or ``relu6_code`` of zero or above 127 under ReLU6
    * - 0x11
      - ``ERR_DESC_SHAPE``
-     - ``out_h`` or ``out_w`` not equal to ``floor((in + 2 pad - K) / S) + 1``, a size of zero, ``in_c`` or ``out_c`` above 4096, in DW mode ``out_c`` other than ``in_c``, or in FC mode with INT4 weights ``out_c`` above 9,216
+     - ``out_h`` or ``out_w`` not equal to ``floor((in + 2 pad - K) / S) + 1``, a size of zero, ``in_c`` or ``out_c`` above 4096, in CONV or DW mode ``out_c`` above 288N (8 slices, which only the reduced array can exceed), in DW mode ``out_c`` other than ``in_c``, or in FC mode with INT4 weights ``out_c`` above 9,216
    * - 0x12
      - ``ERR_DESC_ACC``
      - a tile over the accumulator capacity of section Accumulator capacity
@@ -987,13 +989,13 @@ For an AXI error the channel is the AXI ID of the failing burst and the address 
      - weights or parameters past word 255 of the sub-bank, overlapping each other, or weight blocks that break a rule of section Streamed weights
    * - 0x17
      - ``ERR_DESC_BUFFER``
-     - input buffers or output ring outside banks 0 to 27, overlapping each other, a DW ring that overlaps banks 0 to 15 (DW does not read the input buffer fields), a ring of more than 8 banks, or a ring of fewer than ``ceil(W C / 8) + 3`` words, where W is the output strip width and C the channels of one slice. With channel-major output the ring must also hold ``C * (ceil(wL / 8) + ceil(wB / 8) + ceil(wR / 8))`` words, where wL, wB and wR are the column counts of the output strip's left band, body and right band
+     - input buffers or output ring outside banks 0 to 27, overlapping each other, a DW ring that overlaps banks 0 to N - 1 (DW does not read the input buffer fields), a ring of more than 8 banks, or a ring of fewer than ``ceil(W C / 8) + 3`` words, where W is the output strip width and C the channels of one slice. With channel-major output the ring must also hold ``C * (ceil(wL / 8) + ceil(wB / 8) + ceil(wR / 8))`` words, where wL, wB and wR are the column counts of the output strip's left band, body and right band
    * - 0x18
      - ``ERR_DESC_ORDER``
      - channel-major with E above 1, pooling with an odd tile, or 3x3 pooling in PW mode with E above 1
    * - 0x19
      - ``ERR_DESC_GROUPS``
-     - PW with E, G or ``pe_filters`` of zero, E above 4, ``E * G`` above 16 or ``pe_filters`` above 36, more than 255 output-channel slices, or ``in_slices`` of zero
+     - PW with E, G or ``pe_filters`` of zero, E above 4, ``E * G`` above N (16) or ``pe_filters`` above 36, more than 255 output-channel slices, or ``in_slices`` of zero
    * - 0x1A
      - ``ERR_DESC_MERGE``
      - a MERGE descriptor that breaks a rule of section Merge command
