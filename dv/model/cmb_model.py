@@ -109,10 +109,20 @@ SUB_BANK_WORDS = 256
 FC_INT4_NEURONS = 16 * SLICE_CH
 EVENT_BANKS = 28
 BANK_WORDS = 256
+MAX_SLICES = 8  # CONV and DW slices, one event bank region each in DW mode
 EVENTS_PER_WORD = 8
 MAX_TILE_ROWS = 32
 MAX_TILE_COLS = 128
 BLOCK = 32
+
+
+
+def use_pes(count):
+    """Array size for the functions below, 16 or the reduced array's 2. Call it before a generator
+    module is imported, because those copy the constants."""
+    global NUM_PE, GROUP_CH, SLICE_CH
+    NUM_PE, GROUP_CH, SLICE_CH = count, LANES * count, LANES * MULTS * count
+
 
 AVG_RECIPROCAL = [0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192, 7282]
 
@@ -844,6 +854,8 @@ class LayerDesc:
             return False
         if self.mode == MODE_DW and self.out_c != self.in_c:
             return False
+        if self.mode in (MODE_CONV, MODE_DW) and self.out_c > MAX_SLICES * SLICE_CH:
+            return False
         k, s, p = self.ksize, self.stride, self.pad
         if self.in_h + 2 * p < k or self.in_w + 2 * p < k:
             return False
@@ -931,7 +943,7 @@ class LayerDesc:
         ring = set(range(self.ring_bank, self.ring_bank + (1 << self.ring_banks_log2)))
         if self.mode == MODE_DW:
             ibuf = set()
-            if ring & set(range(16)):
+            if ring & set(range(NUM_PE)):
                 return False
         if max(ibuf | ring) >= EVENT_BANKS or ibuf & ring:
             return False
@@ -1100,7 +1112,7 @@ def dw_weight_image(desc, weights):
         for s in range(desc.slices):
             for g in range(9):
                 for lane in range(LANES):
-                    channel = SLICE_CH * s + GROUP_CH * g + 16 * lane + pe
+                    channel = SLICE_CH * s + GROUP_CH * g + NUM_PE * lane + pe
                     if channel >= desc.out_c:
                         continue
                     for m in range(MULTS):
@@ -1149,7 +1161,7 @@ def param_image(desc, bias, mult, shift):
             else:
                 s, g = divmod(word, desc.full_groups)
                 if desc.mode == MODE_DW:
-                    channels = [SLICE_CH * s + GROUP_CH * g + 16 * k + pe for k in range(LANES)]
+                    channels = [SLICE_CH * s + GROUP_CH * g + NUM_PE * k + pe for k in range(LANES)]
                 else:
                     channels = [SLICE_CH * s + GROUP_CH * g + 4 * pe + k for k in range(LANES)]
             image.append(param_word([entry(c) for c in channels]))
