@@ -180,7 +180,9 @@ module cmb_cmdproc
 
   assign check_desc = ahead_check ? next_desc : desc_q;
 
-  cmb_cmdproc_check u_check (
+  cmb_cmdproc_check #(
+      .NUM_PE(NUM_PE)
+  ) u_check (
       .clk  (clk),
       .rst_n(rst_n),
       .flush(flush_check_q),

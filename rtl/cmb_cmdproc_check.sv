@@ -1,7 +1,9 @@
 // Layer descriptor checks and the derived layer geometry.
 module cmb_cmdproc_check
   import cmb_pkg::cmb_desc_t, cmb_pkg::cmb_err_e, cmb_pkg::cmb_geom_t;
-(
+#(
+    parameter int NUM_PE = cmb_pkg::NUM_PE
+) (
     input  logic      clk,
     input  logic      rst_n,
     input  logic      flush,
@@ -26,7 +28,9 @@ module cmb_cmdproc_check
   localparam logic [8:0] BANK_LIMIT = 9'(EVT_BANKS);
   localparam logic [8:0] DW_BANKS = 9'(NUM_PE);
   localparam logic [11:0] SLICE_CH = 12'(CH_PER_PE * NUM_PE);
-  localparam logic [15:0] FC4_NEURONS = 16'((1 << 4) * CH_PER_PE * NUM_PE);  // 4-bit entry word
+  localparam int GROUP_CHANS = LANES * NUM_PE;
+  localparam logic [16:0] SLICED_CH_LIMIT = 17'(8 * CH_PER_PE * NUM_PE);  // CONV and DW, one region per slice
+  localparam logic [15:0] FC4_NEURONS = 16'((1 << 4) * CH_PER_PE * cmb_pkg::NUM_PE);  // 4-bit entry word
 
   typedef enum logic [2:0] {
     CK_IDLE,
@@ -133,7 +137,8 @@ module cmb_cmdproc_check
                                    || (desc.tile_w == '0) || (desc.tile_h == '0)))
                     || (is_fc && ((desc.fc_inputs == '0)
                                   || (desc.ctrl.int4 && (desc.out_c > FC4_NEURONS))))
-                    || (is_dw && (desc.out_c != desc.in_c));
+                    || (is_dw && (desc.out_c != desc.in_c))
+                    || ((is_conv || is_dw) && (17'(desc.out_c) > SLICED_CH_LIMIT));
 
   assign fc_shape_bad = (desc.out_w != 16'd1) || (desc.out_h != 16'd1);
 
@@ -145,7 +150,7 @@ module cmb_cmdproc_check
     end
   end
 
-  assign groups_raw  = 7'((17'(desc.out_c) + 17'(GROUP_CH - 1)) >> $clog2(GROUP_CH));
+  assign groups_raw  = 7'((17'(desc.out_c) + 17'(GROUP_CHANS - 1)) >> $clog2(GROUP_CHANS));
   assign groups_full = (groups_raw > 7'(MAX_GROUPS)) ? 4'(MAX_GROUPS) : groups_raw[3:0];
 
   logic               mode_bad_q;
@@ -412,7 +417,7 @@ module cmb_cmdproc_check
       row_events_q  <= (is_fc ? 21'd1 : 21'(desc.tile_w >> pooled)) * 21'(slice_ch_q);
       major_words_q <= 18'(slice_ch_q) * 18'(segment_words_q);
       if (is_conv || is_dw) begin
-        groups_last_q <= 4'((out_c_rest_q + 17'(GROUP_CH - 1)) >> $clog2(GROUP_CH));
+        groups_last_q <= 4'((out_c_rest_q + 17'(GROUP_CHANS - 1)) >> $clog2(GROUP_CHANS));
       end else begin
         groups_last_q <= 4'd1;
       end

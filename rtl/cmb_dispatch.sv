@@ -290,7 +290,7 @@ module cmb_dispatch
   assign dw_job.buffer_b      = dw_buffer_b;
   assign dw_job.row_origin    = pw_info.row_origin;
   assign dw_job.col_origin    = pw_info.col_origin;
-  assign dw_job.chan_first    = EV_CHAN_W'(dw_slice * DW_SLICE_CH);
+  assign dw_job.chan_first    = EV_CHAN_W'(dw_slice * CH_PER_PE * NUM_PE);
   assign dw_job.slice_words   = 6'(dw_slice * dw_slice_step);
   assign dw_job.rows          = job_info.rows;
   assign dw_job.row_limit     = job_info.row_limit;

@@ -166,7 +166,9 @@ module cmb_dispatch_dw
       end
     end
 
-    cmb_dispatch_dw_stream u_stream (
+    cmb_dispatch_dw_stream #(
+      .NUM_PE(NUM_PE)
+    ) u_stream (
       .clk         (clk),
       .rst_n       (rst_n),
       .flush       (flush),

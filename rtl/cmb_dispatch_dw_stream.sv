@@ -1,7 +1,9 @@
 // Depthwise event stream of one PE: reads its slice's region of the PE's own bank, computes one lane's targets and issues to that PE.
 module cmb_dispatch_dw_stream
   import cmb_dispatch_pkg::*;
-(
+#(
+  parameter int NUM_PE = cmb_pkg::NUM_PE
+) (
   input logic      clk,
   input logic      rst_n,
   input logic      flush,
@@ -41,6 +43,12 @@ module cmb_dispatch_dw_stream
   localparam int SUB_W = NEAR_W + 2;
   localparam int CHAN_LSB = EV_ROW_W + EV_COL_W;  // field positions in cmb_event_t
   localparam int VALUE_LSB = CHAN_LSB + EV_CHAN_W;
+  localparam int LANE_LSB = $clog2(NUM_PE);  // channel bits of the lane, then of the group
+  localparam int GROUP_LSB = LANE_LSB + 2;
+
+  if (NUM_PE != (1 << LANE_LSB)) begin : g_pe_check
+    $error("cmb_dispatch_dw_stream needs a power-of-two NUM_PE");
+  end
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -129,8 +137,8 @@ module cmb_dispatch_dw_stream
   always_ff @(posedge clk) begin
     if ((state_q == ST_IDLE) && job_present) begin
       job_q         <= job;
-      region_q      <= dw_region(job.chan_first);
-      region_base_q <= (EVT_AW - 1)'(dw_region(job.chan_first) * DW_REGION_WORDS[layer.slices]);
+      region_q      <= dw_region(job.chan_first, NUM_PE);
+      region_base_q <= (EVT_AW - 1)'(dw_region(job.chan_first, NUM_PE) * DW_REGION_WORDS[layer.slices]);
     end
   end
 
@@ -340,17 +348,18 @@ module cmb_dispatch_dw_stream
   end
 
   // STAGE 2: CHANNEL IN THE SLICE
-  // Channel c of slice s is 576 s + 64 g + 16 l + p, so its lane is bits 5:4 and its group the
-  // bits from 6 up of the distance to the slice's first channel. INT4 words hold two groups.
+  // Channel c of slice s is 36N s + 4N g + N l + p for N PEs, so its lane is the two bits above
+  // the PE bits and its group the bits above those in the distance to the slice's first channel.
+  // INT4 words hold two groups.
   logic [3:0] chan_group;
 
-  assign chan_group = 4'((s1_q.evt.chan - s1_q.chan_first) >> 6);
+  assign chan_group = 4'((s1_q.evt.chan - s1_q.chan_first) >> GROUP_LSB);
 
   always_ff @(posedge clk) begin
     if (s1_valid_q && s2_ready) begin
       s2_q.token      <= s1_q.token;
       s2_q.value      <= s1_q.evt.value;
-      s2_q.lane       <= s1_q.evt.chan[5:4];
+      s2_q.lane       <= s1_q.evt.chan[LANE_LSB+:2];
       s2_q.group      <= chan_group;
       s2_q.word_index <= 7'(s1_q.slice_words) + (layer.int4 ? 7'(chan_group[3:1]) : 7'(chan_group));
       s2_q.nibble     <= layer.int4 && chan_group[0];

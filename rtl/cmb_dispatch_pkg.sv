@@ -22,7 +22,6 @@ package cmb_dispatch_pkg;
   localparam int TAKE_W = 9;  // operations queued in one cycle for one half
   localparam int FC_INDEX_W = 24;  // (y in_w + x) in_c + c below 4096 x 4096
   localparam int DW_JOBS = 2;  // tile jobs open at once in DW mode
-  localparam int DW_SLICE_CH = 576;
 
   // STAGE RECORDS
   // An event with the sweep values that its target computation needs.

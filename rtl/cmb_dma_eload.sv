@@ -358,11 +358,11 @@ module cmb_dma_eload
           slices: job_slices
       };
 
-  // Slices of the layer, ceil(out_c / 576) up to DW_REGIONS
+  // Slices of the layer, ceil(out_c / 36 PE_BANKS) up to DW_REGIONS
   always_comb begin
     job_slices = DW_SLICES_W'(1);
     for (int s = 1; s < DW_REGIONS; s++) begin
-      if (out_c > 16'(s * DW_SLICE_CHANS)) job_slices = DW_SLICES_W'(s + 1);
+      if (out_c > 16'(s * CH_PER_PE * PE_BANKS)) job_slices = DW_SLICES_W'(s + 1);
     end
   end
 

@@ -140,7 +140,7 @@ module cmb_dma_scatter
         for (int j = 0; j < LANES_IN; j++) begin
           beat_left_q[j]   <= (COUNT_W'(j) < in_count);
           beat_bank_q[j]   <= in_events[j].chan[BANK_W-1:0];
-          beat_region_q[j] <= dw_region(in_events[j].chan);
+          beat_region_q[j] <= dw_region(in_events[j].chan, BANKS);
         end
       end
     end else if (pick_ready) begin

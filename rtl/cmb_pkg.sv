@@ -10,7 +10,6 @@ package cmb_pkg;
   localparam int ACC_AW     = 5;
   localparam int SUM_W      = 32;
   localparam int CH_PER_PE  = LANES * ACC_BANKS;         // 36 output channels per PE and slice
-  localparam int GROUP_CH   = NUM_PE * LANES;            // 64 filters per 3x3 filter group
   localparam int MAX_GROUPS = 9;
 
   // BUSES
@@ -47,7 +46,8 @@ package cmb_pkg;
 
   // DEPTHWISE BANK REGIONS
   // In a DW layer of S slices, slice s owns floor(128 / S) words of each half of a per-PE bank,
-  // from word s floor(128 / S) on.
+  // from word s floor(128 / S) on. The reduced array has slices of 36 channels per PE too, but
+  // its layers are refused past DW_REGIONS slices.
   localparam int DW_SLICE_CHANS = CH_PER_PE * NUM_PE;   // 576
   localparam int DW_REGIONS     = (MAX_CHANNELS + DW_SLICE_CHANS - 1) / DW_SLICE_CHANS;
   localparam int DW_REGION_W    = $clog2(DW_REGIONS);
@@ -59,10 +59,10 @@ package cmb_pkg;
       8'd0, 8'd128, 8'd64, 8'd42, 8'd32, 8'd25, 8'd21, 8'd18, 8'd16, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0, 8'd0
   };
 
-  function automatic logic [DW_REGION_W-1:0] dw_region(logic [EV_CHAN_W-1:0] chan);
+  function automatic logic [DW_REGION_W-1:0] dw_region(logic [EV_CHAN_W-1:0] chan, int pes);
     dw_region = '0;
     for (int s = 1; s < DW_REGIONS; s++) begin
-      if (chan >= EV_CHAN_W'(s * DW_SLICE_CHANS)) dw_region = DW_REGION_W'(s);
+      if (chan >= EV_CHAN_W'(s * CH_PER_PE * pes)) dw_region = DW_REGION_W'(s);
     end
   endfunction
 
