@@ -345,3 +345,29 @@ top-verilator-all: $(VERILATOR_TOP) $(foreach case,$(TOP_CASES),$(TOP_DIR)/cases
 	[ -z "$$failing" ] || echo "failing:$$failing"; \
 	echo "top-verilator: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# REDUCED ARRAY
+# Cases that the model writes for 2 PEs, run on the testbench built at that size. They stay out of
+# TOP_CASES, whose other users build 16 PEs.
+TOP_PE2_CASES := pe2_dw_s1_carry pe2_dw_s2_carry pe2_dw_halo_strips pe2_dw_slices pe2_dw_pool_max2x2 \
+		pe2_dw_pool_avg3x3 pe2_int4_dw_s1 pe2_conv pe2_pw pe2_fc pe2_merge
+
+.PRECIOUS: $(TOP_DIR)/cases/pe2_%/case.txt
+$(TOP_DIR)/cases/pe2_%/case.txt: $(TOP_MODEL) dv/model/gen_cases_pe2.py
+	@mkdir -p $(TOP_DIR)/cases
+	$(PYTHON) dv/model/gen_cases_pe2.py --out $(TOP_DIR)/cases pe2_$*
+
+top-pe2_%: $(TOP_DIR)/cases/pe2_%/case.txt
+	@echo "top pe2_$*"
+	@rm -f $(TOP_DIR)/pe2_$*.pass
+	@$(call sim_run,$(TOP_TB_F),tb_top,$(SEED),-GNUM_PE_P=2 +CASE=$(TOP_DIR)/cases/pe2_$* \
+		$(call sim_random_state,$(SEED),cmb_top)) > $(TOP_DIR)/pe2_$*.log 2>&1 \
+		|| { tail -40 $(TOP_DIR)/pe2_$*.log; echo "FAIL top-pe2_$*"; exit 1; }
+	@grep -q "^PASS pe2_$*$$" $(TOP_DIR)/pe2_$*.log || { tail -40 $(TOP_DIR)/pe2_$*.log; echo "FAIL top-pe2_$*: no PASS line"; exit 1; }
+	@touch $(TOP_DIR)/pe2_$*.pass
+
+.PHONY: top-pe2
+top-pe2:
+	$(call top_summary,$(TOP_PE2_CASES))
+
+top: top-pe2
