@@ -76,7 +76,7 @@ package cmb_dispatch_pkg;
     logic [WGT_AW-1:0] ptr_base;
   } disp_fc_t;
 
-  // DW values of one tile job, shared by the 16 streams. The event counts of the PE banks are kept
+  // DW values of one tile job, shared by the streams of every PE. The event counts of the PE banks are kept
   // apart.
   typedef struct packed {
     logic                          half;
