@@ -51,7 +51,8 @@ UNIT_TESTS := unit-bfm unit-spad unit-spad-pe2 unit-spad-random unit-store \
               unit-acc unit-acc-pe2 unit-acc-small unit-acc-random unit-acc-stream unit-acc-stream-pe2 \
               unit-wstage unit-wstage-pe2 \
               unit-fire unit-fire-pe2 unit-fire-random \
-              unit-dispatch unit-dispatch-pe2 unit-dispatch-random unit-dispatch-dw unit-dispatch-dw-random \
+              unit-dispatch unit-dispatch-pe2 unit-dispatch-random \
+              unit-dispatch-dw unit-dispatch-dw-pe2 unit-dispatch-dw-random \
               unit-merge unit-merge-random unit-ingest unit-ingest-random
 
 test: unit model top
@@ -126,6 +127,9 @@ unit-dispatch-random:
 
 unit-dispatch-dw:
 	$(call run_test,$@,dv/unit/dispatch/dispatch_dw.f,cmb_dispatch_dw_tb,)
+
+unit-dispatch-dw-pe2:
+	$(call run_test,$@,dv/unit/dispatch/dispatch_dw.f,cmb_dispatch_dw_tb,-GNUM_PE=2)
 
 unit-dispatch-dw-random:
 	$(call run_test,$@,dv/unit/dispatch/dispatch_dw.f,cmb_dispatch_dw_tb,$(call sim_random_state,7,cmb_dispatch))

@@ -1,7 +1,10 @@
-module cmb_dispatch_dw_tb;
+module cmb_dispatch_dw_tb #(
+  parameter int NUM_PE = 16
+);
   import cmb_pkg::*;
 
-  localparam int NUM_PE = 16;
+  localparam int SLICE_CHANS = CH_PER_PE * NUM_PE;
+  localparam int GROUP_CHANS = LANES * NUM_PE;
   localparam int CYCLE_LIMIT = 400000;
 
   typedef struct {
@@ -124,6 +127,12 @@ module cmb_dispatch_dw_tb;
     return (a + b - 1) / b;
   endfunction
 
+  // Channel counts are written for 16 PEs and scaled to the array, so that every PE holds as many
+  // channels and every layer as many slices and groups.
+  function automatic int chans(int channels_16);
+    return ceil_div(channels_16 * NUM_PE, 16);
+  endfunction
+
   function automatic int floor_div(int a, int b);
     return (a >= 0) ? a / b : -((-a + b - 1) / b);
   endfunction
@@ -160,9 +169,9 @@ module cmb_dispatch_dw_tb;
     int   widx;
     int   g9;
     jb      = jobs[j];
-    g9      = ceil_div((ly.channels < 576) ? ly.channels : 576, 64);
-    first_c = jb.slice * 576;
-    last_c  = first_c + 576;
+    g9      = ceil_div((ly.channels < SLICE_CHANS) ? ly.channels : SLICE_CHANS, GROUP_CHANS);
+    first_c = jb.slice * SLICE_CHANS;
+    last_c  = first_c + SLICE_CHANS;
     if (last_c > ly.channels) last_c = ly.channels;
     for (int r = 0; r < jb.rows; r++) begin
       for (int cc = 0; cc < jb.cols; cc++) begin
@@ -178,15 +187,15 @@ module cmb_dispatch_dw_tb;
               v = value_at(iy, ix, c);
               if (v == 0) continue;
               c_in = c - first_c;
-              g    = c_in / 64;
+              g    = c_in / GROUP_CHANS;
               widx = ly.int4 ? jb.slice * ceil_div(g9, 2) + g / 2 : jb.slice * 9 + g;
               expected[j][update_key(
-                c%16,
+                c%NUM_PE,
                 jb.half,
                 3*(r%3)+(cc%3),
                 (r/3)*tile_w3+(cc/3)+g*group_words,
                 3*ky+kx,
-                (c/16)%4,
+                (c/NUM_PE)%4,
                 weight_base + widx,
                 ly.int4 ? g % 2 : 0,
                 v
@@ -208,7 +217,7 @@ module cmb_dispatch_dw_tb;
     if (row_end > out_h) row_end = out_h;
     for (int y = jb.row_first; y <= jb.row_last; y++) begin
       for (int x = jb.col_first; x <= jb.col_last; x++) begin
-        for (int c = jb.slice * 576; c < ly.channels && c < (jb.slice + 1) * 576; c++) begin
+        for (int c = jb.slice * SLICE_CHANS; c < ly.channels && c < (jb.slice + 1) * SLICE_CHANS; c++) begin
           int reached;
           if (value_at(y, x, c) == 0) continue;
           reached = 0;
@@ -232,7 +241,7 @@ module cmb_dispatch_dw_tb;
 
   // LOADER
   // Queues a job's events for its buffer of every PE bank: rows ascending, then columns, then
-  // channels, events of channel c into bank c mod 16 and region c div 576, the last word of a
+  // channels, events of channel c into bank c mod N and region c div 36N, the last word of a
   // region filled with nulls. Region r of S starts at word r floor(128 / S) of the half. The
   // words are written later, at a random rate and with the regions of a bank interleaved,
   // while the job may already run. The job's half starts over with no word written, as when
@@ -267,7 +276,7 @@ module cmb_dispatch_dw_tb;
           int v;
           v = value_at(y, x, c);
           if (v == 0) continue;
-          list[c%16][c/576].push_back({8'(v), 12'(c), 5'(y - jb.frame_row), 7'(x - jb.frame_col)});
+          list[c%NUM_PE][c/SLICE_CHANS].push_back({8'(v), 12'(c), 5'(y - jb.frame_row), 7'(x - jb.frame_col)});
         end
       end
     end
@@ -524,7 +533,7 @@ module cmb_dispatch_dw_tb;
     int strips;
     out_h       = (ly.in_h + 2 * ly.pad - 3) / ly.stride + 1;
     out_w       = (ly.in_w + 2 * ly.pad - 3) / ly.stride + 1;
-    slices      = ceil_div(ly.channels, 576);
+    slices      = ceil_div(ly.channels, SLICE_CHANS);
     tile_w3     = ceil_div(ly.tile_w, 3);
     group_words = ceil_div(ly.tile_h, 3) * tile_w3;
     weight_base = $urandom_range(40);
@@ -581,7 +590,7 @@ module cmb_dispatch_dw_tb;
       for (int x = 0; x < ly.in_w; x++) begin
         for (int c = 0; c < ly.channels; c++) begin
           int v;
-          if (c % 16 == ly.sparse_pe && y < 2 * ly.tile_h * ly.stride) continue;
+          if (c % NUM_PE == ly.sparse_pe && y < 2 * ly.tile_h * ly.stride) continue;
           if ($urandom_range(99) >= ly.density) continue;
           v = $urandom_range(254) - 127;
           if (v == 0) v = 1;
@@ -615,7 +624,7 @@ module cmb_dispatch_dw_tb;
     g.passes       = 4'd1;
     g.passes_x     = 2'd1;
     g.slices       = 8'(slices);
-    g.groups       = 4'(ceil_div((ly.channels < 576) ? ly.channels : 576, 64));
+    g.groups       = 4'(ceil_div((ly.channels < SLICE_CHANS) ? ly.channels : SLICE_CHANS, GROUP_CHANS));
     g.tile_w3      = 6'(tile_w3);
     g.group_words  = ACC_AW'(group_words);
     desc           = d;
@@ -683,8 +692,8 @@ module cmb_dispatch_dw_tb;
         tj.rows = 8'(jobs[next_job].rows);
         tj.cols = 8'(jobs[next_job].cols);
         tj.slice = 8'(jobs[next_job].slice);
-        tj.groups = 4'(ceil_div(((ly.channels - 576 * jobs[next_job].slice) < 576) ?
-                                ly.channels - 576 * jobs[next_job].slice : 576, 64));
+        tj.groups = 4'(ceil_div(((ly.channels - SLICE_CHANS * jobs[next_job].slice) < SLICE_CHANS) ?
+                                ly.channels - SLICE_CHANS * jobs[next_job].slice : SLICE_CHANS, GROUP_CHANS));
         tj.spill = jobs[next_job].spill;
         tj.wsub = desc.weight_sub;
         tile.job = tj;
@@ -740,7 +749,7 @@ module cmb_dispatch_dw_tb;
     l.name        = name;
     l.in_h        = 10;
     l.in_w        = 12;
-    l.channels    = 64;
+    l.channels    = chans(64);
     l.stride      = 1;
     l.pad         = 1;
     l.tile_h      = 4;
@@ -784,7 +793,7 @@ module cmb_dispatch_dw_tb;
 
     l = base("halo_s1_p0");
     l.pad = 0;
-    l.channels = 40;
+    l.channels = chans(40);
     run(l);
 
     l = base("carry_s1");
@@ -804,7 +813,7 @@ module cmb_dispatch_dw_tb;
 
     l = base("int4_groups");
     l.int4 = 1;
-    l.channels = 200;
+    l.channels = chans(200);
     l.in_h = 7;
     l.in_w = 8;
     l.tile_h = 3;
@@ -815,7 +824,7 @@ module cmb_dispatch_dw_tb;
     // Nine groups in a full slice, so each slice ends on a word with one group.
     l = base("int4_two_slices");
     l.int4 = 1;
-    l.channels = 1100;
+    l.channels = chans(1100);
     l.in_h = 5;
     l.in_w = 6;
     l.tile_h = 3;
@@ -824,7 +833,7 @@ module cmb_dispatch_dw_tb;
     run(l);
 
     l = base("two_slices");
-    l.channels = 600;
+    l.channels = chans(600);
     l.in_h = 5;
     l.in_w = 6;
     l.tile_h = 3;
@@ -835,7 +844,7 @@ module cmb_dispatch_dw_tb;
     // Three and eight slices: a region of 42 and of 16 words, streams of each slice in their own
     // region while the loader interleaves the regions' words slowly.
     l = base("three_slices");
-    l.channels = 1500;
+    l.channels = chans(1500);
     l.in_h = 5;
     l.in_w = 6;
     l.tile_h = 3;
@@ -845,7 +854,7 @@ module cmb_dispatch_dw_tb;
     run(l);
 
     l = base("eight_slices");
-    l.channels = 4096;
+    l.channels = chans(4096);
     l.in_h = 4;
     l.in_w = 5;
     l.tile_h = 2;
