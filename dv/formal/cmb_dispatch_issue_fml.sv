@@ -1,8 +1,9 @@
-// Formal wrapper of the dispatcher's CONV, FC and PW pipelines and the half interlocks they feed.
+// Formal wrapper of the dispatcher's CONV, FC and PW pipelines, or its depthwise streams, and the half interlocks they feed.
 module cmb_dispatch_issue_fml
   import cmb_dispatch_pkg::*;
 #(
-    parameter int NUM_PE = 2
+    parameter int NUM_PE = 2,
+    parameter bit DW     = 1'b0  // the depthwise streams alone
 ) (
     input logic                                         clk,
     input logic                                         rst_n,
@@ -21,7 +22,17 @@ module cmb_dispatch_issue_fml
     input logic                [       1:0][NUM_PE-1:0] retire,
     input logic                [              NUM_PE-1:0] token_arrive,
     input logic                [              NUM_PE-1:0] token_arrive_half,
-    input logic                [                   1:0] release_half
+    input logic                [                   1:0] release_half,
+
+    // DEPTHWISE
+    input logic                                                                  dw_job_valid,
+    input dw_job_t                                                               dw_job,
+    input dw_layer_t                                                             dw_layer,
+    input logic [1:0][NUM_PE-1:0][cmb_pkg::DW_REGIONS-1:0][cmb_pkg::EVT_AW-1:0] bank_words,
+    input logic [1:0]                                                            bank_loaded,
+    input logic [NUM_PE-1:0]                                                     rd_ready,
+    input logic [NUM_PE-1:0]                                                     rd_rvalid,
+    input logic [NUM_PE-1:0][cmb_pkg::EVT_WORD_W-1:0]                            rd_rdata
 );
 
   localparam logic [TAKE_W-1:0] ALL_PES = TAKE_W'(NUM_PE);
@@ -117,13 +128,71 @@ module cmb_dispatch_issue_fml
   );
   // verilator lint_on PINCONNECTEMPTY
 
+  // DEPTHWISE STREAMS
+  // Left out of the CONV, FC and PW proof, whose pipelines they would only slow down. The DW
+  // proof script cuts the streams' event words and the end of each load free, which only adds
+  // behaviours, and is bounded, because PDR had not finished after 15 minutes.
+  logic                                   dw_mode;
+  logic                [NUM_PE-1:0]       dw_valid;
+  cmb_pkg::cmb_issue_t [NUM_PE-1:0]       dw_items;
+  logic                [       1:0][TAKE_W-1:0] dw_take;
+  logic                                   dw_tokens;
+  logic                                   dw_tokens_half;
+  logic                                   dw_hazard_wait;
+
+  assign dw_mode = DW;
+
+  if (DW) begin : g_dw
+    // verilator lint_off PINCONNECTEMPTY
+    cmb_dispatch_dw #(
+        .NUM_PE(NUM_PE)
+    ) u_dw (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .flush          (flush),
+        .job_valid      (dw_job_valid),
+        .job_ready      (),
+        .job            (dw_job),
+        .layer          (dw_layer),
+        .idle           (),
+        .bank_words     (bank_words),
+        .bank_loaded    (bank_loaded),
+        .rd_valid       (),
+        .rd_ready       (rd_ready),
+        .rd_addr        (),
+        .rd_rvalid      (rd_rvalid),
+        .rd_rdata       (rd_rdata),
+        .issue_valid    (dw_valid),
+        .issue_ready    (issue_ready),
+        .issue_item     (dw_items),
+        .take           (dw_take),
+        .events_issued  (),
+        .issue_macs     (),
+        .hazard_wait    (dw_hazard_wait),
+        .weight_wait    (),
+        .input_wait     (),
+        .release_half   (release_half),
+        .all_tokens     (dw_tokens),
+        .all_tokens_half(dw_tokens_half)
+    );
+    // verilator lint_on PINCONNECTEMPTY
+  end else begin : g_no_dw
+    assign dw_valid       = '0;
+    assign dw_items       = '0;
+    assign dw_take        = '0;
+    assign dw_tokens      = 1'b0;
+    assign dw_tokens_half = 1'b0;
+    assign dw_hazard_wait = 1'b0;
+  end
+
   // COUNTS AS THE DISPATCHER GIVES THEM
   logic [1:0][TAKE_W-1:0] take;
   logic                   token_issue;
   logic                   token_half;
+  logic [1:0]             fire_ready;
 
   always_comb begin
-    take = pw_take;
+    take = pw_take | dw_take;
     if (conv_event) begin
       take[0] = conv_halves[0] ? ALL_PES : '0;
       take[1] = conv_halves[1] ? ALL_PES : '0;
@@ -132,8 +201,8 @@ module cmb_dispatch_issue_fml
     end
   end
 
-  assign token_issue = conv_token || fc_token || pw_token;
-  assign token_half  = mode_pw ? pw_token_half : job_info.half;
+  assign token_issue = conv_token || fc_token || pw_token || dw_tokens;
+  assign token_half  = dw_tokens ? dw_tokens_half : (mode_pw ? pw_token_half : job_info.half);
 
   cmb_dispatch_hazard #(
       .NUM_PE(NUM_PE)
@@ -152,7 +221,7 @@ module cmb_dispatch_issue_fml
       .token_arrive     (token_arrive),
       .token_arrive_half(token_arrive_half),
       .release_half     (release_half),
-      .fire_ready       (),
+      .fire_ready       (fire_ready),
       .pending          ()
   );
 
@@ -171,6 +240,25 @@ module cmb_dispatch_issue_fml
     if (started_q) assume (mode == mode_q);
   end
 
+  // A DW proof gives the CONV, FC and PW pipelines no event. DW layers stream no weights, so no
+  // unit is reopened, and fire releases only a half that it may fire. The tile is kept small:
+  // up to 6 rows and 6 columns of outputs, in one slice.
+  always_comb begin
+    if (dw_mode) begin
+      assume (!ev_valid);
+      assume (!reopen);
+      for (int h = 0; h < 2; h++) begin
+        if (release_half[h]) assume (fire_ready[h]);
+      end
+      assume (dw_job.rows <= 8'd6);
+      assume (dw_job.row_limit <= LIMIT_W'(6));
+      assume (dw_job.col_limit <= LIMIT_W'(6));
+      assume (dw_layer.tile_h <= LOCAL_W'(6));
+      assume (dw_layer.slices == cmb_pkg::DW_SLICES_W'(1));
+      assume (dw_job.chan_first == '0);
+    end
+  end
+
   // ACCUMULATE ONLY INTO A FREE HALF
   // A half is busy from its token to its release, which fire gives once the half is read and its
   // valid bits are cleared. Only a later weight block of the unit that holds the half may add
@@ -185,6 +273,32 @@ module cmb_dispatch_issue_fml
       if (token_issue) assert (!busy[token_half] || job_info.unit_open);
       if (fc_event || fc_token) assert (!busy[job_info.half]);
     end
+  end
+
+  // A DW stream's event writes no target in a busy half, and its token enters only a free half.
+  // One assertion for every PE and target.
+  logic dw_into_busy;
+
+  always_comb begin
+    dw_into_busy = 1'b0;
+    for (int p = 0; p < NUM_PE; p++) begin
+      if (dw_valid[p] && dw_items[p].token && busy[dw_items[p].token_half]) dw_into_busy = 1'b1;
+      for (int m = 0; m < cmb_pkg::MULTS; m++) begin
+        if (dw_valid[p] && !dw_items[p].token && dw_items[p].op.tgt[m].valid
+            && busy[dw_items[p].op.tgt[m].half]) begin
+          dw_into_busy = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !flush && started_q) assert (!dw_into_busy);
+  end
+
+  // A stream holds an event back while a half is busy, so the bound reaches the interlock.
+  always_comb begin
+    if (rst_n && !flush && started_q && dw_mode) cover (dw_hazard_wait && (busy != 2'b00));
   end
 
 endmodule

@@ -3,8 +3,8 @@ FORMAL_BUILD    = $(BUILD)/formal
 FORMAL_TIMEOUT ?= 240
 SBY            ?= sby
 
-FORMAL_PROOFS  := fifo fifo_pow2 rr_arb acc_slice acc_slice_full hazard hazard_issue apb dma_rd dma_burst \
-                  dma_burst_run32 dma_dense_wr dma_store_wr dma_dense_wr_aw_held
+FORMAL_PROOFS  := fifo fifo_pow2 rr_arb acc_slice acc_slice_full hazard hazard_issue hazard_issue_dw apb dma_rd \
+                  dma_burst dma_burst_run32 dma_dense_wr dma_store_wr dma_dense_wr_aw_held
 
 # Proofs that find a fault not yet fixed in the RTL
 FORMAL_KNOWN   :=
@@ -17,6 +17,7 @@ FORMAL_SIZE_acc_slice := DEPTH 3
 FORMAL_SIZE_acc_slice_full := DEPTH 28
 FORMAL_SIZE_hazard := NUM_PE 2
 FORMAL_SIZE_hazard_issue := NUM_PE 2, CONV, FC and PW pipelines
+FORMAL_SIZE_hazard_issue_dw := NUM_PE 2, depthwise streams, one slice, tiles of up to 6 x 6 outputs, event words and load ends left free
 FORMAL_SIZE_apb := full register map
 FORMAL_SIZE_dma_rd := 5 read channels, 16 bursts
 FORMAL_SIZE_dma_burst := RUN_W 6
