@@ -72,12 +72,21 @@ def case_pe2_pw(case):
                  pe_filters=10)
 
 
-def case_pe2_fc(case):
-    # Eight neurons fill the lanes of both PEs in one bank.
-    in_w, in_h, in_c, out_c = 4, 2, 4, 8
+def fc_case(case, out_c):
+    in_w, in_h, in_c = 4, 2, 4
     weights = base.sparse_weights(case.rng, (out_c, in_w * in_h * in_c), 0.5)
     layer = case.fc(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, weights=weights, density=0.5, act=ACT_NONE)
     base.single_layer(case, layer)
+
+
+def case_pe2_fc(case):
+    # Eight neurons fill the lanes of both PEs in one bank.
+    fc_case(case, 8)
+
+
+def case_pe2_fc_20(case):
+    # Neurons past the first eight, whose bank and fire step at 2 PEs the specification leaves open.
+    fc_case(case, 20)
 
 
 def case_pe2_merge(case):
@@ -95,6 +104,7 @@ CASES = {
     "pe2_conv": (2011, case_pe2_conv),
     "pe2_pw": (2012, case_pe2_pw),
     "pe2_fc": (2013, case_pe2_fc),
+    "pe2_fc_20": (2015, case_pe2_fc_20),
     "pe2_merge": (2014, case_pe2_merge),
 }
 

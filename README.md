@@ -67,12 +67,12 @@ make lint elab test mutants coverage
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the top at 16 and at 2 PEs, waivers with reasons in `rtl/lint.vlt` |
 | `make elab` | synthesis lint with chip rules: no latch, combinational loop, undriven or multiply driven net |
-| `make unit` | unit testbenches of the scratchpad, command processor, DMA, store, dispatcher (also in depthwise mode), accumulator, stager, FC entry streams, fire, merge and ingest (the PE-array units also at 2 PEs, and most from a random start state) |
+| `make unit` | unit testbenches of the scratchpad, command processor, DMA, store, dispatcher (also in depthwise mode, there at 16 and at 2 PEs), accumulator, stager, FC entry streams, fire, merge and ingest (the PE-array units also at 2 PEs, and most from a random start state) |
 | `make model` | the reference model's own tests, including the cross-check of CONV, PW, FC and INT4 FC against onnxruntime ConvInteger and MatMulInteger and NumPy, and the check that the one-LSB cases see every weight |
-| `make top` | top-level cases against the reference model (`top-regress`: every case of `dv/tests/top.mk` but the known failures of `TOP_KNOWN` and the long benchmark network of `TOP_LONG`) |
+| `make top` | top-level cases against the reference model (`top-regress`: every case of `dv/tests/top.mk` but the known failures of `TOP_KNOWN` and the long benchmark network of `TOP_LONG`), and the cases of the reduced array (`top-pe2`: depthwise layers and one CONV, PW, FC and MERGE case, written by the model for 2 PEs and run on the top built at that size, but the known failure `pe2_fc_20`) |
 | `make top-all` | every top-level case, the known failures and long cases included |
 | `make top-target_56x56` and the other `top-target_*` | the measured targets below, each failing when its figure misses the target |
-| `make formal` | 14 proofs in SymbiYosys at small sizes (accumulator slice, half interlocks, the issue pipelines into free halves, FIFO, arbiter, APB registers, the DMA's read port, burst former and both write ports), each also a simulator assertion in a bound checker. An undecided proof fails. Part of `make test`. |
+| `make formal` | 15 proofs in SymbiYosys at small sizes (accumulator slice, half interlocks, the issue pipelines into free halves in CONV, PW and FC and, bounded, in depthwise mode, FIFO, arbiter, APB registers, the DMA's read port, burst former and both write ports), each also a simulator assertion in a bound checker. An undecided proof fails. Part of `make test`. |
 | `make mutants` | the 106 deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy against the test named in its row (`dv/mutants/draw.py` draws the rows). The four rows of `dv/mutants/equivalent.tsv` run a SymbiYosys proof instead (`dv/mutants/prove.py`): a miter of the unchanged module and its faulty copy, from one shared power-up state through reset, must show every output equal in every later cycle. |
 | `make coverage` | line and branch coverage of the design files in Verilator over every top-level case but the benchmark network's full frame and every unit testbench, with the thresholds of the results table per unit and in all, the exclusions of `dv/coverage/exclusions.txt`, known misses in `dv/coverage/known.txt` (none), and a functional coverage report whose empty bins are listed with their reasons from `dv/coverage/bins.txt`. Part of the test command. |
 | `make synth` | hierarchical synthesis of the whole design at the slow corner with area and slack per unit, the PE and the accumulator slice built once (`make synth NUM_PE=2` for the reduced array) |
@@ -106,7 +106,7 @@ make lint elab test mutants coverage
 | on-chip SRAM: 92 macros (512 KiB) and 1,032,192 accumulator flops (126 KiB) | 640 KiB | 638.0 KiB | `make synth` |
 | logic area without macros at 16 PEs | | 821,710 um2 (PE array 635,751 um2), macros 176,121 um2 | `make synth` |
 | worst setup slack at 384 MHz, slow corner, synthesis's layout estimate for the whole design | no negative slack | -46 ps (missed after two attempts) | `make synth` |
-| formal proofs | every proof decided | 14 pass, all by induction or PDR; the event store port with its in-flight limit set to 4 bursts | `make formal` |
+| formal proofs | every proof decided | 15 pass, 14 by induction or PDR; the event store port with its in-flight limit set to 4 bursts; the depthwise issue proof only bounded to 20 cycles (see Known issues) | `make formal` |
 | mutants killed | every row, at most two waived | 102 killed, 4 proved equivalent (reset values that are never read), none waived | `make mutants` |
 | gate-level cases on the 16-PE netlist from X (5,666,391 cells) | every case passes | 5 of 5 pass, as in RTL, in 505 s and at most 6.9 GB | `make gate` |
 | layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not finished (see Known issues) | `make pnr` |
@@ -157,7 +157,7 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
 - A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
 - The functional coverage report has empty bins only where `dv/coverage/bins.txt` gives the reason: crosses of settings that no generator draws together (kernel, weight width, pooling and order in CONV, PW, depthwise, FC and MERGE), streamed depthwise weights (refused by the specification), and stalls of write responses, which the block drives itself and never stalls. The full benchmark frame is left out of coverage (about an hour in the coverage build). The dispatcher unit run that failed in Verilator before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`).
-- The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves covers CONV, PW and FC, not depthwise.
+- The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves is full for CONV, PW and FC. In depthwise mode (`formal-hazard_issue_dw`, 2 PEs, one slice, tiles of up to 6 x 6 outputs) it is bounded to 20 cycles, with the streams' event words and the end of each load left free: PDR had not finished after 15 minutes on the streams as they are, nor after 18 minutes with those cuts. A stream that holds an event back from a busy half is reached at cycle 12, and a copy of the stream without that hold fails the bound at cycle 12. The same property is a concurrent assertion of the dispatcher's bound checker in every simulation.
 - After a stop is released without a flush, the event loader still writes a stopped depthwise tile's staged words into the per-PE banks after its failed completion. The command processor always flushes before it releases the stop, so no top-level case can see this, and the unit tests release the stop before the flush only to reach the case.
 - The ingest drops a word's valid when its stop rises, which its checker allows, while the scratchpad checker forbids it for a word that waits for its bank. `top-dense_ibuf_overflow` passes because the overflow is raised after the last words have left their queues, which holds only when the bank takes them at once.
 - The known-value checks of unreset registers act only in the unit testbenches and the gate-level cases, which run in four states. The top-level cases start from a random two-state value. Run in four states, 22 of 24 top-level cases pass and `pw_e3_g5` and `pw_reset_mid_traffic` fail the FIFO checker's known-value assertion: a 1x1 layer whose groups leave PEs unused (E x G below 16) still has those PEs' fire lanes load their parameters, from weight words that no load wrote, so their biased sums are unknown. Set-up gives such a lane no channel, so none of its sums is requantized or emitted and both cases match the model, but the lane relies on a power-up value that it then ignores.
@@ -167,5 +167,5 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - `top-target_ingest` checks the cycles in which RREADY is held low while a dense beat is offered, not the span from the first to the last beat, because the testbench's memory does not always offer the beats back to back (its first tile load took 684 cycles for 360 beats with RREADY never held low).
 - The INT4 FC limit of 9,216 neurons is never the check that fails at 16 PEs, because `out_c` above 4,096 is refused first with the same `ERR_DESC_SHAPE`.
 - A residual add holds at most 8,192 events per list of a storage tile (16,384 in global average pooling), because the two input buffer sets share the merge banks. A larger storage tile stops the merge with `ERR_IBUF_OVERFLOW`, as the specification says (`top-merge_ibuf_overflow`). Dense ingest takes one beat per cycle only with an input buffer of at least two banks.
-- A reduced array (2 PEs) does not run depthwise layers, because the dispatcher keeps the 16-PE channel mapping there.
+- The reduced array (2 PEs) runs FC layers of up to 8 neurons only. `top-pe2_fc_20`, an FC layer of 20 neurons at 2 PEs, differs from the model in 26 bytes of its output list and is listed in `TOP_KNOWN`. The specification's neuron mapping names 16 PEs and banks of 64 neurons, fire counts FC steps of 64 neurons, and the model keeps the 16-PE bank rule, so the mapping at 2 PEs is still to be decided. CONV and DW layers follow the PE count, and PW layers are refused past E x G of 2 there.
 - `make pnr` has not run to the end. Its one run, at 2 PEs (1,038,693 cells, 36 macros, a 733 um square die at 45 % utilization), placed the design and built the clock tree (skew 368 ps) and was then stopped by the machine's out-of-memory handler in the timing repair after the tree, while other jobs held most of the memory. Global placement took 8.0 GB for 1.04 million cells, so the full 16-PE design (5.4 million cells) would need some 42 GB and is laid out at 2 PEs. The report script has only run on a small trial design. No layout figure exists yet, and the routed netlist has not been simulated or proved.
