@@ -47,6 +47,7 @@ The interface specification (`doc/interface.rst`) defines the ports, registers, 
 - MERGE: residual add of two event lists and global average pooling to events or to a dense vector, with two sets of input buffers, so that one storage tile merges while the next loads. Global average pooling adds the events of a run that fall in one word of sums in one cycle, so it reads more than two events per cycle on the benchmark network.
 - Streamed weights in CONV and PW layers with halo tiling: weight blocks of a range of input channels alternate between the two sub-banks for every work unit, only events whose block is resident are issued, and each block loads while the block before it is dispatched.
 - Read-ahead of the next command while a layer runs: its slot, its descriptor and check, and, when the two layers use different weight sub-banks, its weights and parameters. Errors found while reading ahead are reported when that command starts, as if found then. A layer's input is never read before the commands ahead of it complete, as the specification requires, so the first input tile is loaded beside the weights within the layer only.
+- The reduced array of 2 PEs, built for layout and the proofs, runs depthwise, CONV, PW and MERGE layers and FC layers of up to 8 neurons, with slices and filter groups that follow the PE count (`make top-pe2`).
 - Per-layer cycle, event, MAC and stall counters in every mode, including the cycles a streamed layer waits for a weight block (`CNT_STALL_BLOCK`).
 - Clean stop on SLVERR and DECERR, input-buffer overflow, output-region overflow and bad parameters, followed by a clean next job. A stopped dense store finishes its issued bursts itself, with `WSTRB` low where its producer has stopped.
 - A benchmark scene network (`doc/network.rst`): one 640x480 camera frame through 18 commands in one ring, every list checked against the model.
