@@ -131,7 +131,7 @@ module cmb_dispatch_issue_fml
   // DEPTHWISE STREAMS
   // Left out of the CONV, FC and PW proof, whose pipelines they would only slow down. The DW
   // proof script cuts the streams' event words and the end of each load free, which only adds
-  // behaviours, and is bounded, because PDR had not finished after 15 minutes.
+  // behaviours, and is bounded, because PDR had not finished after 50 minutes.
   logic                                   dw_mode;
   logic                [NUM_PE-1:0]       dw_valid;
   cmb_pkg::cmb_issue_t [NUM_PE-1:0]       dw_items;

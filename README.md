@@ -158,7 +158,7 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
 - A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
 - The functional coverage report has empty bins only where `dv/coverage/bins.txt` gives the reason: crosses of settings that no generator draws together (kernel, weight width, pooling and order in CONV, PW, depthwise, FC and MERGE), streamed depthwise weights (refused by the specification), and stalls of write responses, which the block drives itself and never stalls. The full benchmark frame is left out of coverage (about an hour in the coverage build). The dispatcher unit run that failed in Verilator before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`).
-- The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves is full for CONV, PW and FC. In depthwise mode (`formal-hazard_issue_dw`, 2 PEs, one slice, tiles of up to 6 x 6 outputs) it is bounded to 20 cycles, with the streams' event words and the end of each load left free: PDR had not finished after 15 minutes on the streams as they are, nor after 18 minutes with those cuts. A stream that holds an event back from a busy half is reached at cycle 12, and a copy of the stream without that hold fails the bound at cycle 12. The same property is a concurrent assertion of the dispatcher's bound checker in every simulation.
+- The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves is full for CONV, PW and FC. In depthwise mode (`formal-hazard_issue_dw`, 2 PEs, one slice, tiles of up to 6 x 6 outputs) it is bounded to 20 cycles, with the streams' event words and the end of each load left free: PDR had not finished after 40 minutes on the streams as they are, nor after 50 minutes with those cuts, and k-induction to depth 12 with the helper invariant that a busy half has the token bit of every PE set failed its induction step. A stream that holds an event back from a busy half is reached at cycle 12, and a copy of the stream without that hold fails the bound at cycle 12. The same property is a concurrent assertion of the dispatcher's bound checker in every simulation.
 - After a stop is released without a flush, the event loader still writes a stopped depthwise tile's staged words into the per-PE banks after its failed completion. The command processor always flushes before it releases the stop, so no top-level case can see this, and the unit tests release the stop before the flush only to reach the case.
 - The ingest drops a word's valid when its stop rises, which its checker allows, while the scratchpad checker forbids it for a word that waits for its bank. `top-dense_ibuf_overflow` passes because the overflow is raised after the last words have left their queues, which holds only when the bank takes them at once.
 - The known-value checks of unreset registers act only in the unit testbenches and the gate-level cases, which run in four states. The top-level cases start from a random two-state value. Run in four states, 22 of 24 top-level cases pass and `pw_e3_g5` and `pw_reset_mid_traffic` fail the FIFO checker's known-value assertion: a 1x1 layer whose groups leave PEs unused (E x G below 16) still has those PEs' fire lanes load their parameters, from weight words that no load wrote, so their biased sums are unknown. Set-up gives such a lane no channel, so none of its sums is requantized or emitted and both cases match the model, but the lane relies on a power-up value that it then ignores.
