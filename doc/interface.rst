@@ -592,7 +592,7 @@ With pooling, ``tile_h`` and ``tile_w`` must be even. 2x2 pooling gives ``floor(
 Depthwise tiling
 ~~~~~~~~~~~~~~~~
 
-A driver chooses the tiles of a DW layer so that no input tile can overflow an event bank region (section Loading an input tile), whatever the density of its input. With one slice the fullest bank takes ``ceil(out_c / N)`` channels, so an input tile may cover at most ``floor(1024 / ceil(out_c / N))`` input positions. With S slices (S above 1) the fullest region takes 36 channels, so the limit is ``floor(8 floor(128 / S) / 36)`` positions. With three slices or more that is 9 positions or fewer, which leaves a stride-1 layer only strips of one column, narrower than two bands of the list it reads. The rule therefore finds a tiling for a DW layer of stride 1 only up to two slices, which is 1,152 channels with 16 PEs and 144 in the reduced array. The positions of an input tile are its rows and columns (section Input tile) that lie inside the layer. The driver follows these steps for every DW layer:
+A driver chooses the tiles of a DW layer so that no input tile can overflow an event bank region (section Loading an input tile), whatever the density of its input. With one slice the fullest bank takes ``ceil(out_c / N)`` channels, so an input tile may cover at most ``floor(1024 / ceil(out_c / N))`` input positions. With S slices (S above 1) the fullest region takes 36 channels, so the limit is ``floor(8 floor(128 / S) / 36)`` positions. With three slices or more that is 9 positions or fewer, which leaves a stride-1 layer only strips of one column, narrower than two bands of the list it reads. The rule therefore finds a tiling for a DW layer of stride 1 whose strips must be at least two bands wide only up to two slices, which is 1,152 channels with 16 PEs and 144 in the reduced array. A small layer whose one input tile covers the whole layer can have more. The positions of an input tile are its rows and columns (section Input tile) that lie inside the layer. The driver follows these steps for every DW layer:
 
 #. It uses carry tiling when the layer has one output-channel slice and no 3x3 pooling, and halo tiling otherwise. Under carry tiling ``tile_h`` is a multiple of 3, or of 6 with 2x2 pooling.
 #. Of the tile sizes whose sums fit the accumulator (section Accumulator capacity), whose input tiles have at most 32 rows and 128 columns and whose largest input tile stays within the position limit, it takes the one with the fewest strips, and of those the one with the fewest tiles.
@@ -738,7 +738,7 @@ The block takes the R beats of a dense tile load at one beat per cycle, whatever
 Weights and parameters
 ----------------------
 
-Every weight-bank word is 36 bytes, and byte b of a word lies in bits ``8 b + 7`` to ``8 b``. In DRAM an image holds ``weight_words`` words per image PE, each 36 bytes, PE 0's words first, with no gaps. The block copies word i of image PE p into sub-bank ``weight_sub`` at word ``weight_base + i`` of PE p. In PW mode the image has G PEs, and image PE i goes to PEs ``i + k G`` for every k below E. In other modes it has N, the number of PEs (16). The parameter image is built and copied the same way, at ``param_base``.
+Every weight-bank word is 36 bytes, and byte b of a word lies in bits ``8 b + 7`` to ``8 b``. In DRAM an image holds ``weight_words`` words per image PE, each 36 bytes, PE 0's words first, with no gaps. The block copies word i of image PE p into sub-bank ``weight_sub`` at word ``weight_base + i`` of PE p. In PW mode the image has G PEs, and image PE i goes to PEs ``i + k G`` for every k below E. In other modes it has N, the number of PEs (16, or 2 in the reduced array). The parameter image is built and copied the same way, at ``param_base``.
 
 .. list-table:: Weight words
    :header-rows: 1
@@ -975,7 +975,7 @@ For an AXI error the channel is the AXI ID of the failing burst and the address 
      - a mode, kernel size, stride, padding, pooling or activation value not listed, stride 2, pooling, carry tiling or dense input with FC, dense input with DW, streamed weights with DW or FC, a nonzero reserved field, or ``relu6_code`` of zero or above 127 under ReLU6
    * - 0x11
      - ``ERR_DESC_SHAPE``
-     - ``out_h`` or ``out_w`` not equal to ``floor((in + 2 pad - K) / S) + 1``, a size of zero, ``in_c`` or ``out_c`` above 4096, in CONV or DW mode ``out_c`` above 288N (8 slices, which only the reduced array can exceed), in DW mode ``out_c`` other than ``in_c``, or in FC mode with INT4 weights ``out_c`` above 9,216
+     - ``out_h`` or ``out_w`` not equal to ``floor((in + 2 pad - K) / S) + 1``, a size of zero, ``in_c`` or ``out_c`` above 4096, in CONV or DW mode ``out_c`` above 288N (8 slices, the most that the block sequences, which only the reduced array can exceed), in DW mode ``out_c`` other than ``in_c``, or in FC mode with INT4 weights ``out_c`` above 9,216
    * - 0x12
      - ``ERR_DESC_ACC``
      - a tile over the accumulator capacity of section Accumulator capacity
@@ -999,7 +999,7 @@ For an AXI error the channel is the AXI ID of the failing burst and the address 
      - channel-major with E above 1, pooling with an odd tile, or 3x3 pooling in PW mode with E above 1
    * - 0x19
      - ``ERR_DESC_GROUPS``
-     - PW with E, G or ``pe_filters`` of zero, E above 4, ``E * G`` above N (16) or ``pe_filters`` above 36, more than 255 output-channel slices, or ``in_slices`` of zero
+     - PW with E, G or ``pe_filters`` of zero, E above 4, ``E * G`` above N (16, or 2 in the reduced array) or ``pe_filters`` above 36, more than 255 output-channel slices, or ``in_slices`` of zero
    * - 0x1A
      - ``ERR_DESC_MERGE``
      - a MERGE descriptor that breaks a rule of section Merge command
