@@ -182,3 +182,61 @@ Found while building
      - medium
      - Each slice has its own region of every per-PE bank half, ``floor(128 / S)`` words for S slices, with its own write pointer and overflow limit, and a slice's streams read only its region. The depthwise tiling rule takes the smaller region, which leaves a stride-1 layer of more than 1,152 channels without a tiling (see the README's known issues).
      - ``unit-dma`` (``dw_regions``, ``dw_region_full``, ``dw_region_overflow``), ``unit-dispatch-dw`` (``three_slices``, ``eight_slices``), ``top-dw_c1200_s1``, ``top-dw_c1200_s2``, ``top-dw_region_overflow`` and the scatter checker.
+   * - A word of dense input offered to its input buffer bank was withdrawn when a stop rose while the bank was busy, so the scratchpad saw a request vanish without a transfer.
+     - medium
+     - The ingest, the DMA's input buffer writer and the dense load's beat output keep an offered word until it is taken or the flush comes. Only what queues behind it is dropped. The checkers allow a fall only on flush or reset.
+     - ``top-dense_overflow_bank_wait`` (an input-buffer overflow raised while words wait for their bank), ``unit-ingest`` (stop case), ``unit-dma`` (``stop_held``, ``dense_stop_held``), the ingest, scratchpad and DMA checkers.
+   * - A stopped depthwise tile's staged words were written into the per-PE banks after the loader's failed completion when the stop fell before the flush.
+     - low
+     - A stop drops the scatter's beat, pick and staged events at once, and the scatter takes nothing until its next start.
+     - ``unit-dma`` (``dw_stop_release``).
+   * - A 1x1 layer whose groups leave PEs unused let those PEs' fire lanes load parameters from weight words that no load wrote.
+     - low
+     - A lane with no channel loads nothing and takes zero sums and biases.
+     - ``top-x_pw_e3_g5`` and ``top-x_pw_reset_mid_traffic`` (four-state runs from X with the known-value assertions on).
+   * - A residual add whose stores back up offered a third store while two were open, and the store engine took it in the cycle that the first one's done reached the command processor.
+     - medium
+     - The merge sequencer offers a store only while fewer than two are open, counting a done in the same cycle, as the layer sequencer does.
+     - ``top-merge_add_narrow_strip``, ``top-merge_random_1``, the command processor checker (``a_two_stores``, ``a_store_offer``).
+
+Review of the reduced array's mapping and the depthwise weight image
+---------------------------------------------------------------------
+
+Mapping CONV and DW slices, filter groups and depthwise channels by the PE count N, and the shorter depthwise weight image, were read by a reader who had no part in them, with the specification and the two change requests only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - "N, the number of PEs (16)" read at N = 2 gives an image of 16 PEs for a CONV layer, and "E * G above N (16)" accepts E = 2, G = 4, which copies image PE 1 to a PE that does not exist.
+     - medium
+     - Both places name N as 16, or 2 in the reduced array.
+     - ``top-pe2_conv`` and ``top-pe2_pw`` (2-PE cases written by the model).
+   * - INT4 depthwise: one sentence gave ``weight_words`` as ``slices * G9``, the INT4 paragraph as ``slices * ceil(G9 / 2)`` (9 against 5 at 576 channels).
+     - medium
+     - The ``slices * G9`` sentence is limited to INT8 images.
+     - ``top-int4_dw_s1``, ``top-int4_dw_random_1`` to ``4``, ``top-pe2_int4_dw_s1``.
+   * - "Only the groups that exist" against "G9 words per slice" for a last slice of one group (640 channels: 10 or 18 words).
+     - low
+     - An INT8 image holds G9 words per slice, the empty groups of a last slice included.
+     - ``top-dw_c960_s1``, ``top-dw_c1200_s1``.
+   * - No check compares a depthwise layer's ``weight_words`` or ``param_words`` with the words its groups read (``weight_base`` 250 with one word: groups 1 to 8 read parameter words and words past 255).
+     - medium
+     - None yet. Listed in the README's known issues.
+     - None.
+   * - FC neurons keep the 16-PE mapping, so at N = 2 neuron 8 maps to PE 2, which does not exist.
+     - medium
+     - None yet. The reduced array runs FC layers of up to 8 neurons, and the README lists the limit.
+     - ``top-pe2_fc`` (8 neurons, passes), ``top-pe2_fc_20`` (20 neurons, fails, in ``TOP_KNOWN``).
+   * - The depthwise tiling rule claimed stride-1 layers of more than two slices cannot be tiled, while a 3x3 input of 1,728 channels fits one tile.
+     - low
+     - The claim holds for strips that must be two bands wide, and the text says so.
+     - Specification text only.
+   * - The 8-slice limit of CONV and DW layers has no stated reason.
+     - low
+     - The text names it as the most slices the block sequences, reachable only in the reduced array.
+     - No case yet.
