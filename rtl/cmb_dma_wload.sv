@@ -99,6 +99,8 @@ module cmb_dma_wload
   wword_t                        out_in;
   wword_t                        out_word;
   logic                          push;
+  logic                          wgt_held_q;  // offered and refused in the last cycle
+  logic                          wgt_waiting;
 
   assign image_pes = (job_q.image_pes == '0) ? 5'd16 : job_q.image_pes;
 
@@ -190,14 +192,24 @@ module cmb_dma_wload
       .in_ready (out_in_ready),
       .in_data  (out_in),
       .out_valid(out_valid),
-      .out_ready(wgt_ready || stop),
+      .out_ready(wgt_ready || (stop && !wgt_held_q)),
       .out_data (out_word),
       .count    ()                    // ready alone tells when there is space
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // After an error the queue drains without writing, so a flush finds it empty.
-  assign wgt_valid    = out_valid && !stop;
+  // On a stop the word already offered stays until its bank takes it, which a refused write gets
+  // within a cycle. The words queued behind it are dropped, so a flush finds the queue empty.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      wgt_held_q <= 1'b0;
+    end else begin
+      wgt_held_q <= wgt_waiting;
+    end
+  end
+
+  assign wgt_valid    = out_valid && (!stop || wgt_held_q);
+  assign wgt_waiting  = wgt_valid && !wgt_ready;
   assign wgt_pe_mask  = out_word.pe_mask;
   assign wgt_sub      = job_q.sub;
   assign wgt_addr     = out_word.addr;
@@ -260,8 +272,10 @@ module cmb_dma_wload
             run_sent_q <= 1'b1;
           end
           if (stop) begin
-            state_q  <= S_DONE;
             failed_q <= 1'b1;
+            if (!wgt_waiting) begin
+              state_q <= S_DONE;
+            end
           end else if (words_written_q == total_words_q) begin
             state_q <= S_DONE;
           end

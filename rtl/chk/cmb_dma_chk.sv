@@ -245,15 +245,15 @@ module cmb_dma_chk
   assert property (fetch_last |-> fetch_valid);
 
   // SCRATCHPAD HANDSHAKES
-  // An input buffer word waiting for its bank is held through a stop too, and only a flush or
-  // reset withdraws it.
+  // A word waiting for its bank is held through a stop too, and only a flush or reset withdraws
+  // it.
   a_evt_held :
   assert property (evt_valid && !evt_ready && !flush |=> evt_valid && $stable(
       {evt_bank, evt_addr, evt_wdata}
   ));
 
   a_wgt_held :
-  assert property (wgt_valid && !wgt_ready && !error_q |=> wgt_valid && $stable(
+  assert property (wgt_valid && !wgt_ready && !flush |=> wgt_valid && $stable(
       {wgt_pe_mask, wgt_sub, wgt_addr, wgt_wdata}
   ));
 

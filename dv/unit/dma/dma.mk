@@ -1,6 +1,6 @@
 DMA_DIR        := dv/unit/dma
 DMA_BUILD      = $(BUILD)/dma
-DMA_TESTS      := fetch_4k outstanding density_row density_chan halo slices dr10 multicast overflow error stop_held rate \
+DMA_TESTS      := fetch_4k outstanding density_row density_chan halo slices dr10 multicast overflow error stop_held wgt_stop_held rate \
                   reset pw_tile \
                   dense_load dense_zero dense_rate dense_stop_held dense_overflow dense_error dense_store dense_store_error dense_store_stop dense_store_starved \
                   dw_channels dw_skew dw_overflow dw_error dw_rate \

@@ -445,6 +445,34 @@ def test_stop_held(t):
     t.say("expect_no_error")
 
 
+def test_wgt_stop_held(t):
+    # A weight load is stopped while a word waits for its bank, which stays busy. The word stays offered
+    # until the bank takes it, the words behind it are dropped, and the load completes with the error flag
+    # only after that write.
+    t.say("latency", 10, 40)
+    t.say("wgt_stall", 100)
+    rows = t.wload(1, 0x200000, 24, 16, 1, 0, 0)
+    assert rows[0][:3] == (0, 0, 0)
+    t.say("hold", 500)
+    t.say("expect_waiting", "wgt")
+    t.say("stop", 1)
+    t.say("hold", 50)
+    t.say("expect_waiting", "wgt")
+    t.say("expect_pending", 1)
+    t.say("wgt_stall", 0)
+    t.say("wait")
+    t.say("expect_done", 1, "x", 1)
+    t.expect_file("wgt", rows[:1])
+    t.say("flush")
+    t.say("stop", 0)
+    t.say("clear")
+    rows = t.wload(2, 0x300000, 24, 16, 1, 1, 0x20)
+    t.say("wait")
+    t.say("expect_done", 2, 0, 0)
+    t.expect_file("wgt", rows)
+    t.say("expect_no_error")
+
+
 def test_rate(t):
     t.say("latency", 250, 250)
     lst = EventList(t.rng, width=128, strip_w=128, band=0, slices=1, slice_chans=128, rows=32,
@@ -1325,6 +1353,7 @@ TESTS = {
     "overflow": test_overflow,
     "error": test_error,
     "stop_held": test_stop_held,
+    "wgt_stop_held": test_wgt_stop_held,
     "rate": test_rate,
     "reset": test_reset,
     "pw_tile": test_pw_tile,

@@ -732,7 +732,9 @@ module tb_dma
             fail($sformatf("no input buffer word waiting (valid %0b ready %0b)", evt_wr.valid, evt_wr.ready));
           else if (a == "dense" && !(dense.valid && !dense.ready))
             fail($sformatf("no dense beat waiting (valid %0b ready %0b)", dense.valid, dense.ready));
-          else if (a != "evt" && a != "dense") fail({"unknown port ", a});
+          else if (a == "wgt" && !(wgt_wr.valid && !wgt_wr.ready))
+            fail($sformatf("no weight word waiting (valid %0b ready %0b)", wgt_wr.valid, wgt_wr.ready));
+          else if (a != "evt" && a != "dense" && a != "wgt") fail({"unknown port ", a});
         end
         "expect_pending": begin
           void'($fscanf(script, "%h", v[0]));
