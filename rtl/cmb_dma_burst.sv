@@ -37,6 +37,7 @@ module cmb_dma_burst
   logic                        page_end;  // the last 16 beats of a page
   logic                        left_many;  // more beats left than one burst takes
   logic                        taken;
+  logic                        ar_held_q;  // offered and refused in the last cycle
 
   // Sums split at the low bits: the high part only steps by one, so its step is made
   // from the register and chosen by the carry, off the burst length path.
@@ -60,7 +61,7 @@ module cmb_dma_burst
   assign left_cap       = left_many ? MAX_LEN : left_q[LEN_W-1:0];
   assign beats          = (left_cap < page_cap) ? left_cap : page_cap;
 
-  assign ar_valid       = active_q && !stop;
+  assign ar_valid       = active_q && (!stop || ar_held_q);
   assign ar_addr        = {beat_q, 4'h0};
   assign ar_len         = 8'(beats - 1'b1);
   assign taken          = ar_valid && ar_ready;
@@ -73,6 +74,17 @@ module cmb_dma_burst
   assign left_low_diff  = {1'b0, left_q[LEN_W-1:0]} - {1'b0, beats};
   assign left_high      = left_q[RUN_W-1:LEN_W];
   assign left_high_step = left_high - 1'b1;
+
+  // HELD REQUEST
+  // A burst offered before a stop stays offered until the flush. The read port takes nothing
+  // while stop is high, and a burst not yet offered is not offered then.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      ar_held_q <= 1'b0;
+    end else begin
+      ar_held_q <= ar_valid && !ar_ready;
+    end
+  end
 
   // RUN STATE
   always_ff @(posedge clk) begin

@@ -72,11 +72,24 @@ module cmb_dma_burst_fml
     end
   end
 
+  // HELD REQUEST
+  logic offered_q;  // offered and not taken in the last cycle
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      offered_q <= 1'b0;
+    end else begin
+      offered_q <= ar_valid && !ar_ready;
+    end
+  end
+
   // BURSTS
+  // A burst offered before a stop stays offered through it, and no other burst is offered then.
   always_comb begin
     if (rst_n && !clear && started_q) begin
       assert (run_ready == ((left_q == '0) && !stop));
-      assert (ar_valid == ((left_q != '0) && !stop));
+      assert (ar_valid == ((left_q != '0) && (!stop || offered_q)));
+      if (offered_q) assert (ar_valid);
       if (ar_valid) begin
         assert (ar_addr == {next_beat_q, 4'h0});
         assert (ar_len < 8'(MAX_BURST));

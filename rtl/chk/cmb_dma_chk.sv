@@ -6,6 +6,7 @@ module cmb_dma_chk
   import cmb_pkg::cmb_chan_e, cmb_pkg::AXI_DW, cmb_pkg::AXI_STRBW;
 #(
     parameter int NUM_PE = 16,
+    parameter int NUM_CH = 5,
     parameter int OUT_W  = 5
 ) (
     input logic clk,
@@ -32,6 +33,12 @@ module cmb_dma_chk
     input logic [AXI_STRBW-1:0] wstrb,
     input logic                 wlast,
     input logic [    OUT_W-1:0] outstanding,
+
+    // READ REQUESTS
+    input logic [NUM_CH-1:0]             req_valid,
+    input logic [NUM_CH-1:0]             req_ready,
+    input logic [NUM_CH-1:0][AXI_AW-1:0] req_addr,
+    input logic [NUM_CH-1:0][       7:0] req_len,
 
     // DENSE TRANSFERS
     input logic              dense_busy,   // dense store running
@@ -137,6 +144,16 @@ module cmb_dma_chk
 
   a_outstanding :
   assert property (outstanding <= OUT_W'(MAX_OUTSTANDING));
+
+  // BURST REQUESTS
+  // A burst offered to the read port is held through a stop too. Only a flush or reset
+  // withdraws it.
+  for (genvar c = 0; c < NUM_CH; c++) begin : g_req
+    a_req_held :
+    assert property (req_valid[c] && !req_ready[c] && !flush |=> req_valid[c] && $stable(
+        {req_addr[c], req_len[c]}
+    ));
+  end
 
   // NOTHING NEW AFTER AN ERROR
   // A request already offered stays until taken, as AXI requires.
@@ -306,6 +323,7 @@ endmodule
 
 bind cmb_dma cmb_dma_chk #(
     .NUM_PE(NUM_PE),
+    .NUM_CH(NUM_CH),
     .OUT_W ($clog2(cmb_pkg::MAX_OUTSTANDING + 1))
 ) u_cmb_dma_chk (
     .clk        (clk),
@@ -330,6 +348,10 @@ bind cmb_dma cmb_dma_chk #(
     .wstrb      (axi.wstrb),
     .wlast      (axi.wlast),
     .outstanding(rd_outstanding),
+    .req_valid  (req_valid),
+    .req_ready  (req_ready),
+    .req_addr   (req_addr),
+    .req_len    (req_len),
     .dense_busy (dstore_busy),
     .dload_busy (dload_busy),
     .dload_fields({desc.dense_row_stride, desc.dense_pixel_bytes, 32'(desc.in_c)}),
