@@ -88,6 +88,7 @@ module cmb_dma_dense
   logic               run_ready;
   logic               rec_ready;
   logic               rec_push;
+  logic               run_held_q;  // offered and refused in the last cycle
   run_t               rec_in;
   // verilator lint_off UNUSEDSIGNAL
   logic signed [16:0] frame_row_rel;  // inside the frame, by the job
@@ -96,7 +97,9 @@ module cmb_dma_dense
 
   assign frame_row_rel = signed'({1'b0, row_q}) - 17'(frame_row_q);
   assign frame_col_rel = signed'({1'b0, col_first_q}) - 17'(frame_col_q);
-  assign run_valid     = (state_q == S_ROWS) && rec_ready && !stop;
+  // A run offered before a stop stays offered until the flush, while the job ends at once. The
+  // burst former takes nothing while stop is high.
+  assign run_valid     = ((state_q == S_ROWS) && rec_ready && !stop) || (stop && run_held_q);
   assign rec_push      = (run_valid && run_ready) || ((state_q == S_END) && rec_ready && !stop);
 
   always_comb begin
@@ -107,6 +110,14 @@ module cmb_dma_dense
     rec_in.last_beat  = (RUN_W'(run_start_q[3:0]) + run_last_q) >> 4;
     rec_in.row        = frame_row_rel[EV_ROW_W-1:0];
     rec_in.col        = frame_col_rel[EV_COL_W-1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      run_held_q <= 1'b0;
+    end else begin
+      run_held_q <= run_valid && !run_ready;
+    end
   end
 
   cmb_dma_burst #(

@@ -139,6 +139,7 @@ module cmb_dma_ptr
   role_e                             prod_role;
   logic                              run_valid;
   logic                              run_ready;
+  logic                              run_held_q;  // offered and refused in the last cycle
   logic         [ ENTRY_W-1:0]       run_beat;
 
   // RECEIVER
@@ -372,8 +373,11 @@ module cmb_dma_ptr
     end
   end
 
-  assign run_valid = prod_active_q && rec_in_ready && !stop
-                     && (!claimed_q[prod_half_q] || (grouped_q ? (prod_k_q != '0) : (prod_block_q != '0)));
+  // A run offered before a stop stays offered until the flush. The burst former takes nothing
+  // while stop is high.
+  assign run_valid = (prod_active_q && rec_in_ready && !stop
+                      && (!claimed_q[prod_half_q] || (grouped_q ? (prod_k_q != '0) : (prod_block_q != '0))))
+                     || (stop && run_held_q);
   assign run_beat = prod_entry_q;
   assign prod_fire = run_valid && run_ready;
 
@@ -384,6 +388,14 @@ module cmb_dma_ptr
           role: prod_role,
           chunk_last: prod_chunk_last
       };
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      run_held_q <= 1'b0;
+    end else begin
+      run_held_q <= run_valid && !run_ready;
+    end
+  end
 
   cmb_dma_burst #(
       .RUN_W(6)

@@ -39,6 +39,8 @@ module cmb_dma_chk
     input logic [NUM_CH-1:0]             req_ready,
     input logic [NUM_CH-1:0][AXI_AW-1:0] req_addr,
     input logic [NUM_CH-1:0][       7:0] req_len,
+    input logic                          dload_run_valid,  // row run to the dense loader's burst former
+    input logic                          dload_run_ready,
 
     // DENSE TRANSFERS
     input logic              dense_busy,   // dense store running
@@ -146,14 +148,17 @@ module cmb_dma_chk
   assert property (outstanding <= OUT_W'(MAX_OUTSTANDING));
 
   // BURST REQUESTS
-  // A burst offered to the read port is held through a stop too. Only a flush or reset
-  // withdraws it.
+  // A burst offered to the read port, and a row run offered to the dense loader's burst former,
+  // are held through a stop too. Only a flush or reset withdraws them.
   for (genvar c = 0; c < NUM_CH; c++) begin : g_req
     a_req_held :
     assert property (req_valid[c] && !req_ready[c] && !flush |=> req_valid[c] && $stable(
         {req_addr[c], req_len[c]}
     ));
   end
+
+  a_dload_run_held :
+  assert property (dload_run_valid && !dload_run_ready && !flush |=> dload_run_valid);
 
   // NOTHING NEW AFTER AN ERROR
   // A request already offered stays until taken, as AXI requires.
@@ -352,6 +357,8 @@ bind cmb_dma cmb_dma_chk #(
     .req_ready  (req_ready),
     .req_addr   (req_addr),
     .req_len    (req_len),
+    .dload_run_valid(u_dense.run_valid),
+    .dload_run_ready(u_dense.run_ready),
     .dense_busy (dstore_busy),
     .dload_busy (dload_busy),
     .dload_fields({desc.dense_row_stride, desc.dense_pixel_bytes, 32'(desc.in_c)}),

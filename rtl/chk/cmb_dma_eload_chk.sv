@@ -33,6 +33,10 @@ module cmb_dma_eload_chk
     input logic ptr_start,
     input logic ptr_busy,
     input logic ptr_ar_valid,
+    input logic                       ptr_run_valid,  // row run to the pointer reader's burst former
+    input logic                       ptr_run_ready,
+    input logic [cmb_pkg::AXI_AW-5:0] ptr_run_beat,
+    input logic [                5:0] ptr_run_beats,
     input logic ahead_hit,     // with the job's plan: it takes its entries from those read ahead
     input logic ahead_valid
 );
@@ -120,6 +124,14 @@ module cmb_dma_eload_chk
     assert property (pe_loaded[h] && !clear && !(start && depthwise) |=> pe_loaded[h] && $stable(pe_words[h]));
   end
 
+  // POINTER RUNS
+  // A row run offered to the burst former is held through a stop too. Only a flush or reset
+  // withdraws it.
+  a_ptr_run_held :
+  assert property (ptr_run_valid && !ptr_run_ready |=> ptr_run_valid && $stable(
+      {ptr_run_beat, ptr_run_beats}
+  ));
+
   // ENTRIES READ AHEAD
   // A job served from the entries read ahead reads no entry, and with no job in flight nothing
   // is kept, because the next one may belong to a layer whose table has been rewritten.
@@ -172,6 +184,10 @@ bind cmb_dma_eload cmb_dma_eload_chk #(
     .ptr_start   (ptr_start),
     .ptr_busy    (ptr_busy),
     .ptr_ar_valid(ptr_ar_valid),
+    .ptr_run_valid(u_ptr.run_valid),
+    .ptr_run_ready(u_ptr.run_ready),
+    .ptr_run_beat (u_ptr.run_beat),
+    .ptr_run_beats(u_ptr.prod_count),
     .ahead_hit   ((u_ptr.state_q == u_ptr.S_AHEAD) && u_ptr.hit),
     .ahead_valid (u_ptr.ahead_valid_q)
 );
