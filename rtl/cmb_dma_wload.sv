@@ -77,6 +77,7 @@ module cmb_dma_wload
   logic                          run_valid;
   logic                          run_ready;
   logic                          run_sent_q;
+  logic                          run_held_q;  // offered and refused in the last cycle
 
   logic         [           3:0] phase_q;
   logic         [    AXI_DW-1:0] older_q;  // beat before last
@@ -105,7 +106,17 @@ module cmb_dma_wload
   assign image_pes = (job_q.image_pes == '0) ? 5'd16 : job_q.image_pes;
 
   // BURSTS
-  assign run_valid = (state_q == S_RUN) && !run_sent_q && (total_beats_q != '0);
+  // The run is not offered during a stop, and one offered before it stays until the flush.
+  assign run_valid = ((state_q == S_RUN) && !run_sent_q && (total_beats_q != '0) && !stop)
+                     || (stop && run_held_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      run_held_q <= 1'b0;
+    end else begin
+      run_held_q <= run_valid && !run_ready;
+    end
+  end
 
   cmb_dma_burst #(
       .RUN_W(BEATS_W)
