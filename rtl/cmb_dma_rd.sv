@@ -278,6 +278,7 @@ module cmb_dma_rd
     end
   end
 
+  // A stop withdraws the offered beat, since one that a stopped engine never takes blocks the flush.
   always_comb begin
     for (int c = 0; c < NUM_CH; c++) begin
       beat_valid[c] = skid_valid && !head_error && !stop && (head.id == AXI_IDW'(c));
