@@ -158,7 +158,7 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
 - The random cases of each mode (`random_setting`, `dw_random`, `int4_dw_random`, `random_fc`, `int4_fc_random` and `merge_random`) each run a ring of layers or merges, and between them they draw every combination of the settings that the coverage crosses (kernel, stride, weight width, activation, pooling and order, or op, activation and order), each once. `dw_random_again` draws the combinations of `dw_random_2` and `dw_random_4` afresh, because coverage leaves those two known cases out (below). `dv/coverage/bins.txt` therefore gives reasons only for streamed depthwise weights (refused by the specification) and stalls of write responses, which the block drives itself and never stalls. The combinations were counted from the generated descriptors, and the coverage report has not yet been run on these cases. The full benchmark frame is left out of coverage (about an hour in the coverage build). The dispatcher unit run that failed in Verilator before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`).
 - The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves covers CONV, PW and FC, not depthwise.
-- Four handshakes of the DMA still withdraw an offered valid when a stop rises: the weight loader's write request to the scratchpad, the read port's beats to the engines, the burst formers' read requests to the read port, and the row runs that the pointer reader and the dense loader offer to their burst formers. The read port and the burst formers take nothing while the stop is high, so no address or beat is lost on AXI. The weight write breaks the rule that the scratchpad checker enforces, which then fails if a stop rises while a weight word waits for its bank. Whether a top-level case reaches that point has not been checked.
+- The read port of the DMA still withdraws the beat that it offers to an engine when a stop rises. The weight loader, the dense loader and the event loader's unpacker take no beat while the stop is high, and the flush waits for every burst in flight to drain through the read port, so a held beat would block the flush. No beat is lost to a job that goes on, because every job that could take it fails. The command fetch offers its run to its burst former without regard to the stop and withdraws it if the stop rises in the cycle of the offer, in which the burst former takes nothing. The weight write, the burst formers' read requests and the row runs of the pointer reader, the dense loader and the weight loader hold an offered valid through a stop until it is taken or flushed.
 - The top-level cases start from a random two-state value, so the known-value checks of unreset registers act there only in the nine cases that `make top` runs again in four states from X (`x_<case>`, listed in `TOP_X_CASES`). `top-x_pw_e3_g5` and `top-x_pw_reset_mid_traffic` fail the known-value assertions of the fire lane queue's FIFO checker and of the fire lane checker, and are listed in `TOP_KNOWN`: a 1x1 layer whose groups leave PEs unused (E x G below 16) still has those PEs' fire lanes load their parameters, from weight words that no load wrote, so their biased sums are unknown. Set-up gives such a lane no channel, so none of its sums is requantized or emitted and both cases match the model, but the lane relies on a power-up value that it then ignores.
 - `top-merge_random_1` fails the command processor checker's `a_two_stores` assertion at cycle 5,901 of a ring of three merges: a residual add (7 x 33 x 128 in strips of 32 with band 1), global average pooling of 184 channels to a dense vector, and a residual add (5 x 26 x 192). Every output matches the model. The first add alone fails the same way, and so does `top-merge_add_narrow_strip`, a residual add of 7 x 33 x 128 in strips of 32 with band 1 and one slice, whose last strip is one column wide (at cycle 8,336, outputs matching). A 9-column add in strips of 8 passes, so a narrow last strip is not the whole trigger. Both cases are listed in `TOP_KNOWN` and left out of coverage.
 - A stride-2 depthwise layer with 2x2 pooling that is read ahead behind a stride-2 depthwise layer with 2x2 pooling and channel-major output reports a CNT_CYCLES some 160 to 200 cycles below the testbench's window (3,158 against 3,362 to 3,393 in `top-dw_counter_after_pool`, and the same in the last layers of `top-dw_random_2` and `top-dw_random_4`). The window's lower end counts from the layer's first input read, so either the counter starts late or the layer's input is read before the layer before it has completed, which the specification forbids (section Prefetch). Every output matches the model. The three cases are listed in `TOP_KNOWN` and left out of coverage, and `top-dw_random_again`, which passes, draws the two random cases' combinations again for coverage.
