@@ -205,7 +205,7 @@ module cmb_dma_wload
       .out_valid(out_valid),
       .out_ready(wgt_ready || (stop && !wgt_held_q)),
       .out_data (out_word),
-      .count    ()                    // ready alone tells when there is space
+      .count    ()                                     // ready alone tells when there is space
   );
   // verilator lint_on PINCONNECTEMPTY
 
