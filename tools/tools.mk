@@ -6,11 +6,15 @@ SIM_FLAGS      ?= --timescale 1ns/1ps
 SYNTH          ?= gatesyn
 
 # $(call sim_run,FILELIST,TOP,SEED,EXTRA)
-sim_run         = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) $(4)
+# Every run builds with one thread, because the test command runs one simulation per core. With
+# a build thread per core a top-level case took 40 % more processor time and a unit test three
+# times as much, at the same wall time.
+SIM_BUILD_THREADS ?= 1
+sim_run         = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) --build-threads $(SIM_BUILD_THREADS) $(4)
 
 # $(call gate_run,FILELIST,TOP,SEED,EXTRA): a netlist with the kit's cell models, from X and
-# without the cells' timing
-gate_run        = $(call sim_run,$(1),$(2),$(3),-nospecify -DCMB_GATE $(4))
+# without the cells' timing, built with a thread per core, since it runs alone
+gate_run        = $(call sim_run,$(1),$(2),$(3),-nospecify -DCMB_GATE --build-threads $(shell nproc) $(4))
 
 # $(call sim_random_state,SEED,MODULE): start the named module from random state
 sim_random_state = --two-state=random:$(1) --two-state-module $(2)
