@@ -11,6 +11,19 @@ TOP     := cmb_top
 
 .DEFAULT_GOAL := all
 
+# JOBS
+# A make under this one shares the caller's job slots when the caller was given -j, and takes its
+# own count of jobs otherwise.
+sub_jobs = $(if $(findstring --jobserver,$(MAKEFLAGS)),,-j $(1))
+
+# PHASES
+# The parts of the test command note when they begin and end, and .ci/run prints the times.
+PHASES  = $(BUILD)/phases.txt
+phase   = @mkdir -p $(BUILD) && echo "$(1) $(2) $$(date +%s)" >> $(PHASES)
+
+phase-begin-%:
+	$(call phase,$*,begin)
+
 include dv/unit/dma/dma.mk
 include dv/unit/merge/merge.mk
 include dv/tests/top.mk
@@ -23,7 +36,8 @@ include dv/formal/formal.mk
 all: lint elab test
 
 # LINT
-lint: lint-verilator lint-slang
+lint: phase-begin-lint lint-verilator lint-slang
+	$(call phase,lint,end)
 
 lint-verilator:
 	verilator --lint-only -Wall --top-module $(TOP) rtl/lint.vlt -f $(SIM_F) -f $(RTL_F)
@@ -35,7 +49,9 @@ lint-slang:
 
 # ELABORATION
 elab:
+	$(call phase,elab,begin)
 	$(call elab_run,$(RTL_F),$(TOP),$(MACROS))
+	$(call phase,elab,end)
 
 # TESTS
 # A test passes only when the simulator exits 0 and its log ends with a PASS line.
@@ -54,9 +70,14 @@ UNIT_TESTS := unit-bfm unit-spad unit-spad-pe2 unit-spad-random unit-store \
               unit-dispatch unit-dispatch-pe2 unit-dispatch-random unit-dispatch-dw unit-dispatch-dw-random \
               unit-merge unit-merge-random unit-ingest unit-ingest-random
 
-test: unit model top
+test: phase-begin-test unit model top
+	$(call phase,test,end)
 
-unit: $(UNIT_TESTS)
+unit: phase-begin-unit $(UNIT_TESTS)
+	$(call phase,unit,end)
+
+# Both merge targets write the same case folders, so under make -j they take turns.
+unit-merge-random: | unit-merge
 
 unit-bfm:
 	@mkdir -p $(BUILD)/bfm
@@ -139,10 +160,12 @@ unit-ingest-random:
 unit-store:
 	$(SIM_TEMPLATE) $(PYTHON) dv/unit/store/run_store.py --sim team --seeds 1,2 --build $(BUILD)/store
 
-model: top-model
+model: phase-begin-model top-model
 	$(PYTHON) dv/model/test_reads.py
+	$(call phase,model,end)
 
-top: top-regress
+top: phase-begin-top top-regress
+	$(call phase,top,end)
 
 # SYNTHESIS
 # NUM_PE=2 is the reduced size that layout takes too.
