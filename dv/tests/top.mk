@@ -301,12 +301,12 @@ endef
 # figure misses its target.
 $(foreach case,$(TOP_CASES),$(eval $(call top_case_rule,$(case))))
 
-# Every case, in parallel, then one summary line. top-regress leaves out the
-# known failures and the long cases.
+# Every case, in parallel and the measured ones first, which are among the longest, then one
+# summary line. top-regress leaves out the known failures and the long cases.
 define top_summary
 	@mkdir -p $(TOP_DIR)
 	@rm -f $(foreach case,$(1),$(TOP_DIR)/$(case).pass)
-	-@$(MAKE) --no-print-directory -k -j $(TOP_JOBS) $(addprefix top-,$(1))
+	-@$(MAKE) --no-print-directory -k $(call sub_jobs,$(TOP_JOBS)) $(addprefix top-,$(filter $(TOP_MEASURED),$(1)) $(filter-out $(TOP_MEASURED),$(1)))
 	@passed=0; failed=0; failing=""; \
 	for case in $(1); do \
 		if [ -f $(TOP_DIR)/$$case.pass ]; then passed=$$((passed + 1)); \
