@@ -26,7 +26,7 @@ COV_VERILATOR   := verilator --cc --exe --main --timing --assert -Wno-fatal --ti
 # the code run once at start-up without optimization.
 COV_CXX_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-.PHONY: coverage coverage-build coverage-runs coverage-unit-runs coverage-report
+.PHONY: coverage coverage-start coverage-build coverage-runs coverage-unit-runs coverage-report
 
 # BUILDS
 # $(call cov_sources,FILELIST): the sources of a file list and of the lists it names
@@ -161,20 +161,32 @@ coverage-runs: $(addprefix $(COV_RUNS)/,$(addsuffix .pass,$(COV_RUN_NAMES)))
 coverage-unit-runs: $(addprefix $(COV_RUNS)/,$(addsuffix .pass,$(filter-out top-%,$(COV_RUN_NAMES))))
 	@echo $(filter-out top-%,$(COV_RUN_NAMES)) > $(COV_DIR)/unit_runs.txt
 
-# Case generation is left to the runs that need it, so that it shares their job slots.
-coverage:
-	@mkdir -p $(COV_RUNS)
-	@rm -f $(COV_RUNS)/*.pass $(COV_RUNS)/*.dat $(COV_RUNS)/*.time $(COV_DIR)/obj/*.time
-	@echo $(COV_RUN_NAMES) > $(COV_DIR)/runs.txt
+# Under make -j the builds start with the rest of the test command, and the runs wait for the tests,
+# whose top-level case folders they read. A build that fails is left to the runs, which name it.
+coverage-start:
+	$(call phase,coverage-build,begin)
+	@mkdir -p $(COV_DIR)/obj
+	@rm -f $(COV_DIR)/obj/*.time
 	@date +%s > $(COV_DIR)/started
+	-@$(MAKE) --no-print-directory -k $(call sub_jobs,$(COV_JOBS)) coverage-build
+	$(call phase,coverage-build,end)
+
+# Case generation is left to the runs that need it, so that it shares their job slots.
+coverage: | coverage-start $(filter test top top-regress,$(MAKECMDGOALS))
+	$(call phase,coverage,begin)
+	@mkdir -p $(COV_RUNS)
+	@rm -f $(COV_RUNS)/*.pass $(COV_RUNS)/*.dat $(COV_RUNS)/*.time
+	@echo $(COV_RUN_NAMES) > $(COV_DIR)/runs.txt
 	@echo "coverage leaves out the top-level cases $(COV_TOP_SKIP)"
-	-@$(MAKE) --no-print-directory -k -j $(COV_JOBS) coverage-runs
-	@echo "coverage builds and runs: $$(($$(date +%s) - $$(cat $(COV_DIR)/started))) s with $(COV_JOBS) jobs"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k $(call sub_jobs,$(COV_JOBS)) coverage-runs; \
+	echo "coverage builds and runs: $$(($$(date +%s) - $$(cat $(COV_DIR)/started))) s, the runs $$(($$(date +%s) - start)) s"
 	@start=$$(date +%s); \
 	$(PYTHON) $(COV_SCRIPT) --runs $(COV_DIR)/runs.txt --data $(COV_RUNS) --files $(RTL_F) \
 		--exclude $(COV_EXCLUDE) --bins $(COV_BINS) --known $(COV_KNOWN) --out $(COV_DIR) \
 		--builds $(COV_DIR)/obj --started $(COV_DIR)/started; \
-	status=$$?; echo "coverage report: $$(($$(date +%s) - start)) s"; exit $$status
+	status=$$?; echo "coverage report: $$(($$(date +%s) - start)) s"; \
+	echo "coverage end $$(date +%s)" >> $(PHASES); exit $$status
 
 coverage-report:
 	@$(PYTHON) $(COV_SCRIPT) --runs $(COV_DIR)/runs.txt --data $(COV_RUNS) --files $(RTL_F) \
