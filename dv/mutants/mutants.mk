@@ -5,8 +5,11 @@ MUTANT_UNITS := spad cmdproc dma store dispatch pe fire merge ingest
 
 .PHONY: mutants mutants-check mutants-prove $(addprefix mutants-,$(MUTANT_UNITS))
 
+# Under make -j the runs take their job slots from make, so -j only bounds them.
 mutants:
+	$(call phase,mutants,begin)
 	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) PYTHON=$(PYTHON)
+	$(call phase,mutants,end)
 
 mutants-check:
 	$(PYTHON) dv/mutants/run.py --check

@@ -35,6 +35,30 @@ running = set()
 running_lock = threading.Lock()
 
 
+# JOB SLOTS
+# Under make -j every run holds one of make's job slots, so that the mutants share the cores with
+# the rest of the test command. make gave this script one slot, which its first run takes.
+class Slots:
+    def __init__(self):
+        found = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.fifo = os.open(found[1], os.O_RDWR) if found else None
+        self.own = threading.Lock()
+
+    def take(self):
+        if self.fifo is None or self.own.acquire(blocking=False):
+            return None
+        return os.read(self.fifo, 1)
+
+    def give(self, token):
+        if token:
+            os.write(self.fifo, token)
+        elif self.fifo is not None:
+            self.own.release()
+
+
+slots = Slots()
+
+
 # TABLES
 def read_table():
     rows = []
@@ -136,6 +160,7 @@ def line_present(row):
 # RUNS
 def run_logged(command, cwd, log, limit=None, env=None):
     # One process group, so that a time-out or an interrupt stops every child of it.
+    token = slots.take()
     start = time.monotonic()
     with open(log, "w") as handle:
         process = subprocess.Popen(command, cwd=cwd, env=env, stdout=handle,
@@ -153,6 +178,7 @@ def run_logged(command, cwd, log, limit=None, env=None):
         finally:
             with running_lock:
                 running.discard(process)
+            slots.give(token)
     return code, timed_out, time.monotonic() - start
 
 
