@@ -5,8 +5,9 @@ MUTANT_UNITS := spad cmdproc dma store dispatch pe fire merge ingest
 
 .PHONY: mutants mutants-check mutants-prove $(addprefix mutants-,$(MUTANT_UNITS))
 
-# Under make -j the runs take their job slots from make, so -j only bounds them.
-mutants:
+# Under make -j the runs take their job slots from make, so -j only bounds them, and they wait for
+# the tests, which the coverage runs wait for too.
+mutants: | $(filter test,$(MAKECMDGOALS))
 	$(call phase,mutants,begin)
 	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) PYTHON=$(PYTHON)
 	$(call phase,mutants,end)
