@@ -30,8 +30,9 @@ FORMAL_SIZE_dma_dense_wr_aw_held := 16 bursts
 # The test command runs the proofs too.
 test: formal
 
-formal: $(addprefix formal-,$(FORMAL_PROOFS))
+formal: phase-begin-formal $(addprefix formal-,$(FORMAL_PROOFS))
 	@echo "PASS formal: $(words $(FORMAL_PROOFS)) proofs"
+	$(call phase,formal,end)
 
 formal-all: formal $(addprefix formal-,$(FORMAL_KNOWN))
 
