@@ -329,25 +329,25 @@ def main():
             proofs = [pool.submit(proof, row, args.timeout) for row in rows if row["id"] in proved]
 
             # UNCHANGED COPIES
-            # A target that fails with no fault planted would count every mutant as killed.
-            reference = {}
-            jobs = [pool.submit(baseline, files, target, make_args, args.baseline_timeout)
-                    for target in targets]
-            for job in concurrent.futures.as_completed(jobs):
+            # A target that fails with no fault planted would count every mutant as killed. The
+            # mutants of a target start as soon as its unchanged copy has passed.
+            checks = [pool.submit(baseline, files, target, make_args, args.baseline_timeout)
+                      for target in targets]
+            jobs = proofs
+            for job in concurrent.futures.as_completed(checks):
                 target, passed, seconds = job.result()
-                reference[target] = seconds if passed else None
                 print(f"{'base':5s} {'passed' if passed else 'FAILED':12s} {target} "
                       f"({seconds:.0f} s)", flush=True)
 
-            # MUTANTS
-            jobs = proofs
-            for row in (row for row in rows if row["id"] not in proved):
-                seconds = reference[row["target"]]
-                if seconds is None:
-                    results.append(report(row, "baseline failed", 0.0, waivers))
-                    continue
-                limit = args.timeout or max(1200.0, 3.0 * seconds)
-                jobs.append(pool.submit(mutant, files, row, make_args, limit))
+                # MUTANTS
+                for row in rows:
+                    if row["id"] in proved or row["target"] != target:
+                        continue
+                    if not passed:
+                        results.append(report(row, "baseline failed", 0.0, waivers))
+                        continue
+                    limit = args.timeout or max(1200.0, 3.0 * seconds)
+                    jobs.append(pool.submit(mutant, files, row, make_args, limit))
             for job in concurrent.futures.as_completed(jobs):
                 row, result, seconds = job.result()
                 results.append(report(row, result, seconds, waivers))
