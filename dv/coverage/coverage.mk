@@ -13,7 +13,8 @@ COV_SEEDS       := 1 2
 # A run that has not ended in this many seconds is stopped and fails.
 COV_RUN_LIMIT   ?= 1800
 
-# Builds and runs share COV_JOBS job slots, one per core unless a shared machine asks for fewer.
+# Builds and runs share COV_JOBS job slots, one per core unless a shared machine asks for fewer. Under
+# make -j they take the caller's job slots instead.
 COV_JOBS        ?= $(shell nproc)
 
 # Lint is the job of make lint, so warnings do not stop a coverage build. The C++ of a build is compiled
