@@ -56,9 +56,6 @@ $(COV_BIN)/top: dv/tb/cmb_cov.sv
 $(eval $(call cov_build,spad,dv/unit/spad/spad.f,tb_spad,))
 $(eval $(call cov_build,spad_pe2,dv/unit/spad/spad.f,tb_spad,-GNUM_PE=2))
 $(eval $(call cov_build,cmdproc,dv/unit/cmdproc/cmdproc.f,tb_cmdproc,))
-# The command processor testbench's sequence is one coroutine of some 13 MB of C++, which takes GCC more
-# than 25 minutes at -O1 and under 2 minutes at -O0, so this build is compiled without optimization.
-$(COV_BIN)/cmdproc: COV_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 $(eval $(call cov_build,acc_pe2,dv/unit/acc/acc.f,cmb_acc_tb,-GNUM_PE=2))
 $(eval $(call cov_build,acc_small,dv/unit/acc/acc.f,cmb_acc_tb,-GNUM_PE=2 -GACC_DEPTH=4))
 $(eval $(call cov_build,stream_pe2,dv/unit/acc/acc.f,cmb_stream_tb,-GNUM_PE=2))
@@ -74,6 +71,12 @@ $(eval $(call cov_build,merge,dv/unit/merge/merge.f,tb_merge,))
 $(eval $(call cov_build,dma,dv/unit/dma/dma.f,tb_dma,))
 $(eval $(call cov_build,dma_pe2,dv/unit/dma/dma.f,tb_dma_pe2,))
 $(eval $(call cov_build,store,dv/unit/store/store.f,tb_store,))
+
+# The unit builds are compiled without optimization, because their compile outweighs their runs. The unit
+# builds and runs together took 2,430 s of processor time at -O0 and 3,770 s at -O1, although the runs
+# took about twice as long. The command processor testbench's sequence, one coroutine of some 13 MB of
+# C++, takes GCC more than 25 minutes at -O1 and under 2 minutes at -O0.
+$(filter-out $(COV_BIN)/top,$(COV_BUILDS)): COV_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 coverage-build: $(COV_BUILDS)
 
