@@ -13,7 +13,8 @@ COV_SEEDS       := 1 2
 # A run that has not ended in this many seconds is stopped and fails.
 COV_RUN_LIMIT   ?= 1800
 
-# Builds and runs share COV_JOBS job slots, one per core unless a shared machine asks for fewer.
+# Builds and runs share COV_JOBS job slots, one per core unless a shared machine asks for fewer. Under
+# make -j they take the caller's job slots instead.
 COV_JOBS        ?= $(shell nproc)
 
 # Lint is the job of make lint, so warnings do not stop a coverage build. The C++ of a build is compiled
@@ -26,7 +27,7 @@ COV_VERILATOR   := verilator --cc --exe --main --timing --assert -Wno-fatal --ti
 # the code run once at start-up without optimization.
 COV_CXX_OPT     := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
-.PHONY: coverage coverage-build coverage-runs coverage-unit-runs coverage-report
+.PHONY: coverage coverage-start coverage-build coverage-runs coverage-unit-runs coverage-report
 
 # BUILDS
 # $(call cov_sources,FILELIST): the sources of a file list and of the lists it names
@@ -55,9 +56,6 @@ $(COV_BIN)/top: dv/tb/cmb_cov.sv
 $(eval $(call cov_build,spad,dv/unit/spad/spad.f,tb_spad,))
 $(eval $(call cov_build,spad_pe2,dv/unit/spad/spad.f,tb_spad,-GNUM_PE=2))
 $(eval $(call cov_build,cmdproc,dv/unit/cmdproc/cmdproc.f,tb_cmdproc,))
-# The command processor testbench's sequence is one coroutine of some 13 MB of C++, which takes GCC more
-# than 25 minutes at -O1 and under 2 minutes at -O0, so this build is compiled without optimization.
-$(COV_BIN)/cmdproc: COV_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 $(eval $(call cov_build,acc_pe2,dv/unit/acc/acc.f,cmb_acc_tb,-GNUM_PE=2))
 $(eval $(call cov_build,acc_small,dv/unit/acc/acc.f,cmb_acc_tb,-GNUM_PE=2 -GACC_DEPTH=4))
 $(eval $(call cov_build,stream_pe2,dv/unit/acc/acc.f,cmb_stream_tb,-GNUM_PE=2))
@@ -73,6 +71,12 @@ $(eval $(call cov_build,merge,dv/unit/merge/merge.f,tb_merge,))
 $(eval $(call cov_build,dma,dv/unit/dma/dma.f,tb_dma,))
 $(eval $(call cov_build,dma_pe2,dv/unit/dma/dma.f,tb_dma_pe2,))
 $(eval $(call cov_build,store,dv/unit/store/store.f,tb_store,))
+
+# The unit builds are compiled without optimization, because their compile outweighs their runs. The unit
+# builds and runs together took 2,430 s of processor time at -O0 and 3,770 s at -O1, although the runs
+# took about twice as long. The command processor testbench's sequence, one coroutine of some 13 MB of
+# C++, takes GCC more than 25 minutes at -O1 and under 2 minutes at -O0.
+$(filter-out $(COV_BIN)/top,$(COV_BUILDS)): COV_CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
 
 coverage-build: $(COV_BUILDS)
 
@@ -162,20 +166,32 @@ coverage-runs: $(addprefix $(COV_RUNS)/,$(addsuffix .pass,$(COV_RUN_NAMES)))
 coverage-unit-runs: $(addprefix $(COV_RUNS)/,$(addsuffix .pass,$(filter-out top-%,$(COV_RUN_NAMES))))
 	@echo $(filter-out top-%,$(COV_RUN_NAMES)) > $(COV_DIR)/unit_runs.txt
 
-# Case generation is left to the runs that need it, so that it shares their job slots.
-coverage:
-	@mkdir -p $(COV_RUNS)
-	@rm -f $(COV_RUNS)/*.pass $(COV_RUNS)/*.dat $(COV_RUNS)/*.time $(COV_DIR)/obj/*.time
-	@echo $(COV_RUN_NAMES) > $(COV_DIR)/runs.txt
+# Under make -j the builds start with the rest of the test command, and the runs wait for the tests,
+# whose top-level case folders they read. A build that fails is left to the runs, which name it.
+coverage-start:
+	$(call phase,coverage-build,begin)
+	@mkdir -p $(COV_DIR)/obj
+	@rm -f $(COV_DIR)/obj/*.time
 	@date +%s > $(COV_DIR)/started
+	-@$(MAKE) --no-print-directory -k $(call sub_jobs,$(COV_JOBS)) coverage-build
+	$(call phase,coverage-build,end)
+
+# Case generation is left to the runs that need it, so that it shares their job slots.
+coverage: | coverage-start $(filter test top top-regress,$(MAKECMDGOALS))
+	$(call phase,coverage,begin)
+	@mkdir -p $(COV_RUNS)
+	@rm -f $(COV_RUNS)/*.pass $(COV_RUNS)/*.dat $(COV_RUNS)/*.time
+	@echo $(COV_RUN_NAMES) > $(COV_DIR)/runs.txt
 	@echo "coverage leaves out the top-level cases $(COV_TOP_SKIP)"
-	-@$(MAKE) --no-print-directory -k -j $(COV_JOBS) coverage-runs
-	@echo "coverage builds and runs: $$(($$(date +%s) - $$(cat $(COV_DIR)/started))) s with $(COV_JOBS) jobs"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k $(call sub_jobs,$(COV_JOBS)) coverage-runs; \
+	echo "coverage builds and runs: $$(($$(date +%s) - $$(cat $(COV_DIR)/started))) s, the runs $$(($$(date +%s) - start)) s"
 	@start=$$(date +%s); \
 	$(PYTHON) $(COV_SCRIPT) --runs $(COV_DIR)/runs.txt --data $(COV_RUNS) --files $(RTL_F) \
 		--exclude $(COV_EXCLUDE) --bins $(COV_BINS) --known $(COV_KNOWN) --out $(COV_DIR) \
 		--builds $(COV_DIR)/obj --started $(COV_DIR)/started; \
-	status=$$?; echo "coverage report: $$(($$(date +%s) - start)) s"; exit $$status
+	status=$$?; echo "coverage report: $$(($$(date +%s) - start)) s"; \
+	echo "coverage end $$(date +%s)" >> $(PHASES); exit $$status
 
 coverage-report:
 	@$(PYTHON) $(COV_SCRIPT) --runs $(COV_DIR)/runs.txt --data $(COV_RUNS) --files $(RTL_F) \

@@ -35,6 +35,30 @@ running = set()
 running_lock = threading.Lock()
 
 
+# JOB SLOTS
+# Under make -j every run holds one of make's job slots, so that the mutants share the cores with
+# the rest of the test command. make gave this script one slot, which its first run takes.
+class Slots:
+    def __init__(self):
+        found = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        self.fifo = os.open(found[1], os.O_RDWR) if found else None
+        self.own = threading.Lock()
+
+    def take(self):
+        if self.fifo is None or self.own.acquire(blocking=False):
+            return None
+        return os.read(self.fifo, 1)
+
+    def give(self, token):
+        if token:
+            os.write(self.fifo, token)
+        elif self.fifo is not None:
+            self.own.release()
+
+
+slots = Slots()
+
+
 # TABLES
 def read_table():
     rows = []
@@ -136,6 +160,7 @@ def line_present(row):
 # RUNS
 def run_logged(command, cwd, log, limit=None, env=None):
     # One process group, so that a time-out or an interrupt stops every child of it.
+    token = slots.take()
     start = time.monotonic()
     with open(log, "w") as handle:
         process = subprocess.Popen(command, cwd=cwd, env=env, stdout=handle,
@@ -153,6 +178,7 @@ def run_logged(command, cwd, log, limit=None, env=None):
         finally:
             with running_lock:
                 running.discard(process)
+            slots.give(token)
     return code, timed_out, time.monotonic() - start
 
 
@@ -303,25 +329,25 @@ def main():
             proofs = [pool.submit(proof, row, args.timeout) for row in rows if row["id"] in proved]
 
             # UNCHANGED COPIES
-            # A target that fails with no fault planted would count every mutant as killed.
-            reference = {}
-            jobs = [pool.submit(baseline, files, target, make_args, args.baseline_timeout)
-                    for target in targets]
-            for job in concurrent.futures.as_completed(jobs):
+            # A target that fails with no fault planted would count every mutant as killed. The
+            # mutants of a target start as soon as its unchanged copy has passed.
+            checks = [pool.submit(baseline, files, target, make_args, args.baseline_timeout)
+                      for target in targets]
+            jobs = proofs
+            for job in concurrent.futures.as_completed(checks):
                 target, passed, seconds = job.result()
-                reference[target] = seconds if passed else None
                 print(f"{'base':5s} {'passed' if passed else 'FAILED':12s} {target} "
                       f"({seconds:.0f} s)", flush=True)
 
-            # MUTANTS
-            jobs = proofs
-            for row in (row for row in rows if row["id"] not in proved):
-                seconds = reference[row["target"]]
-                if seconds is None:
-                    results.append(report(row, "baseline failed", 0.0, waivers))
-                    continue
-                limit = args.timeout or max(1200.0, 3.0 * seconds)
-                jobs.append(pool.submit(mutant, files, row, make_args, limit))
+                # MUTANTS
+                for row in rows:
+                    if row["id"] in proved or row["target"] != target:
+                        continue
+                    if not passed:
+                        results.append(report(row, "baseline failed", 0.0, waivers))
+                        continue
+                    limit = args.timeout or max(1200.0, 3.0 * seconds)
+                    jobs.append(pool.submit(mutant, files, row, make_args, limit))
             for job in concurrent.futures.as_completed(jobs):
                 row, result, seconds = job.result()
                 results.append(report(row, result, seconds, waivers))
