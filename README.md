@@ -59,7 +59,7 @@ Depthwise layers on dense input are refused by the descriptor check with `ERR_DE
 The test command is
 
 ```
-make lint elab test mutants coverage
+make -j "$(nproc)" lint elab test mutants coverage
 ```
 
 `.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. A clean-clone run of `.ci/run` with an empty HOME took 32 minutes for `make lint elab test mutants` on an 8-core machine that ran a coverage run at low priority beside it, most of it in the 294 top-level cases of `make top` and the 106 mutants, and `make coverage` then took 19 minutes in the same clone with an empty HOME (its builds 10 minutes, its 441 runs 9 minutes). The two top-level cases added after that run (`dw_pool_avg3x3`, `fc_chan_major`) passed in the simulator and in the coverage run.
