@@ -50,36 +50,41 @@ module cmb_merge_scale
     b_q <= in_b;
   end
 
-  // DIGIT PRODUCTS
-  // The multipliers are cut into bytes and a into halves, so every product is at most 17 by 9
-  // bits. Only the top byte and the top half are signed.
-  logic signed [ 8:0] digit_a[4];
-  logic signed [ 8:0] digit_b[4];
-  logic signed [16:0] half_a [2];
+  // NIBBLE PRODUCTS
+  // The multipliers are cut into nibbles and a into halves, so every product of Ma is at most
+  // 17 by 5 bits, because a 17 by 9 product and its carry chain fill more than a cycle. Only the
+  // top nibble and the top half are signed. The b products stay whole, being 8 by 9 bits.
+  logic signed [ 4:0] nibble_a[8];
+  logic signed [ 8:0] digit_b [4];
+  logic signed [16:0] half_a  [2];
 
   always_comb begin
+    for (int n = 0; n < 8; n++) begin
+      nibble_a[n] = {(n == 7) && mult_a[4*n+3], mult_a[4*n+:4]};
+    end
     for (int d = 0; d < 4; d++) begin
-      digit_a[d] = {(d == 3) && mult_a[8*d+7], mult_a[8*d+:8]};
       digit_b[d] = {(d == 3) && mult_b[8*d+7], mult_b[8*d+:8]};
     end
     half_a[0] = {1'b0, a_q[15:0]};
     half_a[1] = {a_q[31], a_q[31:16]};
   end
 
-  logic signed [25:0] pa_q   [2][4];  // half h of a times byte d of Ma
-  logic signed [16:0] pb_q   [4];  // b times byte d of Mb
+  logic signed [21:0] pa_q[2][8];  // half h of a times nibble n of Ma
+  logic signed [16:0] pb_q[4];  // b times byte d of Mb
 
   always_ff @(posedge clk) begin
-    for (int d = 0; d < 4; d++) begin
+    for (int n = 0; n < 8; n++) begin
       for (int h = 0; h < 2; h++) begin
-        pa_q[h][d] <= half_a[h] * digit_a[d];
+        pa_q[h][n] <= half_a[h] * nibble_a[n];
       end
+    end
+    for (int d = 0; d < 4; d++) begin
       pb_q[d] <= b_q * digit_b[d];
     end
   end
 
   // PARTIAL PRODUCTS
-  // Byte pairs join into the 17 by 17 products of the halves.
+  // Four nibble products join into each 17 by 17 product of the halves.
   logic signed [33:0] ll_q;
   logic signed [33:0] lh_q;
   logic signed [33:0] hl_q;
@@ -87,11 +92,16 @@ module cmb_merge_scale
   logic signed [25:0] bl_q;
   logic signed [25:0] bh_q;
 
+  function automatic logic signed [33:0] join_nibbles(logic signed [21:0] p0, logic signed [21:0] p1,
+                                                      logic signed [21:0] p2, logic signed [21:0] p3);
+    return 34'(p0) + (34'(p1) <<< 4) + (34'(p2) <<< 8) + (34'(p3) <<< 12);
+  endfunction
+
   always_ff @(posedge clk) begin
-    ll_q <= 34'(pa_q[0][0]) + (34'(pa_q[0][1]) <<< 8);
-    lh_q <= 34'(pa_q[0][2]) + (34'(pa_q[0][3]) <<< 8);
-    hl_q <= 34'(pa_q[1][0]) + (34'(pa_q[1][1]) <<< 8);
-    hh_q <= 34'(pa_q[1][2]) + (34'(pa_q[1][3]) <<< 8);
+    ll_q <= join_nibbles(pa_q[0][0], pa_q[0][1], pa_q[0][2], pa_q[0][3]);
+    lh_q <= join_nibbles(pa_q[0][4], pa_q[0][5], pa_q[0][6], pa_q[0][7]);
+    hl_q <= join_nibbles(pa_q[1][0], pa_q[1][1], pa_q[1][2], pa_q[1][3]);
+    hh_q <= join_nibbles(pa_q[1][4], pa_q[1][5], pa_q[1][6], pa_q[1][7]);
     bl_q <= 26'(pb_q[0]) + (26'(pb_q[1]) <<< 8);
     bh_q <= 26'(pb_q[2]) + (26'(pb_q[3]) <<< 8);
   end
