@@ -42,6 +42,14 @@ module cmb_dispatch_hazard
   logic [1:0][   NUM_PE-1:0] arrived_q;
   logic [1:0][PENDING_W-1:0] pending_q;
   logic [1:0][PE_COUNT_W-1:0] retired_q;
+  (* keep *)logic            flush_q;  // local copy for the counts
+
+  // The counts clear a cycle after the flush, from a register of their own, because the flush
+  // net is too long to reach them in the same cycle. Nothing is taken or retired in the cycle
+  // after a flush, and busy is already low, so no half reads as ready from the stale count.
+  always_ff @(posedge clk) begin
+    flush_q <= flush;
+  end
 
   for (genvar h = 0; h < 2; h++) begin : g_half
 
@@ -78,7 +86,7 @@ module cmb_dispatch_hazard
     // retire strobes and the add apart. The count then holds them a cycle longer, so a half can
     // read as ready one cycle later, never earlier.
     always_ff @(posedge clk) begin
-      if (!rst_n || flush) begin
+      if (!rst_n || flush_q) begin
         retired_q[h] <= '0;
         pending_q[h] <= '0;
       end else begin

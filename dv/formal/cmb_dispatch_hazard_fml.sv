@@ -58,6 +58,13 @@ module cmb_dispatch_hazard_fml
     if (!started_q) assume (!rst_n);
   end
 
+  // The counts clear a cycle after the flush, so the cycle after it stays idle.
+  logic after_flush_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    after_flush_q <= flush;
+  end
+
   function automatic logic [COUNT_W-1:0] count_pes(logic [NUM_PE-1:0] bits);
     logic [COUNT_W-1:0] total;
     total = '0;
@@ -129,6 +136,11 @@ module cmb_dispatch_hazard_fml
         if (reopen_of[h]) assume (fire_ready[h]);
       end
       if (token_issue) assume (token_pes != '0);
+      if (after_flush_q) begin
+        for (int h = 0; h < 2; h++) begin
+          assume ((take[h] == '0) && (retire[h] == '0));
+        end
+      end
     end
   end
 
@@ -137,7 +149,7 @@ module cmb_dispatch_hazard_fml
     if (rst_n && !flush && started_q) begin
       for (int h = 0; h < 2; h++) begin
         assert (busy[h] == issued_q[h]);
-        assert (COUNT_W'(pending[h]) == in_flight_q[h] + retired_q[h]);
+        if (!after_flush_q) assert (COUNT_W'(pending[h]) == in_flight_q[h] + retired_q[h]);
         if (fire_ready[h]) begin
           assert (issued_q[h]);
           assert (in_flight_q[h] == '0);

@@ -7,6 +7,7 @@ module cmb_dispatch_hazard_chk
     input logic                             clk,
     input logic                             rst_n,
     input logic                             flush,
+    input logic                             flush_q,  // the counts' own copy, a cycle later
     input logic [       1:0][   TAKE_W-1:0] take,
     input logic                             token_issue,
     input logic                             token_half,
@@ -100,12 +101,17 @@ module cmb_dispatch_hazard_chk
     a_reopen_when_ready :
     assert property (@(posedge clk) (rst_n && !flush && reopen_of[h]) |-> fire_ready[h]);
 
+    // The counts clear from their own flush copy, so nothing may be taken or retired then.
+    a_idle_after_flush :
+    assert property (@(posedge clk) (rst_n && flush_q) |-> (take[h] == '0) && (retire[h] == '0));
+
     // HALF STATE
     a_busy_from_token_to_release :
     assert property (@(posedge clk) (rst_n && !flush) |-> busy[h] == issued_q[h]);
 
     a_pending_counts :
-    assert property (@(posedge clk) (rst_n && !flush) |-> COUNT_W'(pending[h]) == in_flight_q[h] + retired_q[h]);
+    assert property (@(posedge clk) (rst_n && !flush && !flush_q)
+      |-> COUNT_W'(pending[h]) == in_flight_q[h] + retired_q[h]);
 
     a_fire_after_all :
     assert property (@(posedge clk) (rst_n && !flush && fire_ready[h])
