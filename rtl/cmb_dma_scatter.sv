@@ -82,6 +82,28 @@ module cmb_dma_scatter
   logic       [    COUNT_W-1:0]                  pick_total_q;
   logic                                          pick_ready;
 
+  // JOIN STAGE
+  // The region state that a pick selects is read a stage ahead, so the word written to the
+  // output queue comes from registers only.
+  logic                                          join_valid_q;
+  logic                                          join_end_q;
+  cmb_event_t [      BANKS-1:0][       PICK-1:0] join_events_q;
+  logic       [      BANKS-1:0][     PICK_W-1:0] join_count_q;
+  logic       [      BANKS-1:0][DW_REGION_W-1:0] join_region_q;
+  logic       [    COUNT_W-1:0]                  join_total_q;
+  logic       [      BANKS-1:0][     HAVE_W-1:0] join_have_q;
+  logic       [      BANKS-1:0][  POINTER_W-1:0] join_word_q;
+  logic       [      BANKS-1:0][     WORD_W-1:0] join_addr_q;  // region base plus pointer
+  logic       [      BANKS-1:0][BANK_EVENTS_W-1:0] join_limit_q;
+  carry_t     [      BANKS-1:0]                  join_carry_q;
+  logic                                          join_ready;
+  logic       [      BANKS-1:0]                  join_hit;  // the leaving join writes the region read
+  logic       [      BANKS-1:0][     HAVE_W-1:0] have_read;
+  logic       [      BANKS-1:0][  POINTER_W-1:0] word_read;
+  carry_t     [      BANKS-1:0]                  carry_read;
+  logic       [      BANKS-1:0][     HAVE_W-1:0] have_after;
+  logic       [      BANKS-1:0][  POINTER_W-1:0] word_after;
+
   // REGIONS OF THE JOB
   logic                                          half_q;
   logic       [     EVT_AW-1:0]                  region_words_q;
@@ -199,7 +221,7 @@ module cmb_dma_scatter
 
   assign left_next  = beat_left_q & ~lane_pick;
   assign beat_last  = (left_next == '0);
-  assign pick_ready = !pick_valid_q || leave;
+  assign pick_ready = !pick_valid_q || join_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || start || stop) begin
@@ -217,6 +239,53 @@ module cmb_dma_scatter
         pick_count_q  <= picked_count;
         pick_region_q <= picked_region;
         pick_total_q  <= COUNT_W'($countones(lane_pick));
+      end
+    end
+  end
+
+  // JOIN
+  // A pick reads its region's count, pointer and carried events here. When the join ahead of it
+  // writes the same region in this cycle, the values it writes are taken instead. The bypass
+  // follows leave rather than take, because a pick that overflows stops the job anyway.
+  assign join_ready = !join_valid_q || leave;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      join_hit[b]   = leave && (join_count_q[b] != '0) && (join_region_q[b] == pick_region_q[b]);
+      have_read[b]  = join_hit[b] ? have_after[b] : have_q[b][pick_region_q[b]];
+      word_read[b]  = join_hit[b] ? word_after[b] : word_q[b][pick_region_q[b]];
+      carry_read[b] = join_hit[b] ? carry_wdata[b] : carry_rdata[b];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || start || stop) begin
+      join_valid_q  <= 1'b0;
+      join_end_q    <= 1'b0;
+      join_events_q <= '0;
+      join_count_q  <= '0;
+      join_region_q <= '0;
+      join_total_q  <= '0;
+      join_have_q   <= '0;
+      join_word_q   <= '0;
+      join_addr_q   <= '0;
+      join_limit_q  <= '0;
+      join_carry_q  <= '0;
+    end else if (join_ready) begin
+      join_valid_q <= pick_valid_q;
+      if (pick_valid_q) begin
+        join_end_q    <= pick_end_q;
+        join_events_q <= pick_events_q;
+        join_count_q  <= pick_count_q;
+        join_region_q <= pick_region_q;
+        join_total_q  <= pick_total_q;
+        join_have_q   <= have_read;
+        join_word_q   <= word_read;
+        join_carry_q  <= carry_read;
+        for (int b = 0; b < BANKS; b++) begin
+          join_addr_q[b]  <= region_base_q[pick_region_q[b]] + WORD_W'(word_read[b]);
+          join_limit_q[b] <= region_used_q[pick_region_q[b]] ? BANK_EVENTS_W'({region_words_q, 3'b000}) : '0;
+        end
       end
     end
   end
@@ -260,24 +329,25 @@ module cmb_dma_scatter
     end
 
     assign stage_region[b] = final_q ? flush_region[b] : pick_region_q[b];
-    assign have_now[b]     = have_q[b][pick_region_q[b]];
+    assign have_now[b]     = join_have_q[b];
     assign flush_have      = have_q[b][flush_region[b]];
-    assign have_sum[b]     = JOIN_W'(have_now[b]) + JOIN_W'(pick_count_q[b]);
+    assign have_sum[b]     = JOIN_W'(have_now[b]) + JOIN_W'(join_count_q[b]);
     assign full[b]         = (have_sum[b] >= JOIN_W'(EVT_PER_WORD));
     assign fits[b]         = !full[b] || fifo_in_ready[b];
-    assign over[b]         = (pick_count_q[b] != '0)
-        && (({word_q[b][pick_region_q[b]], have_now[b]} + BANK_EVENTS_W'(pick_count_q[b]))
-            > (region_used_q[pick_region_q[b]] ? BANK_EVENTS_W'({region_words_q, 3'b000}) : '0));
+    assign over[b]         = (join_count_q[b] != '0)
+        && (({join_word_q[b], have_now[b]} + BANK_EVENTS_W'(join_count_q[b])) > join_limit_q[b]);
+    assign have_after[b]   = HAVE_W'(full[b] ? have_sum[b] - JOIN_W'(EVT_PER_WORD) : have_sum[b]);
+    assign word_after[b]   = join_word_q[b] + POINTER_W'(full[b]);
 
     always_comb begin
       for (int i = 0; i < SLOTS; i++) begin
         joined[i] = NULL_EVENT;
         if (i < CARRY && HAVE_W'(i) < have_now[b]) begin
-          joined[i] = carry_rdata[b][i];
+          joined[i] = join_carry_q[b][i];
         end
         for (int k = 0; k < PICK; k++) begin
-          if ((k < int'(pick_count_q[b])) && (JOIN_W'(have_now[b]) + JOIN_W'(k) == JOIN_W'(i))) begin
-            joined[i] = pick_events_q[b][k];
+          if ((k < int'(join_count_q[b])) && (JOIN_W'(have_now[b]) + JOIN_W'(k) == JOIN_W'(i))) begin
+            joined[i] = join_events_q[b][k];
           end
         end
       end
@@ -290,7 +360,7 @@ module cmb_dma_scatter
       end
     end
 
-    assign carry_we[b] = take && (pick_count_q[b] != '0);
+    assign carry_we[b] = take && (join_count_q[b] != '0);
 
     cmb_ram_1r1w #(
         .WIDTH($bits(carry_t)),
@@ -298,7 +368,7 @@ module cmb_dma_scatter
     ) u_carry (
         .clk  (clk),
         .we   (carry_we[b]),
-        .waddr(pick_region_q[b]),
+        .waddr(join_region_q[b]),
         .wdata(carry_wdata[b]),
         .re   (1'b1),
         .raddr(stage_region[b]),
@@ -309,8 +379,13 @@ module cmb_dma_scatter
     assign emit[b]       = (take && full[b]) || flush_emit[b];
 
     always_comb begin
-      fifo_in[b].region = stage_region[b];
-      fifo_in[b].addr   = {half_q, region_base_q[stage_region[b]] + WORD_W'(word_q[b][stage_region[b]])};
+      if (final_q) begin
+        fifo_in[b].region = flush_region[b];
+        fifo_in[b].addr   = {half_q, region_base_q[flush_region[b]] + WORD_W'(word_q[b][flush_region[b]])};
+      end else begin
+        fifo_in[b].region = join_region_q[b];
+        fifo_in[b].addr   = {half_q, join_addr_q[b]};
+      end
       for (int e = 0; e < EVT_PER_WORD; e++) begin
         if (final_q) begin
           fifo_in[b].data[32*e+:32] = (e < CARRY && HAVE_W'(e) < flush_have) ? carry_rdata[b][e] : NULL_EVENT;
@@ -351,7 +426,7 @@ module cmb_dma_scatter
   // needs room in its output register. A pick that would overflow its region
   // still leaves, but places nothing. The overflow check stays off the path to
   // the input ready for timing, so one more beat may enter before the tile stops.
-  assign leave = pick_valid_q && (&fits) && !final_q && !overflow_q && !halt;
+  assign leave = join_valid_q && (&fits) && !final_q && !overflow_q && !halt;
   assign take  = leave && !(|over);
 
   always_ff @(posedge clk) begin
@@ -366,11 +441,9 @@ module cmb_dma_scatter
       final_q <= 1'b0;
     end else begin
       for (int b = 0; b < BANKS; b++) begin
-        if (take && (pick_count_q[b] != '0)) begin
-          have_q[b][pick_region_q[b]] <= HAVE_W'(full[b] ? have_sum[b] - JOIN_W'(EVT_PER_WORD) : have_sum[b]);
-        end
-        if (take && full[b]) begin
-          word_q[b][pick_region_q[b]] <= word_q[b][pick_region_q[b]] + 1'b1;
+        if (take && (join_count_q[b] != '0)) begin
+          have_q[b][join_region_q[b]] <= have_after[b];
+          word_q[b][join_region_q[b]] <= word_after[b];
         end
         if (flush_emit[b]) begin
           have_q[b][flush_region[b]] <= '0;
@@ -378,10 +451,10 @@ module cmb_dma_scatter
         end
       end
       if (take) begin
-        events_q <= events_q + 16'(pick_total_q);
-        final_q  <= pick_end_q;
+        events_q <= events_q + 16'(join_total_q);
+        final_q  <= join_end_q;
       end
-      if (pick_valid_q && (|over) && !final_q) begin
+      if (join_valid_q && (|over) && !final_q) begin
         overflow_q <= 1'b1;
       end
     end

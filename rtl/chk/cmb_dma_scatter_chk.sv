@@ -25,6 +25,12 @@ module cmb_dma_scatter_chk
     input logic                                          overflow,
     input logic                                          take,
 
+    // JOIN
+    input logic                                          join_valid,
+    input logic [BANKS-1:0][DW_REGION_W-1:0]             join_region,
+    input logic [BANKS-1:0][EVT_AW-1:0]                  join_word,
+    input logic [BANKS-1:0][2:0]                         join_have,
+
     // WRITES
     input logic [BANKS-1:0]                  wr_valid,
     input logic [BANKS-1:0]                  wr_ready,
@@ -57,6 +63,11 @@ module cmb_dma_scatter_chk
       assert property (!start && !region_used[r] |-> (word[b][r] == '0) && (have[b][r] == '0));
     end
 
+    // The join stage holds its region's pointer and count as they stand, bypass included.
+    a_join_current :
+    assert property (join_valid && !overflow |-> (join_word[b] == word[b][join_region[b]])
+                     && (join_have[b] == have[b][join_region[b]]));
+
     // A queued word stays until its bank takes it, even after an overflow.
     a_write_held :
     assert property (wr_valid[b] && !wr_ready[b]
@@ -87,6 +98,10 @@ bind cmb_dma_scatter cmb_dma_scatter_chk #(
     .have         (have_q),
     .overflow     (overflow_q),
     .take         (take),
+    .join_valid   (join_valid_q),
+    .join_region  (join_region_q),
+    .join_word    (join_word_q),
+    .join_have    (join_have_q),
     .wr_valid     (wr_valid),
     .wr_ready     (wr_ready),
     .wr_addr      (wr_addr),
