@@ -26,11 +26,11 @@ module cmb_fire #(
   localparam int CHAN_W = EV_CHAN_W + 1;
   localparam int SLOT_W = $clog2(MAX_GROUPS);
   localparam int STEP_W = 7;
-  localparam int QUEUE_DEPTH = 6;  // covers the read credit loop
+  localparam int QUEUE_DEPTH = 7;  // covers the read credit loop
   localparam int RESULT_DEPTH = 12;  // covers the requantizer and collector latency
   localparam int QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int ACC_LATENCY = 3;  // read issue to sums, through the group register
-  localparam int FLIGHT_STAGES = ACC_LATENCY + 1;  // and the lane's sum register
+  localparam int FLIGHT_STAGES = ACC_LATENCY + 2;  // and the lane's sum and bias registers
   localparam int READ_GROUP = 4;  // PEs behind one copy of the read request
   localparam int READ_GROUPS = (NUM_PE + READ_GROUP - 1) / READ_GROUP;
   localparam int INFO_DEPTH = 16;  // steps between read and merger

@@ -247,7 +247,39 @@ module cmb_fire_lane #(
     end
   end
 
-  // BIAS AND MAX POOLING
+  // BIAS
+  // The biased sums are registered before the max-pool compare, because the add and the compare
+  // in series fill more than a cycle. The read credits count this stage.
+  logic                        bias_valid_q;
+  logic [SLOT_W-1:0]           bias_slot_q;
+  logic                        bias_first_q;
+  logic                        bias_end_q;
+  logic [       3:0]           bias_count_q;
+  logic [ LANES-1:0]           bias_enable_q;  // channel below chan_end
+  logic [ LANES-1:0][SUM_W-1:0] bias_sums_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      bias_valid_q <= 1'b0;
+    end else begin
+      bias_valid_q <= in_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_valid_q) begin
+      bias_slot_q  <= in_slot_q;
+      bias_first_q <= in_first_q;
+      bias_end_q   <= in_end_q;
+      bias_count_q <= in_count_q;
+      for (int k = 0; k < LANES; k++) begin
+        bias_enable_q[k] <= bias_rdata[BIAS_W*k+SUM_W];
+        bias_sums_q[k]   <= in_sums_q[k] + bias_rdata[BIAS_W*k+:SUM_W];
+      end
+    end
+  end
+
+  // MAX POOLING
   // Max pooling compares the biased sums, because requantization with a positive multiplier keeps
   // their order. Only the window's last read enters the queue.
   logic                        skip_nonpositive;
@@ -260,22 +292,22 @@ module cmb_fire_lane #(
   // verilator lint_on UNUSEDSIGNAL
 
   assign skip_nonpositive = (act_q == ACT_RELU) || (act_q == ACT_RELU6);
-  assign queue_push       = in_valid_q && (!pool_max_q || in_end_q);
+  assign queue_push       = bias_valid_q && (!pool_max_q || bias_end_q);
 
   always_comb begin
     for (int k = 0; k < LANES; k++) begin
       logic signed [SUM_W-1:0] x;
-      x = in_sums_q[k] + bias_rdata[BIAS_W*k+:SUM_W];
-      if (pool_max_q && !in_first_q && ($signed(largest_q[k]) > x)) begin
+      x = bias_sums_q[k];
+      if (pool_max_q && !bias_first_q && ($signed(largest_q[k]) > x)) begin
         x = largest_q[k];
       end
       sum_biased[k]  = x;
-      sum_requant[k] = bias_rdata[BIAS_W*k+SUM_W] && (!skip_nonpositive || (x > 0));
+      sum_requant[k] = bias_enable_q[k] && (!skip_nonpositive || (x > 0));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_valid_q) begin
+    if (bias_valid_q) begin
       largest_q <= sum_biased;
     end
   end
@@ -297,7 +329,7 @@ module cmb_fire_lane #(
       .in_valid(queue_push),
       .in_ready(queue_in_ready),
       .in_data({
-        in_slot_q, in_first_q || pool_max_q, in_end_q, in_count_q, sum_requant, sum_biased
+        bias_slot_q, bias_first_q || pool_max_q, bias_end_q, bias_count_q, sum_requant, sum_biased
       }),
       .out_valid(head_valid),
       .out_ready(head_pop),
@@ -342,7 +374,7 @@ module cmb_fire_lane #(
   assign reserve = issue && step_start && head_first;
   assign head_pop = issue && last_slot;
   assign result_pop = result_valid && result_ready;
-  assign idle = !head_valid && (reserved_q == '0);
+  assign idle = !in_valid_q && !bias_valid_q && !head_valid && (reserved_q == '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin

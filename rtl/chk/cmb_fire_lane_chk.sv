@@ -8,7 +8,7 @@ module cmb_fire_lane_chk #(
     input logic                clk,
     input logic                rst_n,
     input logic                flush,
-    input logic                in_valid_q,
+    input logic                bias_valid_q,
     input logic                queue_in_ready,
     input logic                final_valid_q,
     input logic                result_in_ready,
@@ -22,7 +22,7 @@ module cmb_fire_lane_chk #(
 
     // queue words and pipelines without reset
     input logic                                                pool_max_q,
-    input logic                                                in_first_q,
+    input logic                                                bias_first_q,
     input logic [cmb_pkg::LANES-1:0][cmb_pkg::SUM_W-1:0]       largest_q,
     input logic                                                head_valid,
     input logic                                                head_pop,
@@ -39,7 +39,7 @@ module cmb_fire_lane_chk #(
   // Reset and flush terms sit inside the properties, because the simulators sample a disable clause
   // at different times.
   a_queue_no_overflow :
-  assert property (@(posedge clk) (rst_n && !flush && in_valid_q) |-> queue_in_ready);
+  assert property (@(posedge clk) (rst_n && !flush && bias_valid_q) |-> queue_in_ready);
 
   a_result_no_overflow :
   assert property (@(posedge clk) (rst_n && !flush && final_valid_q) |-> result_in_ready);
@@ -72,7 +72,7 @@ module cmb_fire_lane_chk #(
 
   // The largest sum is read only after the window's first read has written it.
   a_largest_known :
-  assert property (@(posedge clk) (rst_n && !flush && in_valid_q && pool_max_q && !in_first_q)
+  assert property (@(posedge clk) (rst_n && !flush && bias_valid_q && pool_max_q && !bias_first_q)
     |-> !$isunknown(largest_q));
 
   a_requant_tag_known :
