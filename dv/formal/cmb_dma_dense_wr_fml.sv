@@ -185,6 +185,7 @@ module cmb_dma_dense_wr_fml
       end
       if (u_dut.empty_q) assert (u_dut.failed_q);
       assert (u_dut.u_burst.active_q == (u_dut.u_burst.left_q != '0));
+      if (u_dut.u_burst.ar_held_q) assert (u_dut.aw_waiting_q && u_dut.aw_room);
       if (w_open == '0)
         assert (beat_q == '0);
         else assert (beat_q <= u_dut.len_head);
