@@ -559,19 +559,26 @@ module cmb_dma_ptr
   assign write_seg.start = write_start_q + START_W'(write_offset_q);
   assign write_seg.words = write_words_q;
 
-  cmb_ram_1r1w #(
-      .WIDTH          ($bits(segment_t)),
-      .DEPTH          (2 * HALF),
-      .REGISTERED_READ(1'b0)
-  ) u_entries (
-      .clk  (clk),
-      .we   (write_q),
-      .waddr(write_addr_q),
-      .wdata(write_seg),
-      .re   (1'b1),
-      .raddr(read_addr),
-      .rdata(read_seg)
-  );
+  // One RAM per buffer half, so that each stays below the size that goes to a macro
+  segment_t half_seg[2];
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    cmb_ram_1r1w #(
+        .WIDTH          ($bits(segment_t)),
+        .DEPTH          (HALF),
+        .REGISTERED_READ(1'b0)
+    ) u_entries (
+        .clk  (clk),
+        .we   (write_q && (write_addr_q[5] == 1'(h))),
+        .waddr(write_addr_q[4:0]),
+        .wdata(write_seg),
+        .re   (1'b1),
+        .raddr(read_addr[4:0]),
+        .rdata(half_seg[h])
+    );
+  end
+
+  assign read_seg = half_seg[read_addr[5]];
 
   // HALVES
   always_ff @(posedge clk) begin
