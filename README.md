@@ -70,11 +70,11 @@ make -j "$(nproc)" lint elab test mutants coverage
 | `make elab` | synthesis lint with chip rules: no latch, combinational loop, undriven or multiply driven net |
 | `make unit` | unit testbenches of the scratchpad, command processor, DMA, store, dispatcher (also in depthwise mode, there at 16 and at 2 PEs), accumulator, stager, FC entry streams, fire, merge and ingest (the PE-array units also at 2 PEs, and most from a random start state) |
 | `make model` | the reference model's own tests, including the cross-check of CONV, PW, FC and INT4 FC against onnxruntime ConvInteger and MatMulInteger and NumPy, and the check that the one-LSB cases see every weight |
-| `make top` | top-level cases against the reference model (`top-regress`: every case of `dv/tests/top.mk` but the known failures of `TOP_KNOWN` and the long benchmark network of `TOP_LONG`), and the cases of the reduced array (`top-pe2`: depthwise layers and one CONV, PW, FC and MERGE case, written by the model for 2 PEs and run on the top built at that size, but the known failure `pe2_fc_20`) |
+| `make top` | top-level cases against the reference model (`top-regress`: every case of `dv/tests/top.mk` but the known failures of `TOP_KNOWN` and the long benchmark network of `TOP_LONG`, each from a random two-state start, and the nine cases of `TOP_X_CASES` again in four states from X as `x_<case>`, so that the known-value assertions act), and the cases of the reduced array (`top-pe2`: depthwise layers and one CONV, PW, FC and MERGE case, written by the model for 2 PEs and run on the top built at that size, but the known failure `pe2_fc_20`) |
 | `make top-all` | every top-level case, the known failures and long cases included |
 | `make top-target_56x56` and the other `top-target_*` | the measured targets below, each failing when its figure misses the target |
 | `make formal` | 15 proofs in SymbiYosys at small sizes (accumulator slice, half interlocks, the issue pipelines into free halves in CONV, PW and FC and, bounded, in depthwise mode, FIFO, arbiter, APB registers, the DMA's read port, burst former and both write ports), each also a simulator assertion in a bound checker. An undecided proof fails. Part of `make test`. |
-| `make mutants` | the 106 deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy against the test named in its row (`dv/mutants/draw.py` draws the rows). The four rows of `dv/mutants/equivalent.tsv` run a SymbiYosys proof instead (`dv/mutants/prove.py`): a miter of the unchanged module and its faulty copy, from one shared power-up state through reset, must show every output equal in every later cycle. |
+| `make mutants` | the 105 deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy against the test named in its row (`dv/mutants/draw.py` draws the rows). The four rows of `dv/mutants/equivalent.tsv` run a SymbiYosys proof instead (`dv/mutants/prove.py`): a miter of the unchanged module and its faulty copy, from one shared power-up state through reset, must show every output equal in every later cycle. |
 | `make coverage` | line and branch coverage of the design files in Verilator over every top-level case but the benchmark network's full frame and every unit testbench, with the thresholds of the results table per unit and in all, the exclusions of `dv/coverage/exclusions.txt`, known misses in `dv/coverage/known.txt` (none), and a functional coverage report whose empty bins are listed with their reasons from `dv/coverage/bins.txt`. Part of the test command. |
 | `make synth` | hierarchical synthesis of the whole design at the slow corner with area and slack per unit, the PE and the accumulator slice built once (`make synth NUM_PE=2` for the reduced array) |
 | `make gate` | one small case each of CONV, PW, depthwise, FC and MERGE on the netlist of the last `make synth`, with the kit's cell models and no timing, from X: the testbench sets no register, only `rst_n` brings the netlist to a known state, every control output must be known from the second clock edge of reset on, and each case must pass against the model as in RTL. Outside the test command. |
@@ -90,16 +90,16 @@ make -j "$(nproc)" lint elab test mutants coverage
 | the same layer run after another layer, with its weights read ahead, from its own counters | at least 80 % | 93.4 % | `make top-pf_target_56x56_chain` |
 | multiplier utilization, 56x56 64-to-160 1x1, E = 3, G = 5, 50 % sparsity | at least 75 % | 75.2 % | `make top-target_pw_64x160` |
 | the same layer run after another layer, with its weights read ahead | at least 75 % | 75.9 % | `make top-pf_target_pw_64x160_chain` |
-| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 14,598, worst tile 709 against 701 (missed after three attempts) | `make top-target_dw` |
-| the same at stride 2, tiles by the depthwise tiling rule | at most 13,624 | 14,426, worst tile 1,050 against 715 (missed after three attempts) | `make top-target_dw_s2` |
+| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 14,563, worst tile 703 against 703 (missed after three attempts) | `make top-target_dw` |
+| the same at stride 2, tiles by the depthwise tiling rule | at most 13,624 | 14,446, worst tile 1,041 against 715 (missed after three attempts) | `make top-target_dw_s2` |
 | the same with 16 channels | at most 7,568 | 7,086 | `make top-target_dw_c16` |
-| the same, 28x28 with 256 channels | at most 14,088 | 15,415, worst tile 1,187 against 875 (missed after three attempts) | `make top-target_dw_c256` |
-| depthwise 7x7 with 960 channels, cycles (a timing, not a target) | sum of tile bounds 17,271 (28 tiles by the depthwise tiling rule) | 19,303 | `make top-time_dw_c960` |
+| the same, 28x28 with 256 channels | at most 14,088 | 15,450, worst tile 1,190 against 875 (missed after three attempts) | `make top-target_dw_c256` |
+| depthwise 7x7 with 960 channels, cycles (a timing, not a target) | sum of tile bounds 17,271 (28 tiles by the depthwise tiling rule) | 19,399 | `make top-time_dw_c960` |
 | benchmark scene network, one 640x480 frame (`doc/network.rst`): sustained multiplier utilization from the first command fetch to the last write response | at least 65 % | 65.1 % | `make top-target_network` |
-| the same network, frame time | at most 1,600,000 cycles | 1,181,093 | `make top-target_network` |
+| the same network, frame time | at most 1,600,000 cycles | 1,181,830 | `make top-target_network` |
 | dense ingest, cycles in which RREADY is held low while a dense tile's beats are offered, worst tile load | at most 16 | 0 in every tile load | `make top-target_ingest` |
 | merge, input events per cycle per stream, 56x56x64 residual add of two 50 % dense lists | at least 1.0 | 1.267 and 1.266 | `make top-target_merge` |
-| global average pooling of the benchmark network (192 channels, 20x15), input events per cycle | at least 1.0, the merge's figure | 2.28 (28,802 events in 12,634 cycles) | `make top-target_network` |
+| global average pooling of the benchmark network (192 channels, 20x15), input events per cycle | at least 1.0, the merge's figure | 2.27 (28,802 events in 12,663 cycles) | `make top-target_network` |
 | DRAM activation reads over input event bytes plus halo, 56x56 3x3 layer | at most 1.1 | 1.007 | `make top-target_56x56` |
 | the same, 56x56 1x1 layer | at most 1.1 | 1.018 | `make top-target_pw_64x160` |
 | the same, 3x3 layer of three column strips with halo bands | at most 1.1 | 1.063 | `make top-target_reads_strips` |
@@ -115,7 +115,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 
 Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them. The layer passes when its cycles are at most the sum of the per-tile limits. The depthwise tiles follow the specification's depthwise tiling rule, which sizes a tile for a fully nonzero input. The activation read ratio is defined in the specification's section DRAM activation reads. The read bytes are counted by the testbench's memory, and the bound comes from the reference model. The network's layer table was fixed before its first run and has not been changed since.
 
-The mutant table holds 106 rows. Forty-five of them had been retired by earlier draws while their text was still in their files (a moved, re-indented or joined line, or text that stood on several lines), and are back on the lines that now do their jobs. The draw now follows a row's line through the history of its file. Four rows change only a reset value that is never read (m31, m69, m90, m113). Tests cannot catch them, so each is proved equivalent by its miter instead of waived. Rows m03 and m39 are the same fault on the same line.
+The mutant table holds 105 rows. Row m110 left it because its line is gone: the event loader's drain test was rewritten when the input buffer writer began to hold an offered word through a stop. Forty-five of them had been retired by earlier draws while their text was still in their files (a moved, re-indented or joined line, or text that stood on several lines), and are back on the lines that now do their jobs. The draw now follows a row's line through the history of its file. Four rows change only a reset value that is never read (m31, m69, m90, m113). Tests cannot catch them, so each is proved equivalent by its miter instead of waived. Rows m03 and m39 are the same fault on the same line, and so are m17 and m92 since the unpacker's 32-bit prefix loop, m92's line, became two 16-bit stages and the draw moved the row onto m17's line. Thirteen DMA rows name a top-level case in place of `unit-dma`, because the case catches them in about 30 s of processor time against 178 s, as earlier rows' targets were changed.
 
 Line and branch coverage per unit from `make coverage` (design files only, 12 exclusions in `dv/coverage/exclusions.txt`, each a state machine default that cannot be reached):
 
@@ -153,7 +153,7 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The clock of 384 MHz is missed at 16 PEs after two attempts with changes of microarchitecture (`make synth`): the layout estimate is -46 ps (-99 before the first attempt, -67 after it), and three units are short with area-based wire loads, the DMA at -219 ps, fire at -188 ps and the merge at -88 ps (worst paths in the synthesis table above). In the second attempt the store took its job fields from registers and its burst former and packer were cut into further stages, the command processor's flush became one kept register per unit, fire took registered copies of the layer fields with a second set-up cycle and a seventh requantizer stage, the dispatcher's PW values were copied per group, the merge took its own copies of the command parameters, a seventh rescaler stage and an ordering compare that the storage order selects at its end, and the stager's layer settings were copied per PE. The DMA's worst path is now the rank count of the event loader's unpacker, fire's the accumulator's read data into a fire lane's queue and the merge's the stream's word count. Most of the remaining paths are high-fanout nets that synthesis does not buffer across the kept borders. In the "cells only" column, which leaves wires out, the PE array (-1,085 ps) is led by its flush copy, whose net reaches every accumulator slice, and fire (-1,988 ps) by the average-pooling flag of its set-up, which reaches every fire lane.
 - `make equiv` on the netlist of the final RTL proved the top and 45 of the 46 kept modules equal to the RTL, among them every stitching proof and every part of the DMA, fire, the merge and the stager (table in `tools/README.rst`). The command processor (3,040 s) and the event loader's scatter (5,410 s) were decided in a second run with a budget of 7,200 s. The depthwise dispatcher (`cmb_dispatch_dw`, a part of the dispatcher) is not decided: it was stopped after 27 minutes on a loaded machine, and it was undecided at the 7,200 s budget (9,510 s of processor time, 7.1 GB) in the second run. A border around its 16 streams decided it in a trial at reduced size, but cost the dispatcher about 400 ps, so it is not kept. Every register that the reset probe of the equivalence flow lists as shown at a port without a reset is read only under a valid bit or state that has a reset. `tools/README.rst` gives the qualifier of each, and a known-value assertion in the unit's checker fails a four-state run in which such a read sees a power-up value.
 - The depthwise cycle targets at 64 and 256 channels are missed after three attempts (`top-target_dw`, `top-target_dw_s2`, `top-target_dw_c256`, listed in `TOP_KNOWN`). The target cases print a per-tile timeline (`TIMELINE` lines in the case log). In the third attempt the depthwise weight image lost its words of groups that do not exist, and the pointer reader keeps a chunk of entries read ahead for tiles of several storage strips too, so that most tiles of a strip with a band no longer wait for a pointer read. What is left differs by layer. At stride 1 and 64 channels the tiles after the first run below their bound, but every tile's spill events wait for the previous tile's whole fire (about 350 cycles per tile), and the first tile takes about 1,900 cycles above its bound for the command fetch, the first load and the first fire and store. At stride 2 the layer is bound by the read channel, and every second tile of the second strip still waits for a pointer read (about 150 cycles each). At 256 channels the first tile and the first tile of the second strip carry most of the excess.
-- A depthwise layer of several slices reads only its own slice's region. `top-time_dw_c960` fell from 23,963 to 19,303 cycles once its tiles took their pointer entries from those read ahead, and its streams still wait for input words in most of its cycles (figure in the results table). The regions are `floor(128 / S)` words of a bank half for S slices, so with three slices or more the depthwise tiling rule leaves a stride-1 layer only one-column strips, which the strip check refuses: the widest depthwise layer of stride 1 that can be tiled has 1,152 channels (1,360 with the single region before). The per-region partial words of the event loader are about 28,700 flops.
+- A depthwise layer of several slices reads only its own slice's region. `top-time_dw_c960` fell from 23,963 to 19,399 cycles once its tiles took their pointer entries from those read ahead, and its streams still wait for input words in most of its cycles (figure in the results table). The regions are `floor(128 / S)` words of a bank half for S slices, so with three slices or more the depthwise tiling rule leaves a stride-1 layer only one-column strips, which the strip check refuses: the widest depthwise layer of stride 1 that can be tiled has 1,152 channels (1,360 with the single region before). The per-region partial words of the event loader are about 28,700 flops.
 - The benchmark network meets its sustained utilization target by a thin margin (results table). The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle, the resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. `top-target_network` runs for about 12 minutes, so it stands in `TOP_LONG`, outside `make top`, and is run by its own target for this README.
 - The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
 - A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
