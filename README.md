@@ -103,10 +103,10 @@ make -j "$(nproc)" lint elab test mutants coverage
 | DRAM activation reads over input event bytes plus halo, 56x56 3x3 layer | at most 1.1 | 1.007 | `make top-target_56x56` |
 | the same, 56x56 1x1 layer | at most 1.1 | 1.018 | `make top-target_pw_64x160` |
 | the same, 3x3 layer of three column strips with halo bands | at most 1.1 | 1.063 | `make top-target_reads_strips` |
-| dispatcher with hazard logic plus fire compaction, share of logic area at 16 PEs | at most 15 % | 3.18 % (dispatcher 2.71 %, fire compaction 0.47 %) | `make synth` |
+| dispatcher with hazard logic plus fire compaction, share of logic area at 16 PEs | at most 15 % | 3.14 % (dispatcher 2.68 %, fire compaction 0.46 %) | `make synth` |
 | on-chip SRAM: 92 macros (512 KiB) and 1,032,192 accumulator flops (126 KiB) | 640 KiB | 638.0 KiB | `make synth` |
-| logic area without macros at 16 PEs | | 821,710 um2 (PE array 635,751 um2), macros 176,121 um2 | `make synth` |
-| worst setup slack at 384 MHz, slow corner, synthesis's layout estimate for the whole design | no negative slack | -46 ps (missed after two attempts) | `make synth` |
+| logic area without macros at 16 PEs | | 833,276 um2 (PE array 635,772 um2), macros 176,121 um2 | `make synth` |
+| worst setup slack at 384 MHz, slow corner, synthesis's layout estimate for the whole design | no negative slack | -34 ps (missed after four attempts) | `make synth` |
 | formal proofs | every proof decided | 15 pass, 14 by induction or PDR; the event store port with its in-flight limit set to 4 bursts; the depthwise issue proof only bounded to 20 cycles (see Known issues) | `make formal` |
 | mutants killed | every row, at most two waived | 102 killed, 4 proved equivalent (reset values that are never read), none waived | `make mutants` |
 | gate-level cases on the 16-PE netlist from X (5,666,391 cells) | every case passes | 5 of 5 pass, as in RTL, in 505 s and at most 6.9 GB | `make gate` |
@@ -132,26 +132,26 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 | scratchpad | 100 % (92) | 100 % (34) |
 | stager | 100 % (169) | 100 % (65) |
 
-`make synth` synthesizes the 16-PE design hierarchically: every unit keeps its ports, the PE (16 places) and the accumulator slice (576 places) are built once, and the submodules of the DMA, fire, the dispatcher, the merge unit and the stager's per-PE part keep their ports too, so that equivalence can prove them one by one. The reset is cut from the timing before placement, because layout buffers and times it. On the final RTL the run took 12 minutes and 3.3 GB in synthesis. Slack per unit with synthesis's area-based wire loads, and the path behind it:
+`make synth` synthesizes the 16-PE design hierarchically: every unit keeps its ports, the PE (16 places) and the accumulator slice (576 places) are built once, and the submodules of the DMA, fire, the dispatcher, the merge unit and the stager's per-PE part keep their ports too, so that equivalence can prove them one by one. The reset is cut from the timing before placement, because layout buffers and times it. On the final RTL the run took 8 minutes and 3.2 GB in synthesis (6.1 GB at the peak of the whole target, with the report), with four threads. Slack per unit with synthesis's area-based wire loads and with cells only, and the path behind the first:
 
-| unit | slack (ps) | worst path, start and end |
-|---|---|---|
-| command processor | 68 | `u_cmdproc/desc_q[5]` to `u_cmdproc/u_seq.bottom_q[16]` |
-| DMA | -219 | `u_dma/u_eload/u_unpack/s1_slots_q[96]` to `u_dma/u_eload/u_unpack/rank_slots_q[216]` |
-| scratchpad | 375 | `u_wstage/g_pe[5].u_pe/u_queue.read_ptr_q[3]` to a weight macro's address pin |
-| dispatcher | 6 | `u_cmdproc/flush_wstage_q` to `u_dispatch/u_hazard/pending_q[10]` |
-| stager | 168 | `u_wstage/g_pe[3].u_pe/u_queue.read_ptr_q[3]` to `u_wstage/g_pe[3].u_pe/out_slot_q[2]` |
-| PE array | 342 | `u_slice/add_product_q[0]` to `u_slice/add_base_q[31]` of an accumulator slice |
-| fire | -188 | `u_pe_array/g_pe[0].u_acc.rd_data[64]` to `u_fire/g_lane[0].u_lane/u_queue.u_ram.mem[1][130]` |
-| ingest | 377 | `u_fire/u_ring/g_port[1].u_port.read_ptr_q` to `u_ingest/u_buf.u_odd.count_q[1]` |
-| merge | -88 | `u_merge/u_stream_a/slot_q[0]` to `u_merge/u_stream_a/left_q[15]` |
-| top level | 310 | `u_dma/u_store/u_wr/u_order_fifo.read_ptr_q[2]` to `m_axi_wdata[71]` |
-| whole design, layout estimate | -46 | |
+| unit | slack (ps) | cells only (ps) | worst path with wire loads, start and end |
+|---|---|---|---|
+| command processor | 66 | 677 | `u_cmdproc/desc_q[5]` to `u_cmdproc/u_seq.bottom_q[16]` |
+| DMA | -200 | -336 | `u_dma/u_rd/u_skid.read_ptr_q` to `u_dma/u_eload/u_ptr/write_words_q[31]` |
+| scratchpad | 358 | -406 | `u_wstage/g_pe[6].u_pe/u_queue.read_ptr_q[3]` to a weight macro's address pin |
+| dispatcher | 117 | -1,172 | `u_dispatch/u_fetch.u_words.read_ptr_q[0]` to `u_dispatch/u_seq/ky_left_q[0]` |
+| stager | 242 | -452 | `u_wstage/g_pe[0].u_pe/u_queue.read_ptr_q[3]` to `u_wstage/g_pe[0].u_pe/out_slot_q[26]` |
+| PE array | 342 | 651 | `u_slice/add_product_q[0]` to `u_slice/add_base_q[31]` of an accumulator slice |
+| fire | 69 | -196 | `u_fire/u_setup/pw_banks[3]` to `u_fire/u_gather/held_count_q[62]` |
+| ingest | 310 | 515 | `u_ingest/pixel_log2_q[2]` to `u_ingest/lane_keep_q[12]` |
+| merge | -149 | 329 | `u_merge/u_stream_b/head_select_q[1]` to `u_merge/u_stream_a/cur_q[3]` |
+| top level | 223 | 770 | `u_dma/u_store/u_wr/u_order_fifo.read_ptr_q[2]` to `m_axi_wdata[81]` |
+| whole design, layout estimate | -34 | | |
 
 ## Known issues
 
-- The clock of 384 MHz is missed at 16 PEs after two attempts with changes of microarchitecture (`make synth`): the layout estimate is -46 ps (-99 before the first attempt, -67 after it), and three units are short with area-based wire loads, the DMA at -219 ps, fire at -188 ps and the merge at -88 ps (worst paths in the synthesis table above). In the second attempt the store took its job fields from registers and its burst former and packer were cut into further stages, the command processor's flush became one kept register per unit, fire took registered copies of the layer fields with a second set-up cycle and a seventh requantizer stage, the dispatcher's PW values were copied per group, the merge took its own copies of the command parameters, a seventh rescaler stage and an ordering compare that the storage order selects at its end, and the stager's layer settings were copied per PE. The DMA's worst path is now the rank count of the event loader's unpacker, fire's the accumulator's read data into a fire lane's queue and the merge's the stream's word count. Most of the remaining paths are high-fanout nets that synthesis does not buffer across the kept borders. In the "cells only" column, which leaves wires out, the PE array (-1,085 ps) is led by its flush copy, whose net reaches every accumulator slice, and fire (-1,988 ps) by the average-pooling flag of its set-up, which reaches every fire lane.
-- `make equiv` on the netlist of the final RTL proved the top and 45 of the 46 kept modules equal to the RTL, among them every stitching proof and every part of the DMA, fire, the merge and the stager (table in `tools/README.rst`). The command processor (3,040 s) and the event loader's scatter (5,410 s) were decided in a second run with a budget of 7,200 s. The depthwise dispatcher (`cmb_dispatch_dw`, a part of the dispatcher) is not decided: it was stopped after 27 minutes on a loaded machine, and it was undecided at the 7,200 s budget (9,510 s of processor time, 7.1 GB) in the second run. A border around its 16 streams decided it in a trial at reduced size, but cost the dispatcher about 400 ps, so it is not kept. Every register that the reset probe of the equivalence flow lists as shown at a port without a reset is read only under a valid bit or state that has a reset. `tools/README.rst` gives the qualifier of each, and a known-value assertion in the unit's checker fails a four-state run in which such a read sees a power-up value.
+- The clock of 384 MHz is missed at 16 PEs after four attempts with changes of microarchitecture (`make synth`): the layout estimate is -34 ps (-99 before the first attempt, -67 after the first, -46 after the second and the third), and two units are short with area-based wire loads, the DMA at -200 ps and the merge at -149 ps (worst paths in the synthesis table above). The third and fourth attempts split the event unpacker's 32-bit rank count into two 16-bit stages and registered its beat before the packets are classified, gave the merge stream one-hot copies of its slot and the rescaler 17x5 partial products, built the requantizer's products from 16x4 parts, registered the accumulator's sums at each fire lane's input, copied the layer flags into every lane and put the bias add and the max-pool compare in separate stages, gave every PE and the hazard unit a registered flush copy of their own, and gave the scatter a stage that reads its region's state ahead. The paths named after the second attempt are gone, and the DMA's worst path is now the read port's skid buffer into the pointer reader's segment length, the merge's the select of one stream's head into the other's. In the "cells only" column the dispatcher (-1,172 ps), stager (-452 ps), scratchpad (-406 ps), DMA (-336 ps) and fire (-196 ps) are short, most of them on paths that start at a flush copy or a queue pointer that reaches many ends. Layout has not run on this RTL, so no routed slack exists.
+- Equivalence has not been run on the netlist of this RTL. On the netlist of the RTL before it, `make equiv` proved the top and 45 of the 46 kept modules equal to the RTL (table in `tools/README.rst`), and `cmb_dispatch_dw` stayed undecided at a budget of 7,200 s (9,510 s of processor time, 7.1 GB). Since then most units changed (the DMA's unpacker, pointer reader, weight loader, burst former, dense load, input buffer writer and scatter, fire's lanes and requantizer, the merge stream and rescaler, the PE array, the dispatcher's hazard unit and depthwise streams, the command processor's descriptor check and merge sequencer, and the ingest), so those proofs no longer speak for the netlist. Every register that the reset probe of the equivalence flow listed as shown at a port without a reset is read only under a valid bit or state that has a reset. `tools/README.rst` gives the qualifier of each, and a known-value assertion in the unit's checker fails a four-state run in which such a read sees a power-up value. The nine four-state top-level cases of `make top` run with these assertions on.
 - The depthwise cycle targets at 64 and 256 channels are missed after three attempts (`top-target_dw`, `top-target_dw_s2`, `top-target_dw_c256`, listed in `TOP_KNOWN`). The target cases print a per-tile timeline (`TIMELINE` lines in the case log). In the third attempt the depthwise weight image lost its words of groups that do not exist, and the pointer reader keeps a chunk of entries read ahead for tiles of several storage strips too, so that most tiles of a strip with a band no longer wait for a pointer read. What is left differs by layer. At stride 1 and 64 channels the tiles after the first run below their bound, but every tile's spill events wait for the previous tile's whole fire (about 350 cycles per tile), and the first tile takes about 1,900 cycles above its bound for the command fetch, the first load and the first fire and store. At stride 2 the layer is bound by the read channel, and every second tile of the second strip still waits for a pointer read (about 150 cycles each). At 256 channels the first tile and the first tile of the second strip carry most of the excess.
 - A depthwise layer of several slices reads only its own slice's region. `top-time_dw_c960` fell from 23,963 to 19,399 cycles once its tiles took their pointer entries from those read ahead, and its streams still wait for input words in most of its cycles (figure in the results table). The regions are `floor(128 / S)` words of a bank half for S slices, so with three slices or more the depthwise tiling rule leaves a stride-1 layer only one-column strips, which the strip check refuses: the widest depthwise layer of stride 1 that can be tiled has 1,152 channels (1,360 with the single region before). The per-region partial words of the event loader are about 28,700 flops.
 - The benchmark network meets its sustained utilization target by a thin margin (results table). The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle, the resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. `top-target_network` runs for about 12 minutes, so it stands in `TOP_LONG`, outside `make top`, and is run by its own target for this README.
