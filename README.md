@@ -62,7 +62,7 @@ The test command is
 make -j "$(nproc)" lint elab test mutants coverage
 ```
 
-`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. A clean-clone run of `.ci/run` with an empty HOME took 32 minutes for `make lint elab test mutants` on an 8-core machine that ran a coverage run at low priority beside it, most of it in the 294 top-level cases of `make top` and the 106 mutants, and `make coverage` then took 19 minutes in the same clone with an empty HOME (its builds 10 minutes, its 441 runs 9 minutes). The two top-level cases added after that run (`dw_pool_avg3x3`, `fc_chan_major`) passed in the simulator and in the coverage run.
+`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. The command runs under one pool of job slots, one per core: the Verilator builds of coverage start at once beside the simulator, the mutants and the coverage runs start when the tests end and share the slots, and `.ci/run` prints the begin, end and wall time of each phase. In a clean-clone run with an empty HOME on an otherwise quiet 8-core machine, lint, elab, the unit tests, the model, the proofs and the 322 top-level cases took 27.5 minutes (the coverage builds, 28 minutes of the same span, ended before the top-level cases), and the 105 mutants ended 12 minutes later. The coverage runs had not finished 28 minutes after the tests (the random rings of `random_setting` take 6 to 8 minutes each in the coverage build), so the whole command takes over an hour there. That run stopped on one mutant row and six coverage exclusions whose lines had moved, both since mended, so no run of the final tree has gone from start to end.
 
 | target | what it runs |
 |---|---|
@@ -108,7 +108,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 | logic area without macros at 16 PEs | | 833,276 um2 (PE array 635,772 um2), macros 176,121 um2 | `make synth` |
 | worst setup slack at 384 MHz, slow corner, synthesis's layout estimate for the whole design | no negative slack | -34 ps (missed after four attempts) | `make synth` |
 | formal proofs | every proof decided | 15 pass, 14 by induction or PDR; the event store port with its in-flight limit set to 4 bursts; the depthwise issue proof only bounded to 20 cycles (see Known issues) | `make formal` |
-| mutants killed | every row, at most two waived | 102 killed, 4 proved equivalent (reset values that are never read), none waived | `make mutants` |
+| mutants killed | every row, at most two waived | 101 killed, 4 proved equivalent (reset values that are never read), none waived (m91 in a separate run on its named test after its target was mended) | `make mutants` |
 | gate-level cases on the 16-PE netlist from X (5,666,391 cells) | every case passes | 5 of 5 pass, as in RTL, in 505 s and at most 6.9 GB | `make gate` |
 | layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not finished (see Known issues) | `make pnr` |
 | line and branch coverage of the design, 441 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.6 % lines (6,339 of 6,362), 99.1 % branches (2,676 of 2,701); per unit at least 98.9 % lines and 98.3 % branches (table below) | `make coverage` |
