@@ -62,7 +62,7 @@ The test command is
 make -j "$(nproc)" lint elab test mutants coverage
 ```
 
-`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. The command runs under one pool of job slots, one per core: the Verilator builds of coverage start at once beside the simulator, the mutants and the coverage runs start when the tests end and share the slots, and `.ci/run` prints the begin, end and wall time of each phase. In a clean-clone run with an empty HOME on an otherwise quiet 8-core machine, lint, elab, the unit tests, the model, the proofs and the 322 top-level cases took 27.5 minutes (the coverage builds, 28 minutes of the same span, ended before the top-level cases), and the 105 mutants ended 12 minutes later. The coverage runs had not finished 28 minutes after the tests (the random rings of `random_setting` take 6 to 8 minutes each in the coverage build), so the whole command takes over an hour there. That run stopped on one mutant row and six coverage exclusions whose lines had moved, both since mended, so no run of the final tree has gone from start to end.
+`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. The command runs under one pool of job slots, one per core: the Verilator builds of coverage start at once beside the simulator, the mutants and the coverage runs start when the tests end and share the slots, and `.ci/run` prints the begin, end and wall time of each phase. A clean-clone run of `.ci/run` with an empty HOME on an otherwise quiet 8-core machine took 57.6 minutes (3,455 s): lint, elab, the unit tests, the model, the proofs and the 322 top-level cases 27.5 minutes (the coverage builds, 20 minutes, ran beside them), then the 105 mutants in 12 minutes and the 455 coverage runs and report in 30 minutes, side by side. That run stopped with two faults of the tables, both since mended and checked alone: mutant row m91 named a top-level case that no longer catches it (it names `unit-dma` again, which kills it), and six coverage exclusions pointed at lines that had moved (the report, run again on the same data with the relocated exclusions, passes). No later run of the whole command has been made.
 
 | target | what it runs |
 |---|---|
@@ -111,7 +111,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 | mutants killed | every row, at most two waived | 101 killed, 4 proved equivalent (reset values that are never read), none waived (m91 in a separate run on its named test after its target was mended) | `make mutants` |
 | gate-level cases on the 16-PE netlist from X (5,666,391 cells) | every case passes | not run on this RTL; on the netlist of the RTL before it 5 of 5 passed, as in RTL, in 505 s and at most 6.9 GB | `make gate` |
 | layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not finished (see Known issues) | `make pnr` |
-| line and branch coverage of the design, 441 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.6 % lines (6,339 of 6,362), 99.1 % branches (2,676 of 2,701); per unit at least 98.9 % lines and 98.3 % branches (table below) | `make coverage` |
+| line and branch coverage of the design, 455 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.7 % lines (6,585 of 6,605), 99.2 % branches (2,753 of 2,776); per unit at least 98.9 % lines and 98.3 % branches (table below) | `make coverage` |
 
 Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them. The layer passes when its cycles are at most the sum of the per-tile limits. The depthwise tiles follow the specification's depthwise tiling rule, which sizes a tile for a fully nonzero input. The activation read ratio is defined in the specification's section DRAM activation reads. The read bytes are counted by the testbench's memory, and the bound comes from the reference model. The network's layer table was fixed before its first run and has not been changed since.
 
@@ -122,13 +122,13 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 | unit | lines | branches |
 |---|---|---|
 | command processor | 99.3 % (1,408 of 1,418) | 98.4 % (683 of 694) |
-| dispatcher | 98.9 % (739 of 747) | 98.3 % (350 of 356) |
-| DMA with the store | 99.7 % (1,947 of 1,952) | 99.2 % (773 of 779) |
-| fire | 100 % (1,076) | 100 % (421) |
-| ingest | 100 % (144) | 100 % (69) |
-| merge | 100 % (557) | 99.5 % (198 of 199) |
-| PE array and accumulators | 100 % (145) | 100 % (54) |
-| shared modules (FIFO, arbiter, RAM wrappers and the like) | 100 % (62) | 96.7 % (29 of 30) |
+| dispatcher | 98.9 % (741 of 749) | 98.3 % (350 of 356) |
+| DMA with the store | 99.9 % (2,101 of 2,103) | 99.4 % (825 of 830) |
+| fire | 100 % (1,126) | 100 % (433) |
+| ingest | 100 % (151) | 100 % (71) |
+| merge | 100 % (585) | 99.5 % (206 of 207) |
+| PE array and accumulators | 100 % (153) | 100 % (58) |
+| shared modules (FIFO, arbiter, RAM wrappers and the like) | 100 % (59) | 100 % (28) |
 | scratchpad | 100 % (92) | 100 % (34) |
 | stager | 100 % (169) | 100 % (65) |
 
@@ -157,7 +157,7 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The benchmark network meets its sustained utilization target by a thin margin (results table). The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle, the resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. `top-target_network` runs for about 12 minutes, so it stands in `TOP_LONG`, outside `make top`, and is run by its own target for this README.
 - The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
 - A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
-- The random cases of each mode (`random_setting`, `dw_random`, `int4_dw_random`, `random_fc`, `int4_fc_random` and `merge_random`) each run a ring of layers or merges, and between them they draw every combination of the settings that the coverage crosses (kernel, stride, weight width, activation, pooling and order, or op, activation and order), each once. `dw_random_again` draws the combinations of `dw_random_2` and `dw_random_4` again with shapes of its own. `dv/coverage/bins.txt` therefore gives reasons only for streamed depthwise weights (refused by the specification) and stalls of write responses, which the block drives itself and never stalls. The combinations were counted from the generated descriptors, and the coverage report has not yet been run on these cases. The full benchmark frame is left out of coverage (about an hour in the coverage build). The dispatcher unit run that failed in Verilator before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`).
+- The random cases of each mode (`random_setting`, `dw_random`, `int4_dw_random`, `random_fc`, `int4_fc_random` and `merge_random`) each run a ring of layers or merges, and between them they draw every combination of the settings that the coverage crosses (kernel, stride, weight width, activation, pooling and order, or op, activation and order), each once. `dw_random_again` draws the combinations of `dw_random_2` and `dw_random_4` again with shapes of its own. `dv/coverage/bins.txt` therefore gives reasons only for streamed depthwise weights (refused by the specification) and stalls of write responses, which the block drives itself and never stalls. The coverage report of the clean-clone run shows every cross bin hit. The full benchmark frame is left out of coverage (about an hour in the coverage build). The dispatcher unit run that failed in Verilator before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`).
 - The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves is full for CONV, PW and FC. In depthwise mode (`formal-hazard_issue_dw`, 2 PEs, one slice, tiles of up to 6 x 6 outputs) it is bounded to 20 cycles, with the streams' event words and the end of each load left free: PDR had not finished after 40 minutes on the streams as they are, nor after 50 minutes with those cuts, and k-induction to depth 12 with the helper invariant that a busy half has the token bit of every PE set failed its induction step. A stream that holds an event back from a busy half is reached at cycle 12, and a copy of the stream without that hold fails the bound at cycle 12. The same property is a concurrent assertion of the dispatcher's bound checker in every simulation.
 - The read port of the DMA still withdraws the beat that it offers to an engine when a stop rises. The weight loader, the dense loader and the event loader's unpacker take no beat while the stop is high, and the flush waits for every burst in flight to drain through the read port, so a held beat would block the flush. No beat is lost to a job that goes on, because every job that could take it fails. The command fetch offers its run to its burst former without regard to the stop and withdraws it if the stop rises in the cycle of the offer, in which the burst former takes nothing. The weight write, the burst formers' read requests and the row runs of the pointer reader, the dense loader and the weight loader hold an offered valid through a stop until it is taken or flushed.
 - The top-level cases start from a random two-state value, so the known-value checks of unreset registers act there only in the nine cases that `make top` runs again in four states from X (`x_<case>`, listed in `TOP_X_CASES`).
@@ -171,7 +171,7 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The top-level testbench takes the array size from its parameter and does not check it against the size a case was written for, so a 2-PE case run on the 16-PE top (or the reverse) fails against the model rather than with a plain message.
 - The command processor checker counts open DMA jobs from take to done in three assertions (`a_two_stores`, `a_two_event_loads`, `a_one_dma_job_per_kind`). The merge sequencer's third store showed that a job can be taken in the cycle that a done arrives. Only the store offer has been made to count that done, and whether another sequencer can trip the other two the same way has not been checked.
 - If a stop is released without a flush while a stopped job's reads are outstanding, the DMA does not return to idle. The command processor always flushes before it releases the stop, so no top-level case can reach it.
-- The test command takes over an hour on 8 cores, above the 60 minutes that we aim for. The coverage runs start only when the tests end, and the ring cases that draw the coverage crosses (`random_setting_1` to `8` above all) run for 5 to 8 minutes each in the coverage build, so the coverage phase outlasts the mutants by far.
+- The test command takes 57.6 minutes on 8 cores, close to the 60 minutes that we aim for. The coverage runs start only when the tests end, and the ring cases that draw the coverage crosses (`random_setting_1` to `8` above all) run for 5 to 8 minutes each in the coverage build.
 - `make gate` has not been run on the netlist of this RTL, so no gate-level figure speaks for it.
 - The reduced array (2 PEs) runs FC layers of up to 8 neurons only. `top-pe2_fc_20`, an FC layer of 20 neurons at 2 PEs, differs from the model in 26 bytes of its output list and is listed in `TOP_KNOWN`. The specification's neuron mapping names 16 PEs and banks of 64 neurons, fire counts FC steps of 64 neurons, and the model keeps the 16-PE bank rule, so the mapping at 2 PEs is still to be decided. CONV and DW layers follow the PE count, and PW layers are refused past E x G of 2 there.
 - `make pnr` has not run to the end. Its one run, at 2 PEs (1,038,693 cells, 36 macros, a 733 um square die at 45 % utilization), placed the design and built the clock tree (skew 368 ps) and was then stopped by the machine's out-of-memory handler in the timing repair after the tree, while other jobs held most of the memory. Global placement took 8.0 GB for 1.04 million cells, so the full 16-PE design (5.4 million cells) would need some 42 GB and is laid out at 2 PEs. The report script has only run on a small trial design. No layout figure exists yet, and the routed netlist has not been simulated or proved.
