@@ -1569,27 +1569,27 @@ import gen_cases_err  # noqa: E402
 CASES.update(gen_cases_err.cases(sys.modules[__name__]))
 
 
-def build(name):
-    seed, function = CASES[name]
+def build(name, cases=CASES):
+    seed, function = cases[name]
     case = Case(name, seed)
     function(case)
     return case
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Write top-level test cases for the testbench.")
+def main(cases=CASES, description="Write top-level test cases for the testbench."):
+    parser = argparse.ArgumentParser(description=description)
     parser.add_argument("--out", required=True, help="directory that receives one folder per case")
     parser.add_argument("--list", action="store_true", help="print the case names")
     parser.add_argument("cases", nargs="*", help="cases to write, all when none is named")
     args = parser.parse_args()
     if args.list:
-        print("\n".join(CASES))
+        print("\n".join(cases))
         return 0
-    for name in args.cases or CASES:
-        if name not in CASES:
+    for name in args.cases or cases:
+        if name not in cases:
             print(f"unknown case {name}", file=sys.stderr)
             return 1
-        build(name).write_files(os.path.join(args.out, name))
+        build(name, cases).write_files(os.path.join(args.out, name))
     return 0
 
 

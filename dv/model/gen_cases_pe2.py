@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-import argparse
 import os
 import sys
 
@@ -110,26 +109,10 @@ CASES = {
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Write top-level test cases for the reduced array of 2 PEs.")
-    parser.add_argument("--out", required=True, help="directory that receives one folder per case")
-    parser.add_argument("--list", action="store_true", help="print the case names")
-    parser.add_argument("cases", nargs="*", help="cases to write, all when none is named")
-    args = parser.parse_args()
     if (NUM_PE, SLICE_CH) != (PES, 36 * PES) or dw.NUM_PE != PES:
         print("the model was not set to 2 PEs before the generators were imported", file=sys.stderr)
         return 1
-    if args.list:
-        print("\n".join(CASES))
-        return 0
-    for name in args.cases or CASES:
-        if name not in CASES:
-            print(f"unknown case {name}", file=sys.stderr)
-            return 1
-        seed, function = CASES[name]
-        case = base.Case(name, seed)
-        function(case)
-        case.write_files(os.path.join(args.out, name))
-    return 0
+    return base.main(CASES, "Write top-level test cases for the reduced array of 2 PEs.")
 
 
 if __name__ == "__main__":
