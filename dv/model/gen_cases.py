@@ -1279,6 +1279,14 @@ def random_fc_layer(rng, limits, draw_weights, int4=0, act=None, chan_major=0):
 FC_SETTINGS = [(act, chan_major) for act in (ACT_NONE, ACT_RELU, ACT_RELU6) for chan_major in (0, 1)]
 
 
+def fc_note(kind, settings, chan_major, params_first, density):
+    return (f"note {kind} in {settings['in_w']}x{settings['in_h']}x{settings['in_c']} "
+            f"strips {settings['in_join']} of {settings['in_strip_w']} band {settings['in_band']} "
+            f"slices {settings['in_slices']} fc_inputs {settings['fc_inputs']} "
+            f"out_c {settings['out_c']} act {settings['act']} chan_major {chan_major} "
+            f"params_first {int(params_first)} density {density:.2f}")
+
+
 def fc_region_slack(out_c, chan_major):
     """Region slack past the row-major size, which a channel-major list of one packet per neuron needs."""
     return 16 * out_c + 256 if chan_major else 256
@@ -1294,11 +1302,7 @@ def case_random_fc(case, hand):
             rng, (7, 25, 13, 700), lambda rng, shape: sparse_weights(rng, shape, float(rng.uniform(0.02, 0.3))),
             act=act, chan_major=chan_major)
         density = float(rng.uniform(0.05, 0.6))
-        case.script.append(f"note FC in {settings['in_w']}x{settings['in_h']}x{settings['in_c']} "
-                           f"strips {settings['in_join']} of {settings['in_strip_w']} band {settings['in_band']} "
-                           f"slices {settings['in_slices']} fc_inputs {settings['fc_inputs']} "
-                           f"out_c {settings['out_c']} act {settings['act']} chan_major {chan_major} "
-                           f"params_first {int(params_first)} density {density:.2f}")
+        case.script.append(fc_note("FC", settings, chan_major, params_first, density))
         layers.append(case.fc(weights=weights, params_first=params_first, density=density, chan_major=chan_major,
                               region_slack=fc_region_slack(settings["out_c"], chan_major), **settings))
     gen_cases_more.run_ring(case, layers, "layer")

@@ -145,11 +145,7 @@ def case_int4_fc_random(case, hand):
         settings, weights, params_first = base.random_fc_layer(rng, (6, 20, 11, 2400), int4_fc_weights, int4=1,
                                                                act=act, chan_major=chan_major)
         density = float(rng.uniform(0.05, 0.6))
-        case.script.append(f"note INT4 FC in {settings['in_w']}x{settings['in_h']}x{settings['in_c']} "
-                           f"strips {settings['in_join']} of {settings['in_strip_w']} band {settings['in_band']} "
-                           f"slices {settings['in_slices']} fc_inputs {settings['fc_inputs']} "
-                           f"out_c {settings['out_c']} act {settings['act']} chan_major {chan_major} "
-                           f"params_first {int(params_first)} density {density:.2f}")
+        case.script.append(base.fc_note("INT4 FC", settings, chan_major, params_first, density))
         layers.append(case.fc(weights=weights, params_first=params_first, density=density, int4=1,
                               chan_major=chan_major, region_slack=base.fc_region_slack(settings["out_c"], chan_major),
                               **settings))
