@@ -1024,7 +1024,7 @@ Shared resources
 ----------------
 
 - Scratchpad banks. Each event bank and weight sub-bank takes one access per cycle, granted round-robin among the units that request it. A conflict costs cycles only. The block places a tile's input buffer, the output ring and the next layer's weights so that no unit reads a word before it is written or after it is reused.
-- Accumulator halves. A half takes updates only after it has been fired and cleared, and fire reads it only after every update of its work unit has been written. An event that reaches a half still in use waits before it enters any queue, so a waiting event never holds back the half it waits for.
+- Accumulator halves. A half takes updates only after it has been fired and cleared, and fire reads it only after every update of its work unit has been written. Under carry tiling a half is released row by row. Fire reads a tile's rows in ascending order (pooled rows under 2x2 pooling) and clears each sum as it reads it. Once every sum of the first r conv rows of the tile has been read and cleared, an update for the next tile of that half may enter it if every row it reaches there lies below r. An event that reaches a half, or rows of a half, still in use waits before it enters any queue, so a waiting event never holds back the half it waits for.
 - Weight sub-banks. A layer's weights and parameters load into its sub-bank while the previous layer may still run on the other. A layer that names the sub-bank of the previous layer waits for that layer's last fire.
 - DRAM. Within one command the block writes each byte of its output region and table once and never reads them back. Between commands the ordering rules of section Command ring apply.
 - Registers. See the register access rules above.
