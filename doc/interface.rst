@@ -573,7 +573,7 @@ Input tile
 The input columns of a strip whose first conv output column is ``ox0`` start at ``x_lo = ox0 * S - pad`` (S the stride) and end at ``(ox0 + tile_w - 1) * S - pad + K - 1``. The vertical extent depends on the tiling mode.
 
 - Halo tiling. The input tile holds the rows that its outputs need, ``oy0 * S - pad`` to ``(oy0 + rows - 1) * S - pad + K - 1``. Outputs outside the tile are dropped, so a row can be read by two tiles.
-- Carry tiling. Input row y belongs to the tile that holds its topmost output, ``ceil((y + pad - K + 1) / S)``, clamped at zero. Its outputs fall in that tile or, up to K-1 rows further down, in the next one, whose sums it updates before that tile is loaded. Each input row is loaded once.
+- Carry tiling. Input row y belongs to the tile that holds its topmost output, ``ceil((y + pad - K + 1) / S)``, clamped at zero. Its outputs fall in that tile or, up to K-1 rows further down, in the next one, whose sums it updates before that tile is fired. Each input row is loaded once.
 
 An input tile has at most 32 rows and 128 columns. The frame of the tile is its first row and its column ``x_lo``, and events are stored relative to it. Coordinates outside the layer (padding) hold zeros, so no event lies there.
 
@@ -1024,7 +1024,7 @@ Shared resources
 ----------------
 
 - Scratchpad banks. Each event bank and weight sub-bank takes one access per cycle, granted round-robin among the units that request it. A conflict costs cycles only. The block places a tile's input buffer, the output ring and the next layer's weights so that no unit reads a word before it is written or after it is reused.
-- Accumulator halves. A half takes updates only after it has been fired and cleared, and fire reads it only after every update of its work unit has been written. Under carry tiling a half is released row by row. Fire reads a tile's rows in ascending order (pooled rows under 2x2 pooling) and clears each sum as it reads it. Once every sum of the first r conv rows of the tile has been read and cleared, an update for the next tile of that half may enter it if every row it reaches there lies below r. An event that reaches a half, or rows of a half, still in use waits before it enters any queue, so a waiting event never holds back the half it waits for.
+- Accumulator halves. A half takes updates only after it has been fired and cleared, and fire reads it only after every update of its work unit has been written. Between two work units of one layer under carry tiling, a half is released row by row. Fire reads a tile's rows in ascending order (pooled rows under 2x2 pooling) and clears each sum as it reads it. Once every sum of the first r conv rows of the tile has been read and cleared, an update of the layer's next work unit in that half may enter it if every row it reaches there lies below r. When the fire ends, the whole half is cleared and free, rows that fire did not read (a conv row outside every pooling window) included. An update of a work unit of another layer waits for the whole fire. An event waits, whole, while a half or a row of a half that it reaches is still in use. It waits before it enters any queue, so a waiting event never holds back the half it waits for. Products that fall outside the layer's conv outputs are dropped and never written.
 - Weight sub-banks. A layer's weights and parameters load into its sub-bank while the previous layer may still run on the other. A layer that names the sub-bank of the previous layer waits for that layer's last fire.
 - DRAM. Within one command the block writes each byte of its output region and table once and never reads them back. Between commands the ordering rules of section Command ring apply.
 - Registers. See the register access rules above.
