@@ -278,6 +278,19 @@ TOP_CASES := \
 	network_smoke \
 	target_network
 
+# POINTER READ-AHEAD
+# Chains over stale pointer tables, tile shapes, errors and aborts with pointer reads in flight, and the
+# activation read ratio of DW layers of several strips.
+TOP_MODEL    += dv/model/gen_cases_ahead.py
+TOP_AHEAD    := ahead_chain_dw ahead_chain_conv ahead_chain_pw ahead_chain_merge ahead_chain_skip \
+		ahead_chain_dw_slices ahead_dw_empty_tiles ahead_dw_chan_major_join ahead_dw_two_slices \
+		ahead_dw_one_slice_rows ahead_conv_halo_strips ahead_pw_strips_chan_major ahead_ptr_error_late_tile \
+		ahead_ptr_error_strip_start ahead_ptr_error_dw_strip_start ahead_ptr_error_in_flight \
+		ahead_packet_error_strip_end ahead_abort_dw_strips ahead_error_then_chain ahead_abort_table_rewrite \
+		ahead_error_table_rewrite ahead_reads_dw_strips ahead_reads_dw_s2
+TOP_CASES    += $(TOP_AHEAD)
+TOP_MEASURED += ahead_reads_dw_strips ahead_reads_dw_s2
+
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
 .PHONY: top-model top-all top-regress top-verilator top-verilator-all $(addprefix top-,$(TOP_CASES)) \
