@@ -290,6 +290,8 @@ TOP_AHEAD    := ahead_chain_dw ahead_chain_conv ahead_chain_pw ahead_chain_merge
 		ahead_error_table_rewrite ahead_reads_dw_strips ahead_reads_dw_s2
 TOP_CASES    += $(TOP_AHEAD)
 TOP_MEASURED += ahead_reads_dw_strips ahead_reads_dw_s2
+TOP_AHEAD_PE2 := pe2_ahead_chain_dw pe2_ahead_chain_conv pe2_ahead_dw_slices pe2_ahead_dw_empty_tiles \
+		pe2_ahead_ptr_error
 
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
@@ -392,6 +394,7 @@ top-verilator-all: $(VERILATOR_TOP) $(foreach case,$(TOP_CASES),$(TOP_DIR)/cases
 # TOP_CASES, whose other users build 16 PEs.
 TOP_PE2_CASES := pe2_dw_s1_carry pe2_dw_s2_carry pe2_dw_halo_strips pe2_dw_slices pe2_dw_pool_max2x2 \
 		pe2_dw_pool_avg3x3 pe2_int4_dw_s1 pe2_conv pe2_pw pe2_fc pe2_merge pe2_fc_20
+TOP_PE2_CASES += $(TOP_AHEAD_PE2)
 TOP_KNOWN     += pe2_fc_20
 
 .PRECIOUS: $(TOP_DIR)/cases/pe2_%/case.txt
