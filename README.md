@@ -162,6 +162,8 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The read port of the DMA still withdraws the beat that it offers to an engine when a stop rises. The weight loader, the dense loader and the event loader's unpacker take no beat while the stop is high, and the flush waits for every burst in flight to drain through the read port, so a held beat would block the flush. No beat is lost to a job that goes on, because every job that could take it fails. The command fetch offers its run to its burst former without regard to the stop and withdraws it if the stop rises in the cycle of the offer, in which the burst former takes nothing. The weight write, the burst formers' read requests and the row runs of the pointer reader, the dense loader and the weight loader hold an offered valid through a stop until it is taken or flushed.
 - The top-level cases start from a random two-state value, so the known-value checks of unreset registers act there only in the nine cases that `make top` runs again in four states from X (`x_<case>`, listed in `TOP_X_CASES`).
 - The testbench cannot see a command's completion at the ports, so the prefetch order checks compare against the last write response, and the CNT_CYCLES window of a command read ahead is loose (up to about 2,300 cycles wide).
+- In the read-ahead chains (`ahead_chain_` cases) the stale pointer tables change the outputs only when a layer reads an entry before the layer that writes it has written it. A read between that write and the writer's last write response is caught by the order check alone.
+- The read-ahead error cases under slow reads (`top-ahead_ptr_error_in_flight`, `top-ahead_packet_error_strip_end`, `top-ahead_error_then_chain`, `top-ahead_error_table_rewrite`) keep bursts in flight by read latencies of 120 to 200 cycles, and the testbench does not check that a read was outstanding when the error response was given. The abort cases wait for two outstanding reads before they abort.
 - The top-level cases other than the `lsb_` cases scale requantization to the spread of each layer's sums, so only the `lsb_` cases are shown to see a one-LSB change of every weight.
 - Depthwise layers on dense input are refused, because the dense path does not scatter.
 - `top-target_ingest` checks the cycles in which RREADY is held low while a dense beat is offered, not the span from the first to the last beat, because the testbench's memory does not always offer the beats back to back (its first tile load took 684 cycles for 360 beats with RREADY never held low).
