@@ -5,9 +5,9 @@ import gen_cases_err as err
 import gen_cases_more as more
 import gen_cases_pf as pf
 from cmb_model import (
-    ACT_NONE, ACT_RELU, ACT_RELU6, CHAN_EVT_RD, CHAN_PTR_RD, CTRL_ENABLE, ERR_AXI_DECERR, ERR_AXI_SLVERR, IRQ_CMD,
-    MERGE_ADD, MODE_PW, OP_INTERRUPT, OP_LAYER, OP_MERGE, POOL_3X3, REG_CTRL, REG_STATUS, RESP_DECERR, RESP_SLVERR,
-    STATUS_BUSY, Merge, ceil_div, slice_bounds, store_list,
+    ACT_NONE, ACT_RELU, ACT_RELU6, CHAN_EVT_RD, CHAN_NONE, CHAN_PTR_RD, CTRL_ENABLE, ERR_AXI_DECERR, ERR_AXI_SLVERR,
+    ERR_IBUF_OVERFLOW, IRQ_CMD, MERGE_ADD, MODE_PW, OP_INTERRUPT, OP_LAYER, OP_MERGE, POOL_3X3, REG_CTRL, REG_STATUS,
+    RESP_DECERR, RESP_SLVERR, STATUS_BUSY, Merge, ceil_div, slice_bounds, store_list,
 )
 from cmb_reads import read_bound, tile_rows
 
@@ -373,6 +373,34 @@ def case_ahead_packet_error_strip_end(case):
     err.failing_then_clean(case, failing, clean, ERR_AXI_SLVERR, CHAN_EVT_RD)
 
 
+def case_ahead_overflow_late_tile(case):
+    """A CONV layer of two strips whose fourth tile of the second strip overflows its one-bank input buffer
+    while the entries of the tiles after it may be read ahead, then CLEAR and a clean layer."""
+    shape = (18, 32, 48)
+    inputs = base.random_codes(case.rng, shape, 0.2)
+    inputs[10:13, 16:, :] = base.random_codes(case.rng, (3, 16, 48), 0.95)
+    settings = dict(in_w=32, in_h=18, in_c=48, out_c=32, tile_w=16, tile_h=3, carry=True, in_band=1,
+                    ibuf_banks_log2=0)
+    failing = more.place_layer(case, more.layer_desc(**settings), inputs=inputs)
+    clean = more.place_layer(case, more.layer_desc(**settings), density=0.2)
+    desc = failing.desc
+    over = [(strip, tile) for strip in range(desc.strips) for tile in range(desc.tiles)
+            if np.count_nonzero(inputs[slice(*desc.owned_rows(tile)),
+                                       max(desc.input_cols(strip)[0], 0):desc.input_cols(strip)[1] + 1])
+            > desc.ibuf_events()]
+    if over != [(1, 3)]:
+        raise ValueError(f"{case.name}: tiles {over} overflow")
+    case.program()
+    case.push(OP_LAYER, failing)
+    case.push(OP_LAYER, clean)
+    case.push(OP_INTERRUPT)
+    case.go()
+    base.clear_after_error(case)
+    err.expect_cause_at_error(case, ERR_IBUF_OVERFLOW, CHAN_NONE)
+    case.compare_layer(clean, "clean")
+    case.counters("clean", base.outcome_of(case, clean))
+
+
 def case_ahead_abort_dw_strips(case):
     """ABORT once the entries of the second strip of a DW layer are being read, then a clean DW layer on
     another list."""
@@ -637,6 +665,7 @@ CASES = {
     "ahead_ptr_error_in_flight": (2424, case_ahead_ptr_error_in_flight),
     "ahead_packet_error_strip_end": (2425, case_ahead_packet_error_strip_end),
     "ahead_abort_dw_strips": (2426, case_ahead_abort_dw_strips),
+    "ahead_overflow_late_tile": (2430, case_ahead_overflow_late_tile),
     "ahead_error_then_chain": (2427, case_ahead_error_then_chain),
     "ahead_abort_table_rewrite": (2428, case_ahead_abort_table_rewrite),
     "ahead_error_table_rewrite": (2429, case_ahead_error_table_rewrite),

@@ -286,8 +286,8 @@ TOP_AHEAD    := ahead_chain_dw ahead_chain_conv ahead_chain_pw ahead_chain_merge
 		ahead_chain_dw_slices ahead_dw_empty_tiles ahead_dw_chan_major_join ahead_dw_two_slices \
 		ahead_dw_one_slice_rows ahead_conv_halo_strips ahead_pw_strips_chan_major ahead_ptr_error_late_tile \
 		ahead_ptr_error_strip_start ahead_ptr_error_dw_strip_start ahead_ptr_error_in_flight \
-		ahead_packet_error_strip_end ahead_abort_dw_strips ahead_error_then_chain ahead_abort_table_rewrite \
-		ahead_error_table_rewrite ahead_reads_dw_strips ahead_reads_dw_s2
+		ahead_packet_error_strip_end ahead_overflow_late_tile ahead_abort_dw_strips ahead_error_then_chain \
+		ahead_abort_table_rewrite ahead_error_table_rewrite ahead_reads_dw_strips ahead_reads_dw_s2
 TOP_CASES    += $(TOP_AHEAD)
 TOP_MEASURED += ahead_reads_dw_strips ahead_reads_dw_s2
 TOP_AHEAD_PE2 := pe2_ahead_chain_dw pe2_ahead_chain_conv pe2_ahead_dw_slices pe2_ahead_dw_empty_tiles \
