@@ -673,12 +673,19 @@ CASES = {
     "ahead_reads_dw_s2": (2432, case_ahead_reads_dw_s2),
 }
 
+def case_pe2_ahead_abort_table_rewrite(case):
+    """ABORT at 2 PEs while a DW layer reads the entries of its second strip, then a clean layer on a new list
+    written into the same pointer table."""
+    case_ahead_abort_table_rewrite(case)
+
+
 PE2_CASES = {
     "pe2_ahead_chain_dw": (2451, case_pe2_ahead_chain_dw),
     "pe2_ahead_chain_conv": (2452, case_pe2_ahead_chain_conv),
     "pe2_ahead_dw_slices": (2453, case_pe2_ahead_dw_slices),
     "pe2_ahead_dw_empty_tiles": (2454, case_pe2_ahead_dw_empty_tiles),
     "pe2_ahead_ptr_error": (2455, case_pe2_ahead_ptr_error),
+    "pe2_ahead_abort_table_rewrite": (2456, case_pe2_ahead_abort_table_rewrite),
 }
 
 

@@ -291,7 +291,7 @@ TOP_AHEAD    := ahead_chain_dw ahead_chain_conv ahead_chain_pw ahead_chain_merge
 TOP_CASES    += $(TOP_AHEAD)
 TOP_MEASURED += ahead_reads_dw_strips ahead_reads_dw_s2
 TOP_AHEAD_PE2 := pe2_ahead_chain_dw pe2_ahead_chain_conv pe2_ahead_dw_slices pe2_ahead_dw_empty_tiles \
-		pe2_ahead_ptr_error
+		pe2_ahead_ptr_error pe2_ahead_abort_table_rewrite
 
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
