@@ -1571,6 +1571,8 @@ import gen_cases_net  # noqa: E402
 CASES.update(gen_cases_net.cases(sys.modules[__name__]))
 import gen_cases_err  # noqa: E402
 CASES.update(gen_cases_err.cases(sys.modules[__name__]))
+import gen_cases_carry  # noqa: E402
+CASES.update(gen_cases_carry.cases(sys.modules[__name__]))
 
 
 def build(name, cases=CASES):

@@ -10,6 +10,7 @@ import cmb_model  # noqa: E402
 cmb_model.use_pes(2)
 
 import gen_cases as base  # noqa: E402
+import gen_cases_carry as carry  # noqa: E402
 import gen_cases_dw as dw  # noqa: E402
 import gen_cases_int4 as int4  # noqa: E402
 import gen_cases_more as more  # noqa: E402
@@ -106,6 +107,7 @@ CASES = {
     "pe2_fc_20": (2015, case_pe2_fc_20),
     "pe2_merge": (2014, case_pe2_merge),
 }
+CASES.update(carry.reduced_cases())
 
 
 def main():

@@ -278,6 +278,22 @@ TOP_CASES := \
 	network_smoke \
 	target_network
 
+# CARRY RELEASE
+# Carry tiling with updates into a half while the tile before it is fired: dense carry rows or dense first
+# rows, tile heights 3 to 30, both strides, 2x2 pooling, slow and fast fires, INT4, eventless tiles and chains.
+TOP_MODEL            += dv/model/gen_cases_carry.py
+TOP_CARRY_CASES      := carry_s1_late_h3 carry_s1_late_h6 carry_s1_late_h9 carry_s1_early_h9 carry_s1_early_h3 \
+			carry_s1_p0_late_h6 carry_s1_h12_short carry_s1_h15_short carry_s1_h30_tall carry_s2_p0_late_h3 \
+			carry_s2_late_h6 carry_s2_h9_strips carry_s2_early_h6 carry_pool_max2x2_h6 carry_pool_avg2x2_h12 \
+			carry_pool_avg2x2_h6_early carry_slow_fire_c576 carry_slow_fire_c128_h9 carry_fast_fire_c16 \
+			carry_int4_h6 carry_int4_s2_h9 carry_eventless_between carry_one_tile carry_chain \
+			carry_run_ahead_h6 carry_conv5x5_late_h6 carry_conv7x7_late_h9
+TOP_CARRY_PE2_CASES  := pe2_carry_s1_late_h9 pe2_carry_s1_early_h6 pe2_carry_s2_p0_late_h6 \
+			pe2_carry_pool_avg2x2_h6 pe2_carry_pool_max2x2_h12 pe2_carry_slow_fire_c72 \
+			pe2_carry_eventless_between pe2_carry_int4_h9 pe2_carry_h15_short
+TOP_CASES            += $(TOP_CARRY_CASES)
+TOP_X_CASES          += carry_s1_late_h9
+
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
 .PHONY: top-model top-all top-regress top-verilator top-verilator-all $(addprefix top-,$(TOP_CASES)) \
@@ -379,6 +395,7 @@ top-verilator-all: $(VERILATOR_TOP) $(foreach case,$(TOP_CASES),$(TOP_DIR)/cases
 # TOP_CASES, whose other users build 16 PEs.
 TOP_PE2_CASES := pe2_dw_s1_carry pe2_dw_s2_carry pe2_dw_halo_strips pe2_dw_slices pe2_dw_pool_max2x2 \
 		pe2_dw_pool_avg3x3 pe2_int4_dw_s1 pe2_conv pe2_pw pe2_fc pe2_merge pe2_fc_20
+TOP_PE2_CASES += $(TOP_CARRY_PE2_CASES)
 TOP_KNOWN     += pe2_fc_20
 
 .PRECIOUS: $(TOP_DIR)/cases/pe2_%/case.txt
