@@ -294,6 +294,11 @@ TOP_CARRY_PE2_CASES  := pe2_carry_s1_late_h9 pe2_carry_s1_early_h6 pe2_carry_s2_
 TOP_CASES            += $(TOP_CARRY_CASES)
 TOP_X_CASES          += carry_s1_late_h9
 
+.PHONY: top-model-carry
+top-model: top-model-carry
+top-model-carry:
+	$(PYTHON) dv/model/test_model_carry.py
+
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
 .PHONY: top-model top-all top-regress top-verilator top-verilator-all $(addprefix top-,$(TOP_CASES)) \
