@@ -70,7 +70,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 | `make elab` | synthesis lint with chip rules: no latch, combinational loop, undriven or multiply driven net |
 | `make unit` | unit testbenches of the scratchpad, command processor, DMA, store, dispatcher (also in depthwise mode, there at 16 and at 2 PEs), accumulator, stager, FC entry streams, fire, merge and ingest (the PE-array units also at 2 PEs, and most from a random start state) |
 | `make model` | the reference model's own tests, including the cross-check of CONV, PW, FC and INT4 FC against onnxruntime ConvInteger and MatMulInteger and NumPy, and the check that the one-LSB cases see every weight |
-| `make top` | top-level cases against the reference model (`top-regress`: every case of `dv/tests/top.mk` but the known failures of `TOP_KNOWN` and the long benchmark network of `TOP_LONG`, each from a random two-state start, and the nine cases of `TOP_X_CASES` again in four states from X as `x_<case>`, so that the known-value assertions act), and the cases of the reduced array (`top-pe2`: depthwise layers and one CONV, PW, FC and MERGE case, written by the model for 2 PEs and run on the top built at that size, but the known failure `pe2_fc_20`) |
+| `make top` | top-level cases against the reference model (`top-regress`: every case of `dv/tests/top.mk` but the known failures of `TOP_KNOWN` and the long benchmark network of `TOP_LONG`, each from a random two-state start, and the ten cases of `TOP_X_CASES` again in four states from X as `x_<case>`, so that the known-value assertions act), and the cases of the reduced array (`top-pe2`: depthwise layers and one CONV, PW, FC and MERGE case, written by the model for 2 PEs and run on the top built at that size, but the known failure `pe2_fc_20`) |
 | `make top-all` | every top-level case, the known failures and long cases included |
 | `make top-target_56x56` and the other `top-target_*` | the measured targets below, each failing when its figure misses the target |
 | `make formal` | 15 proofs in SymbiYosys at small sizes (accumulator slice, half interlocks, the issue pipelines into free halves in CONV, PW and FC and, bounded, in depthwise mode, FIFO, arbiter, APB registers, the DMA's read port, burst former and both write ports), each also a simulator assertion in a bound checker. An undecided proof fails. Part of `make test`. |
@@ -151,7 +151,7 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 ## Known issues
 
 - The clock of 384 MHz is missed at 16 PEs after four attempts with changes of microarchitecture (`make synth`): the layout estimate is -34 ps (-99 before the first attempt, -67 after the first, -46 after the second and the third), and two units are short with area-based wire loads, the DMA at -200 ps and the merge at -149 ps (worst paths in the synthesis table above). The third and fourth attempts split the event unpacker's 32-bit rank count into two 16-bit stages and registered its beat before the packets are classified, gave the merge stream one-hot copies of its slot and the rescaler 17x5 partial products, built the requantizer's products from 16x4 parts, registered the accumulator's sums at each fire lane's input, copied the layer flags into every lane and put the bias add and the max-pool compare in separate stages, gave every PE and the hazard unit a registered flush copy of their own, and gave the scatter a stage that reads its region's state ahead. The paths named after the second attempt are gone, and the DMA's worst path is now the read port's skid buffer into the pointer reader's segment length, the merge's the select of one stream's head into the other's. In the "cells only" column the dispatcher (-1,172 ps), stager (-452 ps), scratchpad (-406 ps), DMA (-336 ps) and fire (-196 ps) are short, most of them on paths that start at a flush copy or a queue pointer that reaches many ends. Layout has not run on this RTL, so no routed slack exists.
-- Equivalence has not been run on the netlist of this RTL. On the netlist of the RTL before it, `make equiv` proved the top and 45 of the 46 kept modules equal to the RTL (table in `tools/README.rst`), and `cmb_dispatch_dw` stayed undecided at a budget of 7,200 s (9,510 s of processor time, 7.1 GB). Since then most units changed (the DMA's unpacker, pointer reader, weight loader, burst former, dense load, input buffer writer and scatter, fire's lanes and requantizer, the merge stream and rescaler, the PE array, the dispatcher's hazard unit and depthwise streams, the command processor's descriptor check and merge sequencer, and the ingest), so those proofs no longer speak for the netlist. Every register that the reset probe of the equivalence flow listed as shown at a port without a reset is read only under a valid bit or state that has a reset. `tools/README.rst` gives the qualifier of each, and a known-value assertion in the unit's checker fails a four-state run in which such a read sees a power-up value. The nine four-state top-level cases of `make top` run with these assertions on.
+- Equivalence has not been run on the netlist of this RTL. On the netlist of the RTL before it, `make equiv` proved the top and 45 of the 46 kept modules equal to the RTL (table in `tools/README.rst`), and `cmb_dispatch_dw` stayed undecided at a budget of 7,200 s (9,510 s of processor time, 7.1 GB). Since then most units changed (the DMA's unpacker, pointer reader, weight loader, burst former, dense load, input buffer writer and scatter, fire's lanes and requantizer, the merge stream and rescaler, the PE array, the dispatcher's hazard unit and depthwise streams, the command processor's descriptor check and merge sequencer, and the ingest), so those proofs no longer speak for the netlist. Every register that the reset probe of the equivalence flow listed as shown at a port without a reset is read only under a valid bit or state that has a reset. `tools/README.rst` gives the qualifier of each, and a known-value assertion in the unit's checker fails a four-state run in which such a read sees a power-up value. The ten four-state top-level cases of `make top` run with these assertions on.
 - The depthwise cycle targets at 64 and 256 channels are missed after three attempts (`top-target_dw`, `top-target_dw_s2`, `top-target_dw_c256`, listed in `TOP_KNOWN`). The target cases print a per-tile timeline (`TIMELINE` lines in the case log). In the third attempt the depthwise weight image lost its words of groups that do not exist, and the pointer reader keeps a chunk of entries read ahead for tiles of several storage strips too, so that most tiles of a strip with a band no longer wait for a pointer read. What is left differs by layer. At stride 1 and 64 channels the tiles after the first run below their bound, but every tile's spill events wait for the previous tile's whole fire (about 350 cycles per tile), and the first tile takes about 1,900 cycles above its bound for the command fetch, the first load and the first fire and store. At stride 2 the layer is bound by the read channel, and every second tile of the second strip still waits for a pointer read (about 150 cycles each). At 256 channels the first tile and the first tile of the second strip carry most of the excess.
 - A depthwise layer of several slices reads only its own slice's region. `top-time_dw_c960` fell from 23,963 to 19,399 cycles once its tiles took their pointer entries from those read ahead, and its streams still wait for input words in most of its cycles (figure in the results table). The regions are `floor(128 / S)` words of a bank half for S slices, so with three slices or more the depthwise tiling rule leaves a stride-1 layer only one-column strips, which the strip check refuses: the widest depthwise layer of stride 1 that can be tiled has 1,152 channels (1,360 with the single region before). The per-region partial words of the event loader are about 28,700 flops.
 - The benchmark network meets its sustained utilization target by a thin margin (results table). The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle, the resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. `top-target_network` runs for about 12 minutes, so it stands in `TOP_LONG`, outside `make top`, and is run by its own target for this README.
@@ -160,7 +160,7 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The random cases of each mode (`random_setting`, `dw_random`, `int4_dw_random`, `random_fc`, `int4_fc_random` and `merge_random`) each run a ring of layers or merges, and between them they draw every combination of the settings that the coverage crosses (kernel, stride, weight width, activation, pooling and order, or op, activation and order), each once. `dw_random_again` draws the combinations of `dw_random_2` and `dw_random_4` again with shapes of its own. `dv/coverage/bins.txt` therefore gives reasons only for streamed depthwise weights (refused by the specification) and stalls of write responses, which the block drives itself and never stalls. The coverage report of the clean-clone run shows every cross bin hit. The full benchmark frame is left out of coverage (about an hour in the coverage build). The dispatcher unit run that failed in Verilator before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`).
 - The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves is full for CONV, PW and FC. In depthwise mode (`formal-hazard_issue_dw`, 2 PEs, one slice, tiles of up to 6 x 6 outputs) it is bounded to 20 cycles, with the streams' event words and the end of each load left free: PDR had not finished after 40 minutes on the streams as they are, nor after 50 minutes with those cuts, and k-induction to depth 12 with the helper invariant that a busy half has the token bit of every PE set failed its induction step. A stream that holds an event back from a busy half is reached at cycle 12, and a copy of the stream without that hold fails the bound at cycle 12. The same property is a concurrent assertion of the dispatcher's bound checker in every simulation.
 - The read port of the DMA still withdraws the beat that it offers to an engine when a stop rises. The weight loader, the dense loader and the event loader's unpacker take no beat while the stop is high, and the flush waits for every burst in flight to drain through the read port, so a held beat would block the flush. No beat is lost to a job that goes on, because every job that could take it fails. The command fetch offers its run to its burst former without regard to the stop and withdraws it if the stop rises in the cycle of the offer, in which the burst former takes nothing. The weight write, the burst formers' read requests and the row runs of the pointer reader, the dense loader and the weight loader hold an offered valid through a stop until it is taken or flushed.
-- The top-level cases start from a random two-state value, so the known-value checks of unreset registers act there only in the nine cases that `make top` runs again in four states from X (`x_<case>`, listed in `TOP_X_CASES`).
+- The top-level cases start from a random two-state value, so the known-value checks of unreset registers act there only in the ten cases that `make top` runs again in four states from X (`x_<case>`, listed in `TOP_X_CASES`).
 - The testbench cannot see a command's completion at the ports, so the prefetch order checks compare against the last write response, and the CNT_CYCLES window of a command read ahead is loose (up to about 2,300 cycles wide).
 - The top-level cases other than the `lsb_` cases scale requantization to the spread of each layer's sums, so only the `lsb_` cases are shown to see a one-LSB change of every weight.
 - Depthwise layers on dense input are refused, because the dense path does not scatter.
@@ -174,4 +174,5 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The test command takes 57.6 minutes on 8 cores, close to the 60 minutes that we aim for. The coverage runs start only when the tests end, and the ring cases that draw the coverage crosses (`random_setting_1` to `8` above all) run for 5 to 8 minutes each in the coverage build.
 - `make gate` has not been run on the netlist of this RTL, so no gate-level figure speaks for it.
 - The reduced array (2 PEs) runs FC layers of up to 8 neurons only. `top-pe2_fc_20`, an FC layer of 20 neurons at 2 PEs, differs from the model in 26 bytes of its output list and is listed in `TOP_KNOWN`. The specification's neuron mapping names 16 PEs and banks of 64 neurons, fire counts FC steps of 64 neurons, and the model keeps the 16-PE bank rule, so the mapping at 2 PEs is still to be decided. CONV and DW layers follow the PE count, and PW layers are refused past E x G of 2 there.
+- The carry cases (`carry_*` and `pe2_carry_*`) place dense input rows so that updates reach a half while the tile before it is fired, and they check the output list, pointer table and counters only. Whether an update did meet a fire shows only in the TIMELINE lines that each depthwise case prints, which nothing judges, and the two CONV carry cases print none. A release that is wrong only in a timing these shapes do not reach would pass them.
 - `make pnr` has not run to the end. Its one run, at 2 PEs (1,038,693 cells, 36 macros, a 733 um square die at 45 % utilization), placed the design and built the clock tree (skew 368 ps) and was then stopped by the machine's out-of-memory handler in the timing repair after the tree, while other jobs held most of the memory. Global placement took 8.0 GB for 1.04 million cells, so the full 16-PE design (5.4 million cells) would need some 42 GB and is laid out at 2 PEs. The report script has only run on a small trial design. No layout figure exists yet, and the routed netlist has not been simulated or proved.
