@@ -98,25 +98,28 @@ def require_overlap(case, layer, rows):
         raise ValueError(f"{case.name}: the chosen rows hold only {share:.0%} of the events")
 
 
-def timed_single(case, layer, label="layer"):
-    """One layer, its outputs and counters compared with the model. The per-tile timeline is printed, to show
-    whether carry updates waited for the half of the tile before."""
-    desc = layer.desc
-    case.program()
-    case.push(OP_LAYER, layer)
+def timed_ring(case, layers, label="layer"):
+    """Layers in one ring, each output and the last layer's counters compared with the model. The timeline of
+    every work unit is printed, to show whether updates waited for a half being fired."""
+    case.program(slots=max(16, len(layers) + 2))
+    for layer in layers:
+        case.push(OP_LAYER, layer)
     case.push(OP_INTERRUPT)
     case.script.append("mark")
     case.go()
     case.wait_irq(f"{label}.irq")
     case.script.append("irq_writes_idle")
 
-    outcome = base.outcome_of(case, layer)
+    # the tile spans of the last layer
+    last = layers[-1]
+    desc = last.desc
+    outcome = base.outcome_of(case, last)
     spans = {}
     for strip, _, row, address, size in outcome.stored.tiles:
         tile = row * desc.pool_stride // desc.tile_h
         low, high = spans.get((strip, tile), (address, address))
         spans[(strip, tile)] = (min(low, address), max(high, address + size))
-    counts = dw.tile_events(desc, layer.inputs)
+    counts = dw.tile_events(desc, last.inputs)
     total = sum(events for _, _, events in counts)
     for index, (strip, tile, events) in enumerate(counts):
         low, high = spans.get((strip, tile), (0, 0))
@@ -125,8 +128,13 @@ def timed_single(case, layer, label="layer"):
 
     case.acknowledge(IRQ_CMD)
     case.wait_idle(f"{label}.idle")
-    case.compare_layer(layer, label)
-    case.counters(label, outcome)
+    for index, layer in enumerate(layers):
+        case.compare_layer(layer, label if len(layers) == 1 else f"{label}{index}")
+    case.counters(label if len(layers) == 1 else f"{label}{len(layers) - 1}", outcome)
+
+
+def timed_single(case, layer, label="layer"):
+    timed_ring(case, [layer], label)
 
 
 def late_case(case, dense=0.9, sparse=0.03, **settings):
@@ -320,6 +328,40 @@ def case_carry_chain(case):
     more.run_ring(case, [first, second], "layer")
 
 
+# LAYERS BACK TO BACK
+def case_carry_layers_three(case):
+    """Three carry layers of other channels and tile sizes on alternating sub-banks, 5, 4 and 4 work units."""
+    shapes = [dict(in_w=18, in_h=15, channels=192, tile_w=18, tile_h=3, act=ACT_NONE),
+              dict(in_w=20, in_h=18, channels=64, tile_w=10, tile_h=9, in_band=1, out_band=1),
+              dict(in_w=16, in_h=24, channels=128, tile_w=16, tile_h=6, act=ACT_RELU6, relu6_code=100)]
+    layers = []
+    for index, shape in enumerate(shapes):
+        desc = carry_desc(**shape)
+        desc.weight_sub = index % 2
+        layers.append(carry_layer(case, desc, rows=late_rows(desc)))
+    if [layer.desc.strips * layer.desc.tiles for layer in layers] != [5, 4, 4]:
+        raise ValueError(f"{case.name}: the layers must have 5, 4 and 4 work units")
+    timed_ring(case, layers)
+
+
+# ODD POOLED HEIGHT
+def odd_pool_case(case, pool_avg, **settings):
+    """2x2 pooling with an odd conv height: the last tile of strip 0 holds a conv row outside every window, whose
+    sums its fire never reads, and the half is taken next by tile 1 of strip 1, which updates that row."""
+    desc = carry_desc(pool=POOL_2X2, pool_avg=pool_avg, **settings)
+    if desc.out_h % 2 == 0 or desc.tiles % 2 or desc.strips < 2 or desc.out_h % desc.tile_h % 2 == 0:
+        raise ValueError(f"{case.name}: the last tile must end in a row outside every window")
+    rows = late_rows(desc) + [desc.in_h - 2, desc.in_h - 1]
+    layer = carry_layer(case, desc, rows=rows)
+    require_overlap(case, layer, rows)
+    timed_single(case, layer)
+
+
+def case_carry_pool_max2x2_odd_strips(case):
+    """2x2 max pooling, conv height 23 in tiles of 6, two strips, the unread conv row 22 dense."""
+    odd_pool_case(case, 0, in_w=16, in_h=23, channels=64, tile_w=8, tile_h=6, act=ACT_NONE, out_band=1)
+
+
 # RUN-AHEAD
 def case_carry_run_ahead_h6(case):
     """PE 5 reaches tile 2, on the half of tile 0, while tile 0 is fired, and updates every row there."""
@@ -395,6 +437,8 @@ CASES = {
     "carry_one_tile": (2223, case_carry_one_tile),
     "carry_chain": (2224, case_carry_chain),
     "carry_run_ahead_h6": (2225, case_carry_run_ahead_h6),
+    "carry_layers_three": (2228, case_carry_layers_three),
+    "carry_pool_max2x2_odd_strips": (2229, case_carry_pool_max2x2_odd_strips),
     "carry_conv5x5_late_h6": (2226, case_carry_conv5x5_late_h6),
     "carry_conv7x7_late_h9": (2227, case_carry_conv7x7_late_h9),
 }
@@ -447,6 +491,11 @@ def case_pe2_carry_int4_h9(case):
     timed_single(case, layer)
 
 
+def case_pe2_carry_pool_avg2x2_odd_strips(case):
+    """2x2 average pooling, conv height 23 in tiles of 6, two strips, the unread conv row 22 dense."""
+    odd_pool_case(case, 1, in_w=16, in_h=23, channels=16, tile_w=8, tile_h=6, out_band=1)
+
+
 def case_pe2_carry_h15_short(case):
     """Dense carry rows at tile_h 15 and a last tile of 3 rows."""
     late_case(case, in_w=9, in_h=33, channels=8, tile_w=9, tile_h=15, sparse=0.06)
@@ -462,6 +511,7 @@ PE2_CASES = {
     "pe2_carry_eventless_between": (2307, case_pe2_carry_eventless_between),
     "pe2_carry_int4_h9": (2308, case_pe2_carry_int4_h9),
     "pe2_carry_h15_short": (2309, case_pe2_carry_h15_short),
+    "pe2_carry_pool_avg2x2_odd_strips": (2310, case_pe2_carry_pool_avg2x2_odd_strips),
 }
 
 

@@ -287,10 +287,11 @@ TOP_CARRY_CASES      := carry_s1_late_h3 carry_s1_late_h6 carry_s1_late_h9 carry
 			carry_s2_late_h6 carry_s2_h9_strips carry_s2_early_h6 carry_pool_max2x2_h6 carry_pool_avg2x2_h12 \
 			carry_pool_avg2x2_h6_early carry_slow_fire_c576 carry_slow_fire_c128_h9 carry_fast_fire_c16 \
 			carry_int4_h6 carry_int4_s2_h9 carry_eventless_between carry_one_tile carry_chain \
-			carry_run_ahead_h6 carry_conv5x5_late_h6 carry_conv7x7_late_h9
+			carry_run_ahead_h6 carry_conv5x5_late_h6 carry_conv7x7_late_h9 carry_layers_three \
+			carry_pool_max2x2_odd_strips
 TOP_CARRY_PE2_CASES  := pe2_carry_s1_late_h9 pe2_carry_s1_early_h6 pe2_carry_s2_p0_late_h6 \
 			pe2_carry_pool_avg2x2_h6 pe2_carry_pool_max2x2_h12 pe2_carry_slow_fire_c72 \
-			pe2_carry_eventless_between pe2_carry_int4_h9 pe2_carry_h15_short
+			pe2_carry_eventless_between pe2_carry_int4_h9 pe2_carry_h15_short pe2_carry_pool_avg2x2_odd_strips
 TOP_CASES            += $(TOP_CARRY_CASES)
 TOP_X_CASES          += carry_s1_late_h9
 
