@@ -174,5 +174,5 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The test command takes 57.6 minutes on 8 cores, close to the 60 minutes that we aim for. The coverage runs start only when the tests end, and the ring cases that draw the coverage crosses (`random_setting_1` to `8` above all) run for 5 to 8 minutes each in the coverage build.
 - `make gate` has not been run on the netlist of this RTL, so no gate-level figure speaks for it.
 - The reduced array (2 PEs) runs FC layers of up to 8 neurons only. `top-pe2_fc_20`, an FC layer of 20 neurons at 2 PEs, differs from the model in 26 bytes of its output list and is listed in `TOP_KNOWN`. The specification's neuron mapping names 16 PEs and banks of 64 neurons, fire counts FC steps of 64 neurons, and the model keeps the 16-PE bank rule, so the mapping at 2 PEs is still to be decided. CONV and DW layers follow the PE count, and PW layers are refused past E x G of 2 there.
-- The carry cases (`carry_*` and `pe2_carry_*`) place dense input rows so that updates reach a half while the tile before it is fired, and they check the output list, pointer table and counters only. Whether an update did meet a fire shows only in the TIMELINE lines that each depthwise case prints, which nothing judges, and the two CONV carry cases print none. A release that is wrong only in a timing these shapes do not reach would pass them.
+- The carry cases (`carry_*` and `pe2_carry_*`) place dense input rows so that updates reach a half while the tile before it is fired, and they check the output list, pointer table and counters only. Whether an update did meet a fire shows only in the TIMELINE lines that each depthwise case prints, which nothing judges, and the two CONV carry cases print none. A release that is wrong only in a timing these shapes do not reach would pass them. Layers back to back never overlap there (`top-carry_layers_three` shows the second layer's first load taken after the first layer's last fire), because a layer's input is read only once the command before it has completed, so the rule that an update of another layer waits for the whole fire cannot be reached from the ports.
 - `make pnr` has not run to the end. Its one run, at 2 PEs (1,038,693 cells, 36 macros, a 733 um square die at 45 % utilization), placed the design and built the clock tree (skew 368 ps) and was then stopped by the machine's out-of-memory handler in the timing repair after the tree, while other jobs held most of the memory. Global placement took 8.0 GB for 1.04 million cells, so the full 16-PE design (5.4 million cells) would need some 42 GB and is laid out at 2 PEs. The report script has only run on a small trial design. No layout figure exists yet, and the routed netlist has not been simulated or proved.
