@@ -3,6 +3,8 @@ import os
 import sys
 import unittest
 
+import numpy as np
+
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import cmb_model as m  # noqa: E402
@@ -70,11 +72,76 @@ class CarryRowsTest(unittest.TestCase):
             self.assertNotIn(desc.tiles - 1, late)
 
 
+def carried_sums(layer):
+    """The part of each sum that input rows of the tile above add under carry tiling."""
+    desc = layer.desc
+    carried = np.zeros_like(layer.sums(layer.inputs))
+    for tile in range(1, desc.tiles):
+        top, bottom = desc.owned_rows(tile - 1)
+        above = np.zeros_like(layer.inputs)
+        above[top:bottom] = layer.inputs[top:bottom]
+        first = tile * desc.tile_h
+        carried[first:first + desc.tile_h] = layer.sums(above)[first:first + desc.tile_h]
+    return carried
+
+
+def misplaced_outputs(layer):
+    """Output codes that differ from the model's when every carried update is lost, and when every carried update
+    lands at its position in the work unit two before, which last held the half."""
+    desc = layer.desc
+    sums = layer.sums(layer.inputs)
+    carried = carried_sums(layer)
+    units = [(strip, tile) for strip in range(desc.strips) for tile in range(desc.tiles)]
+    early = sums - carried
+    for index in range(2, len(units)):
+        (strip, tile), (old_strip, old_tile) = units[index], units[index - 2]
+        rows = range(tile * desc.tile_h, min((tile + 1) * desc.tile_h, desc.out_h))
+        cols = range(strip * desc.tile_w, min((strip + 1) * desc.tile_w, desc.out_w))
+        for row in rows:
+            old_row = old_tile * desc.tile_h + row - rows.start
+            if old_row >= min((old_tile + 1) * desc.tile_h, desc.out_h):
+                continue
+            for col in cols:
+                old_col = old_strip * desc.tile_w + col - cols.start
+                if old_col < min((old_strip + 1) * desc.tile_w, desc.out_w):
+                    early[old_row, old_col] += carried[row, col]
+    code = desc.relu6_code or 127
+    lost = m.fire(sums - carried, layer.bias, layer.mult, layer.shift, desc.act, code, desc.pool, bool(desc.pool_avg))
+    moved = m.fire(early, layer.bias, layer.mult, layer.shift, desc.act, code, desc.pool, bool(desc.pool_avg))
+    return int(np.count_nonzero(lost != layer.codes)), int(np.count_nonzero(moved != layer.codes))
+
+
 class CarryCasesTest(unittest.TestCase):
+    @classmethod
+    def setUpClass(cls):
+        cls.built = {name: gen_cases.build(name, gen_cases.CASES) for name in carry.CASES}
+
+    def test_a_misplaced_carry_update_changes_the_outputs(self):
+        for name, case in self.built.items():
+            for layer, label in case.compared:
+                if layer.desc.tiles < 2:
+                    continue
+                lost, moved = misplaced_outputs(layer)
+                with self.subTest(case=name, layer=label):
+                    self.assertGreater(lost, 0)
+                    self.assertGreater(moved, 0)
+
+    def test_an_uncleared_unread_row_changes_the_outputs(self):
+        # The sums of conv row 22 of strip 0, which fire never reads, left in the half for tile 1 of strip 1.
+        layer = self.built["carry_pool_max2x2_odd_strips"].compared[0][0]
+        desc = layer.desc
+        sums = layer.sums(layer.inputs)
+        unread = desc.out_h - 1
+        row = desc.tile_h + unread % desc.tile_h
+        stale = sums.copy()
+        stale[row, desc.tile_w:2 * desc.tile_w] += sums[unread, 0:desc.tile_w]
+        codes = m.fire(stale, layer.bias, layer.mult, layer.shift, desc.act, 127, desc.pool, bool(desc.pool_avg))
+        self.assertEqual((unread, row), (22, 10))
+        self.assertGreater(int(np.count_nonzero(codes != layer.codes)), 0)
+
     def test_cases_cover_the_release_settings(self):
         seen = set()
-        for name in carry.CASES:
-            case = gen_cases.build(name, gen_cases.CASES)
+        for name, case in self.built.items():
             self.assertTrue(case.compared, name)
             for layer, _ in case.compared:
                 desc = layer.desc
@@ -97,7 +164,7 @@ class CarryCasesTest(unittest.TestCase):
             self.assertIn(item, seen)
 
     def test_events_sit_in_the_chosen_rows(self):
-        case = gen_cases.build("carry_s1_late_h6", gen_cases.CASES)
+        case = self.built["carry_s1_late_h6"]
         layer = case.compared[0][0]
         rows = carry.late_rows(layer.desc)
         self.assertEqual(rows, [5, 6, 11, 12, 17, 18])
