@@ -293,6 +293,28 @@ TOP_MEASURED += ahead_reads_dw_strips ahead_reads_dw_s2
 TOP_AHEAD_PE2 := pe2_ahead_chain_dw pe2_ahead_chain_conv pe2_ahead_dw_slices pe2_ahead_dw_empty_tiles \
 		pe2_ahead_ptr_error pe2_ahead_abort_table_rewrite
 
+# CARRY RELEASE
+# Carry tiling with updates into a half while the tile before it is fired: dense carry rows or dense first
+# rows, tile heights 3 to 30, both strides, 2x2 pooling, slow and fast fires, INT4, eventless tiles and chains.
+TOP_MODEL            += dv/model/gen_cases_carry.py
+TOP_CARRY_CASES      := carry_s1_late_h3 carry_s1_late_h6 carry_s1_late_h9 carry_s1_early_h9 carry_s1_early_h3 \
+			carry_s1_p0_late_h6 carry_s1_h12_short carry_s1_h15_short carry_s1_h30_tall carry_s2_p0_late_h3 \
+			carry_s2_late_h6 carry_s2_h9_strips carry_s2_early_h6 carry_pool_max2x2_h6 carry_pool_avg2x2_h12 \
+			carry_pool_avg2x2_h6_early carry_slow_fire_c576 carry_slow_fire_c128_h9 carry_fast_fire_c16 \
+			carry_int4_h6 carry_int4_s2_h9 carry_eventless_between carry_one_tile carry_chain \
+			carry_run_ahead_h6 carry_conv5x5_late_h6 carry_conv7x7_late_h9 carry_layers_three \
+			carry_pool_max2x2_odd_strips
+TOP_CARRY_PE2_CASES  := pe2_carry_s1_late_h9 pe2_carry_s1_early_h6 pe2_carry_s2_p0_late_h6 \
+			pe2_carry_pool_avg2x2_h6 pe2_carry_pool_max2x2_h12 pe2_carry_slow_fire_c72 \
+			pe2_carry_eventless_between pe2_carry_int4_h9 pe2_carry_h15_short pe2_carry_pool_avg2x2_odd_strips
+TOP_CASES            += $(TOP_CARRY_CASES)
+TOP_X_CASES          += carry_s1_late_h9
+
+.PHONY: top-model-carry
+top-model: top-model-carry
+top-model-carry:
+	$(PYTHON) dv/model/test_model_carry.py
+
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
 .PHONY: top-model top-all top-regress top-verilator top-verilator-all $(addprefix top-,$(TOP_CASES)) \
@@ -395,6 +417,7 @@ top-verilator-all: $(VERILATOR_TOP) $(foreach case,$(TOP_CASES),$(TOP_DIR)/cases
 TOP_PE2_CASES := pe2_dw_s1_carry pe2_dw_s2_carry pe2_dw_halo_strips pe2_dw_slices pe2_dw_pool_max2x2 \
 		pe2_dw_pool_avg3x3 pe2_int4_dw_s1 pe2_conv pe2_pw pe2_fc pe2_merge pe2_fc_20
 TOP_PE2_CASES += $(TOP_AHEAD_PE2)
+TOP_PE2_CASES += $(TOP_CARRY_PE2_CASES)
 TOP_KNOWN     += pe2_fc_20
 
 .PRECIOUS: $(TOP_DIR)/cases/pe2_%/case.txt
