@@ -161,6 +161,7 @@ module cmb_dma_eload
       .start     (ptr_start),
       .job       (ptr_job),
       .read_ahead(ptr_ahead),
+      .ring      (depthwise),
       .forget    (!head_valid && !pending_q),
       .busy      (ptr_busy),
       .ar_valid  (ptr_ar_valid),

@@ -1,4 +1,4 @@
-// Tile pointer table reader: fetches entries a strip at a time and hands out segments in load order.
+// Tile pointer table reader: fetches entries a chunk at a time and hands out segments in load order.
 module cmb_dma_ptr
   import cmb_pkg::*;
 (
@@ -10,7 +10,8 @@ module cmb_dma_ptr
     // JOB
     input  logic         start,
     input  cmb_dma_job_t job,
-    input  logic         read_ahead,  // with start: keep entries of the rows after the job's
+    input  logic         read_ahead,  // with start: read a whole chunk from the job's first row
+    input  logic         ring,        // with start: read the chunk after the job's, or the next strip's first
     input  logic         forget,      // no job in flight, so entries read ahead are dropped
     output logic         busy,
 
@@ -58,6 +59,7 @@ module cmb_dma_ptr
     S_ENTRY,
     S_PLAN,
     S_AHEAD,
+    S_NEXT,
     S_RUN
   } state_e;
 
@@ -74,6 +76,26 @@ module cmb_dma_ptr
     logic [START_W-1:0] start;
     logic [WORDS_W-1:0] words;
   } segment_t;
+
+  // One chunk to read into a half: the same rows of every block, from the entry of block 0.
+  typedef struct packed {
+    logic                half;
+    logic [ENTRY_W-1:0]  entry;
+    logic [5:0]          count;
+    logic [NSTRIP_W-1:0] nstrip;
+    logic [BLK_W-1:0]    nblock;
+    logic [2:0]          log2;
+    logic                use_left;
+    logic                use_right;
+  } fill_t;
+
+  // What a half holds, or is receiving.
+  typedef struct packed {
+    logic [KEY_W-1:0]   key;    // table, blocks and band roles
+    logic [ENTRY_W-1:0] entry;  // entry of the chunk's first row in block 0
+    logic [15:0]        row;
+    logic [5:0]         count;  // rows
+  } kept_t;
 
   state_e                            state_q;
   // verilator lint_off UNUSEDSIGNAL
@@ -103,22 +125,66 @@ module cmb_dma_ptr
   logic                              nothing;
 
   // ENTRIES READ AHEAD
-  logic                              ahead_wanted_q;  // the job may read ahead
+  logic                              ahead_wanted_q;  // the job reads a whole chunk on a miss
+  logic                              ring_q;  // the job reads the chunk after its own
   logic         [         5:0]       ahead_rows_q;  // rows of the table from the job's first on
-  logic                              ahead_valid_q;  // half 0 holds entries from ahead_base_q on
-  logic         [ ENTRY_W-1:0]       ahead_base_q;
-  logic         [         5:0]       ahead_count_q;
-  logic         [ ENTRY_W-1:0]       ahead_offset_q;
-  logic                              ahead_mode_q;  // the job keeps half 0 when it is done
-  logic         [KEY_W-1:0]          ahead_key_q;  // table, blocks and band roles of the entries kept
   logic         [KEY_W-1:0]          job_key;
-  logic         [         5:0]       ahead_fill;
   logic                              single;
+  logic         [         1:0]       kept_q;
+  kept_t        [         1:0]       kept_at_q;
+  logic         [         1:0]       match_q;  // the half holds the job's blocks
+  logic         [         1:0]       linked_q;  // the other half holds the chunk after this one
+  logic         [         1:0][ENTRY_W-1:0] offset_q;  // job's first entry from the half's first
+  logic         [         1:0][15:0] after_row_q;
+  logic         [         1:0][ENTRY_W-1:0] after_entry_q;
+  logic         [         5:0]       own_count_q;  // rows the job reads on a miss
+  logic         [        15:0]       own_after_row_q;
+  logic         [ ENTRY_W-1:0]       own_after_entry_q;
+  logic         [         1:0]       starts_in;
+  logic                              front;
+  logic         [         5:0]       front_offset;
+  logic                              fits;
+  logic                              spans;
   logic                              hit;
-  logic                              drop_ahead;
+  logic                              quiet;
+  logic                              decide;
+  logic                              hit_q;
+  logic                              front_q;
+  logic                              spans_q;  // the job runs on into the half after its first
+  logic                              stream_q;  // the job's chunks stream through both halves
+
+  // NEXT STRIP
+  // Its blocks follow from the job's with a few small steps, registered one after another. They
+  // settle before the job's plan is made.
+  logic         [ STRIP_W-1:0]       next_first_q;
+  logic                              next_exists_q;
+  logic                              next_left_q;
+  logic                              next_right_q;
+  logic         [ STRIP_W-1:0]       next_lo_q;
+  logic         [ STRIP_W-1:0]       next_end_q;
+  logic         [NSTRIP_W-1:0]       next_nstrip_q;
+  logic         [         4:0]       next_delta_q;  // strips from the job's first block
+  logic         [   BLK_W-1:0]       next_nblock_q;
+  logic         [ ENTRY_W-1:0]       next_skip_q;
+  logic         [         2:0]       next_log2_q;
+  logic         [         5:0]       next_count_q;
+  logic         [ ENTRY_W-1:0]       next_entry_q;
+  logic                              next_ok;
+
+  // CHUNK AFTER THE FRONT
+  logic         [        15:0]       want_row;
+  logic         [ ENTRY_W-1:0]       want_entry;
+  logic         [        15:0]       want_left;
+  logic                              want_same;
+  kept_t                             want;
+  fill_t                             want_fill;
+  logic                              want_ok;
+  logic                              want_held;
+  logic                              back;
 
   // PRODUCER
   logic                              prod_active_q;
+  logic                              prod_stream_q;  // chunk after chunk of the job, halves released by the consumer
   logic                              prod_half_q;
   logic         [        15:0]       prod_row_q;  // first row of the chunk, or the row
   logic         [   BLK_W-1:0]       prod_block_q;
@@ -128,6 +194,14 @@ module cmb_dma_ptr
   logic         [ ENTRY_W-1:0]       prod_row_base_q;
   logic         [ ENTRY_W-1:0]       prod_slice_base_q;
   logic         [ ENTRY_W-1:0]       prod_entry_q;
+  logic         [         5:0]       prod_fill_count_q;
+  logic         [NSTRIP_W-1:0]       prod_nstrip_q;
+  logic         [   BLK_W-1:0]       prod_nblock_q;
+  logic         [         2:0]       prod_log2_q;
+  logic                              prod_left_q;
+  logic                              prod_right_q;
+  logic                              queued_q;  // a chunk waits for the producer
+  fill_t                             queued_fill_q;
   logic         [        15:0]       prod_rows_left;
   logic         [         5:0]       prod_count;
   logic                              prod_last_strip;
@@ -135,7 +209,9 @@ module cmb_dma_ptr
   logic                              prod_last_row;
   logic                              prod_last_block;
   logic                              prod_chunk_last;
+  logic                              prod_first;
   logic                              prod_fire;
+  logic                              own_fill;
   role_e                             prod_role;
   logic                              run_valid;
   logic                              run_ready;
@@ -149,32 +225,43 @@ module cmb_dma_ptr
   record_t                           rec;
   logic         [         5:0]       rec_offset_q;
   logic                              rec_pop;
+  logic                              take;
+  logic                              take_q;
+  logic         [         5:0]       take_addr_q;
+  logic                              take_fill_q;
+  logic                              take_half_q;
+  role_e                             take_role_q;
+  logic         [        15:0]       take_left_q;
+  logic         [        31:0]       take_body_q;
+  logic         [        15:0]       take_right_q;
+  // verilator lint_off UNUSEDSIGNAL
+  logic         [ START_W-1:0]       take_start_q;  // address bits 63:40 are zero in the format
+  logic         [ WORDS_W-1:0]       write_offset_q;
+  logic         [ WORDS_W-1:0]       write_words_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic                              write_q;
   logic         [         5:0]       write_addr_q;
   logic                              write_fill_q;
   logic                              write_half_q;
-  // verilator lint_off UNUSEDSIGNAL
-  logic         [ START_W-1:0]       write_start_q;  // address bits 63:40 are zero in the format
-  logic         [ WORDS_W-1:0]       write_offset_q;
-  logic         [ WORDS_W-1:0]       write_words_q;
-  // verilator lint_on UNUSEDSIGNAL
+  logic         [ START_W-1:0]       write_start_q;
   segment_t                          write_seg;
-  logic         [        15:0]       entry_left;
-  logic         [        31:0]       entry_body;
-  logic         [        15:0]       entry_right;
   logic         [ WORDS_W-1:0]       entry_offset;
   logic         [ WORDS_W-1:0]       entry_words;
 
   // HALVES
   logic         [         1:0]       claimed_q;
   logic         [         1:0]       filled_q;
+  logic         [         1:0]       drop_q;  // released once no chunk is in flight into it
+  logic         [         1:0]       in_flight;
   logic         [         1:0]       release_half;
+  logic         [         1:0]       drop_half;
 
   // CONSUMER
   logic                              cons_active_q;
   logic                              cons_half_q;
   logic         [        15:0]       cons_row_q;
   logic         [         4:0]       cons_row_off_q;
+  logic         [         5:0]       cons_wrap_q;  // rows of the half before the next
   logic         [NSTRIP_W-1:0]       cons_strip_q;
   logic         [         7:0]       cons_slice_q;
   logic         [   BLK_W-1:0]       cons_index_q;  // strip * slices + slice
@@ -195,47 +282,56 @@ module cmb_dma_ptr
     return half ? 6'(HALF) : 6'd0;
   endfunction
 
-  // JOB SETUP
-  assign row_hi  = (job_q.row_last < job_q.rows) ? job_q.row_last : job_q.rows - 1'b1;
-  assign nothing = (nrows_q == '0) || (nblock_q == '0);
-
   // Rows per chunk: the largest power of two that fits every block of the
   // chunk into half the buffer. Past HALF blocks the entries of one row go in
   // groups of HALF, one entry per burst.
-  always_comb begin
-    chunk_log2 = '0;
+  function automatic logic [2:0] rows_log2(logic [BLK_W-1:0] blocks);
+    logic [2:0] fit;
+    fit = '0;
     for (int k = 1; k <= MAX_CHUNK_LOG2; k++) begin
-      if (((BLK_W + MAX_CHUNK_LOG2)'(nblock_q) << k) <= (BLK_W + MAX_CHUNK_LOG2)'(HALF)) begin
-        chunk_log2 = 3'(k);
+      if (((BLK_W + MAX_CHUNK_LOG2)'(blocks) << k) <= (BLK_W + MAX_CHUNK_LOG2)'(HALF)) begin
+        fit = 3'(k);
       end
     end
-  end
+    return fit;
+  endfunction
 
+  // JOB SETUP
+  assign row_hi     = (job_q.row_last < job_q.rows) ? job_q.row_last : job_q.rows - 1'b1;
+  assign nothing    = (nrows_q == '0) || (nblock_q == '0);
+  assign chunk_log2 = rows_log2(nblock_q);
   assign chunk_rows = 6'd1 << chunk_log2_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      state_q          <= S_IDLE;
-      job_q            <= '0;
-      use_left_q       <= 1'b0;
-      use_right_q      <= 1'b0;
-      strip_lo_q       <= '0;
-      strip_end_q      <= '0;
-      nrows_q          <= '0;
-      nstrip_q         <= '0;
-      slice_rows_q     <= '0;
-      first_block_q    <= '0;
-      nblock_q         <= '0;
-      base_q           <= '0;
-      nibble_product_q <= '0;
-      base_low_q       <= '0;
-      base_high_q      <= '0;
-      rows_q           <= '0;
-      grouped_q        <= 1'b0;
-      chunk_log2_q     <= '0;
-      ahead_wanted_q   <= 1'b0;
-      ahead_rows_q     <= '0;
-      ahead_offset_q   <= '0;
+      state_q           <= S_IDLE;
+      job_q             <= '0;
+      use_left_q        <= 1'b0;
+      use_right_q       <= 1'b0;
+      strip_lo_q        <= '0;
+      strip_end_q       <= '0;
+      nrows_q           <= '0;
+      nstrip_q          <= '0;
+      slice_rows_q      <= '0;
+      first_block_q     <= '0;
+      nblock_q          <= '0;
+      base_q            <= '0;
+      nibble_product_q  <= '0;
+      base_low_q        <= '0;
+      base_high_q       <= '0;
+      rows_q            <= '0;
+      grouped_q         <= 1'b0;
+      chunk_log2_q      <= '0;
+      ahead_wanted_q    <= 1'b0;
+      ring_q            <= 1'b0;
+      ahead_rows_q      <= '0;
+      own_count_q       <= '0;
+      own_after_row_q   <= '0;
+      own_after_entry_q <= '0;
+      hit_q             <= 1'b0;
+      front_q           <= 1'b0;
+      spans_q           <= 1'b0;
+      stream_q          <= 1'b0;
     end else begin
       case (state_q)
         S_IDLE: begin
@@ -243,6 +339,7 @@ module cmb_dma_ptr
             state_q        <= S_SPAN;
             job_q          <= job;
             ahead_wanted_q <= read_ahead;
+            ring_q         <= ring;
           end
         end
         S_SPAN: begin
@@ -296,16 +393,29 @@ module cmb_dma_ptr
                      + job_q.addr[AXI_AW-1:4] + 1'b1;
         end
         S_PLAN: begin
-          state_q        <= S_AHEAD;
-          grouped_q      <= (nblock_q > BLK_W'(HALF));
-          chunk_log2_q   <= chunk_log2;
-          ahead_offset_q <= base_q - ahead_base_q;
+          state_q      <= S_AHEAD;
+          grouped_q    <= (nblock_q > BLK_W'(HALF));
+          chunk_log2_q <= chunk_log2;
+          own_count_q  <= !ahead_wanted_q ? 6'(nrows_q)
+                          : ((ahead_rows_q < (6'd1 << chunk_log2)) ? ahead_rows_q : (6'd1 << chunk_log2));
         end
+        // A miss drops both halves, so it waits until no chunk is in flight into either.
         S_AHEAD: begin
+          if (decide) begin
+            state_q           <= S_NEXT;
+            hit_q             <= hit;
+            front_q           <= hit && front;
+            spans_q           <= hit && !fits;
+            stream_q          <= !hit && !single;
+            own_after_row_q   <= job_q.row_first + 16'(own_count_q);
+            own_after_entry_q <= base_q + ENTRY_W'(own_count_q);
+          end
+        end
+        S_NEXT: begin
           state_q <= S_RUN;
         end
         S_RUN: begin
-          if (!prod_active_q && !cons_active_q && !cons_done_q && !out_valid_q) begin
+          if (!prod_active_q && !queued_q && !cons_active_q && !cons_done_q && !out_valid_q) begin
             state_q <= S_IDLE;
           end
         end
@@ -317,56 +427,178 @@ module cmb_dma_ptr
   assign busy = (state_q != S_IDLE);
 
   // ENTRIES READ AHEAD
-  // A job whose rows fit one chunk may read a whole chunk of every block, from its first row on,
-  // into half 0 and keep it. A later job of the same blocks whose entries all lie there takes them
-  // without a pointer read. Segments are formed by the band role of their block, so the table,
-  // the blocks and their roles must match as well. The table does not change while jobs follow each other, but it may
-  // between layers, so the entries are dropped once no job is in flight.
-  assign single = !grouped_q && !nothing && (nrows_q <= 16'(chunk_rows));
+  // A job whose rows fit one chunk takes its entries from the halves when they hold them, from
+  // one half or running on into the other. On a miss it reads its own rows into half 0. Under
+  // ring the other half then receives the chunk after the one the job starts in, or the first
+  // chunk of the next strip when the table has no rows left, so that the next tile, and the first
+  // tile of the next strip, find their entries. The table does not change while jobs follow each
+  // other, but it may between layers, so the entries are dropped once no job is in flight.
+  assign single  = !grouped_q && !nothing && (nrows_q <= 16'(chunk_rows));
   assign job_key = {job_q.addr[AXI_AW-1:4], strip_lo_q, nstrip_q, use_left_q, use_right_q};
-  assign ahead_fill = (ahead_rows_q < chunk_rows) ? ahead_rows_q : chunk_rows;
-  assign hit = ahead_valid_q && single && (ahead_key_q == job_key) && (ahead_offset_q < ENTRY_W'(HALF))
-               && (7'(ahead_offset_q[5:0]) + 7'(nrows_q[5:0]) <= 7'(ahead_count_q));
-  assign drop_ahead = ((state_q == S_AHEAD) && !hit) || ((state_q == S_IDLE) && forget);
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      ahead_valid_q <= 1'b0;
-      ahead_base_q  <= '0;
-      ahead_count_q <= '0;
-      ahead_key_q   <= '0;
-      ahead_mode_q  <= 1'b0;
-    end else if (state_q == S_AHEAD) begin
-      ahead_mode_q <= hit || (single && ahead_wanted_q);
-      if (!hit) begin
-        ahead_valid_q <= single && ahead_wanted_q;
-        ahead_base_q  <= base_q;
-        ahead_count_q <= ahead_fill;
-        ahead_key_q   <= job_key;
+      match_q       <= '0;
+      linked_q      <= '0;
+      offset_q      <= '0;
+      after_row_q   <= '0;
+      after_entry_q <= '0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        match_q[h]       <= kept_q[h] && (kept_at_q[h].key == job_key);
+        linked_q[h]      <= kept_q[1-h] && (kept_at_q[1-h].key == kept_at_q[h].key)
+                            && (kept_at_q[1-h].entry == kept_at_q[h].entry + ENTRY_W'(kept_at_q[h].count));
+        offset_q[h]      <= base_q - kept_at_q[h].entry;
+        after_row_q[h]   <= kept_at_q[h].row + 16'(kept_at_q[h].count);
+        after_entry_q[h] <= kept_at_q[h].entry + ENTRY_W'(kept_at_q[h].count);
       end
-    end else if (drop_ahead) begin
-      ahead_valid_q <= 1'b0;
     end
   end
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      starts_in[h] = match_q[h] && (offset_q[h] < ENTRY_W'(kept_at_q[h].count));
+    end
+  end
+
+  assign front        = !starts_in[0];
+  assign front_offset = 6'(offset_q[front]);
+  assign fits       = (7'(front_offset) + 7'(nrows_q[5:0]) <= 7'(kept_at_q[front].count));
+  assign spans        = linked_q[front] && (7'(front_offset) + 7'(nrows_q[5:0])
+                                            <= 7'(kept_at_q[front].count) + 7'(kept_at_q[!front].count));
+  assign hit          = single && (|starts_in) && (fits || spans);
+  assign in_flight    = claimed_q & ~filled_q;
+  assign quiet        = (in_flight == '0);
+  assign decide       = (state_q == S_AHEAD) && (hit || nothing || quiet);
+  assign own_fill     = decide && !hit && single;
+
+  // NEXT STRIP
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      next_first_q  <= '0;
+      next_exists_q <= 1'b0;
+      next_left_q   <= 1'b0;
+      next_right_q  <= 1'b0;
+      next_lo_q     <= '0;
+      next_end_q    <= '0;
+      next_nstrip_q <= '0;
+      next_delta_q  <= '0;
+      next_nblock_q <= '0;
+      next_skip_q   <= '0;
+      next_log2_q   <= '0;
+      next_count_q  <= '0;
+      next_entry_q  <= '0;
+    end else begin
+      next_first_q  <= STRIP_W'(job_q.strip_first) + STRIP_W'(job_q.strip_join);
+      next_exists_q <= (STRIP_W'(job_q.strip_first) + STRIP_W'(job_q.strip_join) < STRIP_W'(job_q.strips))
+                       && (job_q.strip_join != '0);
+      next_left_q   <= job_q.left_band;
+      next_right_q  <= job_q.right_band && (STRIP_W'(job_q.strip_first) + 2 * STRIP_W'(job_q.strip_join)
+                                            < STRIP_W'(job_q.strips));
+      next_lo_q     <= next_first_q - STRIP_W'(next_left_q);
+      if (next_right_q) begin
+        next_end_q <= next_first_q + STRIP_W'(job_q.strip_join) + 1'b1;
+      end else if (next_first_q + STRIP_W'(job_q.strip_join) < STRIP_W'(job_q.strips)) begin
+        next_end_q <= next_first_q + STRIP_W'(job_q.strip_join);
+      end else begin
+        next_end_q <= STRIP_W'(job_q.strips);
+      end
+      next_nstrip_q <= (next_end_q > next_lo_q) ? NSTRIP_W'(next_end_q - next_lo_q) : '0;
+      next_delta_q  <= 5'(next_lo_q - strip_lo_q);
+      next_nblock_q <= BLK_W'(next_nstrip_q) * BLK_W'(job_q.slices);
+      next_skip_q   <= ENTRY_W'(29'(next_delta_q) * 29'(slice_rows_q));
+      next_log2_q   <= rows_log2(next_nblock_q);
+      next_count_q  <= (job_q.rows < (16'd1 << next_log2_q)) ? 6'(job_q.rows) : (6'd1 << next_log2_q);
+      next_entry_q  <= base_q - ENTRY_W'(job_q.row_first) + next_skip_q;
+    end
+  end
+
+  assign next_ok = next_exists_q && (next_nblock_q != '0) && (next_nblock_q <= BLK_W'(HALF))
+                   && (job_q.rows != '0);
+
+  // CHUNK AFTER THE FRONT
+  assign back       = !front_q;
+  assign want_row   = hit_q ? after_row_q[front_q] : own_after_row_q;
+  assign want_entry = hit_q ? after_entry_q[front_q] : own_after_entry_q;
+  assign want_left  = job_q.rows - want_row;
+  assign want_same  = (want_row < job_q.rows);
+
+  always_comb begin
+    if (want_same) begin
+      want.key   = job_key;
+      want.entry = want_entry;
+      want.row   = want_row;
+      want.count = (want_left < 16'(chunk_rows)) ? 6'(want_left) : chunk_rows;
+      want_fill  = '{
+          half: back,
+          entry: want_entry,
+          count: want.count,
+          nstrip: nstrip_q,
+          nblock: nblock_q,
+          log2: chunk_log2_q,
+          use_left: use_left_q,
+          use_right: use_right_q
+      };
+    end else begin
+      want.key   = {job_q.addr[AXI_AW-1:4], next_lo_q, next_nstrip_q, next_left_q, next_right_q};
+      want.entry = next_entry_q;
+      want.row   = '0;
+      want.count = next_count_q;
+      want_fill  = '{
+          half: back,
+          entry: next_entry_q,
+          count: next_count_q,
+          nstrip: next_nstrip_q,
+          nblock: next_nblock_q,
+          log2: next_log2_q,
+          use_left: next_left_q,
+          use_right: next_right_q
+      };
+    end
+  end
+
+  assign want_held = kept_q[back] && (kept_at_q[back] == want);
+  assign want_ok   = (state_q == S_NEXT) && ring_q && single && !spans_q && (want_same || next_ok) && !want_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      kept_q    <= '0;
+      kept_at_q <= '0;
+    end else if (decide && !hit && !nothing) begin
+      kept_q          <= {1'b0, single};
+      kept_at_q[0]    <= '{key: job_key, entry: base_q, row: job_q.row_first, count: own_count_q};
+    end else if (want_ok) begin
+      kept_q[back]    <= 1'b1;
+      kept_at_q[back] <= want;
+    end else if ((state_q == S_IDLE) && forget) begin
+      kept_q <= '0;
+    end
+  end
+
+  assign drop_half = (decide && !hit && !nothing) ? 2'b11
+                   : (want_ok ? (2'b01 << back) : (((state_q == S_IDLE) && forget) ? 2'b11 : 2'b00));
 
   // PRODUCER
   // Runs go out in table order: per chunk of rows every block (strip and
   // slice) in turn, or in grouped mode one entry per run in load order.
-  assign prod_last_strip = (prod_strip_q == nstrip_q - 1'b1);
+  assign prod_last_strip = (prod_strip_q == prod_nstrip_q - 1'b1);
   assign prod_last_slice = (prod_slice_q == job_q.slices - 1'b1);
-  assign prod_last_block = (prod_block_q == nblock_q - 1'b1);
+  assign prod_last_block = (prod_block_q == prod_nblock_q - 1'b1);
   assign prod_rows_left = nrows_q - prod_row_q;
-  assign prod_last_row   = grouped_q ? (prod_rows_left == 16'd1) : (prod_rows_left <= 16'(chunk_rows));
-  assign prod_count      = grouped_q ? 6'd1
-                         : (ahead_mode_q ? ahead_count_q
+  assign prod_last_row   = !prod_stream_q || (grouped_q ? (prod_rows_left == 16'd1)
+                                              : (prod_rows_left <= 16'(chunk_rows)));
+  assign prod_count      = (prod_stream_q && grouped_q) ? 6'd1
+                         : (!prod_stream_q ? prod_fill_count_q
                             : ((prod_rows_left < 16'(chunk_rows)) ? prod_rows_left[5:0] : chunk_rows));
-  assign prod_chunk_last = grouped_q ? ((prod_k_q == 5'(HALF - 1)) || (prod_last_strip && prod_last_slice))
+  assign prod_chunk_last = (prod_stream_q && grouped_q)
+                         ? ((prod_k_q == 5'(HALF - 1)) || (prod_last_strip && prod_last_slice))
                          : prod_last_block;
+  assign prod_first      = (prod_stream_q && grouped_q) ? (prod_k_q == '0) : (prod_block_q == '0);
 
   always_comb begin
-    if (use_left_q && (prod_strip_q == '0)) begin
+    if (prod_left_q && (prod_strip_q == '0)) begin
       prod_role = ROLE_RIGHT_BAND;
-    end else if (use_right_q && prod_last_strip) begin
+    end else if (prod_right_q && prod_last_strip) begin
       prod_role = ROLE_LEFT_BAND;
     end else begin
       prod_role = ROLE_WHOLE;
@@ -374,16 +606,16 @@ module cmb_dma_ptr
   end
 
   // A run offered before a stop stays offered until the flush. The burst former takes nothing
-  // while stop is high.
+  // while stop is high. The first run of a chunk waits until its half is free.
   assign run_valid = (prod_active_q && rec_in_ready && !stop
-                      && (!claimed_q[prod_half_q] || (grouped_q ? (prod_k_q != '0) : (prod_block_q != '0))))
+                      && (!prod_first || (!claimed_q[prod_half_q] && !drop_q[prod_half_q])))
                      || (stop && run_held_q);
   assign run_beat = prod_entry_q;
   assign prod_fire = run_valid && run_ready;
 
   assign rec_in = '{
           half: prod_half_q,
-          base: grouped_q ? prod_k_q : 5'(prod_block_q << chunk_log2_q),
+          base: (prod_stream_q && grouped_q) ? prod_k_q : 5'(prod_block_q << prod_log2_q),
           count: prod_count,
           role: prod_role,
           chunk_last: prod_chunk_last
@@ -414,9 +646,23 @@ module cmb_dma_ptr
       .ar_len   (ar_len)
   );
 
+  // Chunk after the front, started once the producer is free.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      queued_q      <= 1'b0;
+      queued_fill_q <= '0;
+    end else if (want_ok) begin
+      queued_q      <= 1'b1;
+      queued_fill_q <= want_fill;
+    end else if (!prod_active_q) begin
+      queued_q <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       prod_active_q     <= 1'b0;
+      prod_stream_q     <= 1'b0;
       prod_half_q       <= 1'b0;
       prod_row_q        <= '0;
       prod_block_q      <= '0;
@@ -426,23 +672,49 @@ module cmb_dma_ptr
       prod_row_base_q   <= '0;
       prod_slice_base_q <= '0;
       prod_entry_q      <= '0;
-    end else if (state_q == S_AHEAD) begin
-      prod_active_q     <= !nothing && !hit;
-      prod_half_q       <= 1'b0;
+      prod_fill_count_q <= '0;
+      prod_nstrip_q     <= '0;
+      prod_nblock_q     <= '0;
+      prod_log2_q       <= '0;
+      prod_left_q       <= 1'b0;
+      prod_right_q      <= 1'b0;
+    end else if ((decide && !hit && !nothing) || (!prod_active_q && queued_q && !want_ok)) begin
+      prod_active_q     <= 1'b1;
+      prod_stream_q     <= !own_fill;
+      prod_half_q       <= decide ? 1'b0 : queued_fill_q.half;
       prod_row_q        <= '0;
       prod_block_q      <= '0;
       prod_strip_q      <= '0;
       prod_slice_q      <= '0;
       prod_k_q          <= '0;
-      prod_row_base_q   <= base_q;
-      prod_slice_base_q <= base_q;
-      prod_entry_q      <= base_q;
+      if (decide) begin
+        prod_row_base_q   <= base_q;
+        prod_slice_base_q <= base_q;
+        prod_entry_q      <= base_q;
+        prod_fill_count_q <= own_count_q;
+        prod_nstrip_q     <= nstrip_q;
+        prod_nblock_q     <= nblock_q;
+        prod_log2_q       <= chunk_log2_q;
+        prod_left_q       <= use_left_q;
+        prod_right_q      <= use_right_q;
+      end else begin
+        prod_stream_q     <= 1'b0;
+        prod_row_base_q   <= queued_fill_q.entry;
+        prod_slice_base_q <= queued_fill_q.entry;
+        prod_entry_q      <= queued_fill_q.entry;
+        prod_fill_count_q <= queued_fill_q.count;
+        prod_nstrip_q     <= queued_fill_q.nstrip;
+        prod_nblock_q     <= queued_fill_q.nblock;
+        prod_log2_q       <= queued_fill_q.log2;
+        prod_left_q       <= queued_fill_q.use_left;
+        prod_right_q      <= queued_fill_q.use_right;
+      end
     end else if (prod_fire) begin
       if (prod_chunk_last) begin
         prod_half_q <= !prod_half_q;
       end
 
-      if (grouped_q) begin
+      if (prod_stream_q && grouped_q) begin
         // load order: row, slice, strip
         prod_k_q <= prod_chunk_last ? '0 : prod_k_q + 1'b1;
         if (!prod_last_strip) begin
@@ -507,10 +779,58 @@ module cmb_dma_ptr
 
   assign beat_ready = 1'b1;
   assign rec_pop    = rec_valid && ((beat_valid && (rec_offset_q == rec.count - 1'b1)) || stop);
+  assign take       = beat_valid && rec_valid && !stop;
+
+  // The beat's fields are taken into registers as they arrive, and the segment is formed from
+  // them in the next cycle, to keep the read port's skid buffer off the length adders.
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      rec_offset_q <= '0;
+      take_q       <= 1'b0;
+      take_addr_q  <= '0;
+      take_fill_q  <= 1'b0;
+      take_half_q  <= 1'b0;
+      take_role_q  <= ROLE_WHOLE;
+      take_start_q <= '0;
+      take_left_q  <= '0;
+      take_body_q  <= '0;
+      take_right_q <= '0;
+    end else begin
+      take_q <= take;
+      if (take) begin
+        rec_offset_q <= rec_pop ? '0 : rec_offset_q + 1'b1;
+        take_addr_q  <= half_base(rec.half) + 6'(rec.base + rec_offset_q[4:0]);
+        take_fill_q  <= rec_pop && rec.chunk_last;
+        take_half_q  <= rec.half;
+        take_role_q  <= rec.role;
+        take_start_q <= beat_data[AXI_AW-1:2];
+        take_left_q  <= beat_data[79:64];
+        take_body_q  <= beat_data[111:80];
+        take_right_q <= beat_data[127:112];
+      end
+    end
+  end
+
+  // ENTRY TO SEGMENT
+  always_comb begin
+    case (take_role_q)
+      ROLE_RIGHT_BAND: begin
+        entry_offset = WORDS_W'(take_left_q) + WORDS_W'(take_body_q);
+        entry_words  = WORDS_W'(take_right_q);
+      end
+      ROLE_LEFT_BAND: begin
+        entry_offset = '0;
+        entry_words  = WORDS_W'(take_left_q);
+      end
+      default: begin
+        entry_offset = '0;
+        entry_words  = WORDS_W'(take_left_q) + WORDS_W'(take_body_q) + WORDS_W'(take_right_q);
+      end
+    endcase
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      rec_offset_q   <= '0;
       write_q        <= 1'b0;
       write_addr_q   <= '0;
       write_start_q  <= '0;
@@ -519,41 +839,16 @@ module cmb_dma_ptr
       write_fill_q   <= 1'b0;
       write_half_q   <= 1'b0;
     end else begin
-      write_q <= beat_valid && rec_valid && !stop;
-      if (beat_valid && rec_valid && !stop) begin
-        rec_offset_q   <= rec_pop ? '0 : rec_offset_q + 1'b1;
-        write_addr_q   <= half_base(rec.half) + 6'(rec.base + rec_offset_q[4:0]);
-        write_start_q  <= beat_data[AXI_AW-1:2];
+      write_q <= take_q && !stop;
+      if (take_q) begin
+        write_addr_q   <= take_addr_q;
+        write_start_q  <= take_start_q;
         write_offset_q <= entry_offset;
         write_words_q  <= entry_words;
-        write_fill_q   <= rec_pop && rec.chunk_last;
-        write_half_q   <= rec.half;
+        write_fill_q   <= take_fill_q;
+        write_half_q   <= take_half_q;
       end
     end
-  end
-
-  // ENTRY TO SEGMENT
-  // The segment's length and its offset from the entry's address are formed as the beat arrives,
-  // so that the write stage holds only the one address add.
-  assign entry_left  = beat_data[79:64];
-  assign entry_body  = beat_data[111:80];
-  assign entry_right = beat_data[127:112];
-
-  always_comb begin
-    case (rec.role)
-      ROLE_RIGHT_BAND: begin
-        entry_offset = WORDS_W'(entry_left) + WORDS_W'(entry_body);
-        entry_words  = WORDS_W'(entry_right);
-      end
-      ROLE_LEFT_BAND: begin
-        entry_offset = '0;
-        entry_words  = WORDS_W'(entry_left);
-      end
-      default: begin
-        entry_offset = '0;
-        entry_words  = WORDS_W'(entry_left) + WORDS_W'(entry_body) + WORDS_W'(entry_right);
-      end
-    endcase
   end
 
   assign write_seg.start = write_start_q + START_W'(write_offset_q);
@@ -581,16 +876,23 @@ module cmb_dma_ptr
   assign read_seg = half_seg[read_addr[5]];
 
   // HALVES
+  // A dropped half is released only once the chunk in flight into it has landed, so that no
+  // entry of it is written over a newer chunk.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       claimed_q <= '0;
       filled_q  <= '0;
+      drop_q    <= '0;
     end else begin
       for (int h = 0; h < 2; h++) begin
-        if (release_half[h] || (drop_ahead && (h == 0))) begin
+        if (release_half[h] || (drop_q[h] && !in_flight[h])) begin
           claimed_q[h] <= 1'b0;
           filled_q[h]  <= 1'b0;
+          drop_q[h]    <= 1'b0;
         end else begin
+          if (drop_half[h]) begin
+            drop_q[h] <= 1'b1;
+          end
           if (prod_fire && (prod_half_q == 1'(h))) begin
             claimed_q[h] <= 1'b1;
           end
@@ -607,16 +909,16 @@ module cmb_dma_ptr
   assign cons_last_strip = (cons_strip_q == nstrip_q - 1'b1);
   assign cons_last_slice = (cons_slice_q == job_q.slices - 1'b1);
   assign cons_last_row = (cons_row_q == nrows_q - 1'b1);
-  assign cons_chunk_end  = grouped_q ? ((cons_k_q == 5'(HALF - 1)) || (cons_last_strip && cons_last_slice))
+  assign cons_chunk_end  = (stream_q && grouped_q)
+                         ? ((cons_k_q == 5'(HALF - 1)) || (cons_last_strip && cons_last_slice))
                          : (cons_last_strip && cons_last_slice
-                            && (((cons_row_off_q == 5'(chunk_rows - 1'b1)) && !ahead_mode_q)
-                                || cons_last_row));
-  assign cons_fire = cons_active_q && filled_q[cons_half_q] && !stop && (!out_valid_q || seg_ready);
-  assign read_addr = half_base(
-      cons_half_q
-  ) + 6'(grouped_q ? cons_k_q : 5'((cons_index_q << chunk_log2_q) | BLK_W'(cons_row_off_q)));
-  assign release_half = (cons_fire && cons_chunk_end && !ahead_mode_q) ? (2'b01 << cons_half_q)
-                        : 2'b00;
+                            && ((6'(cons_row_off_q) == cons_wrap_q - 1'b1) || cons_last_row));
+  assign cons_fire = cons_active_q && filled_q[cons_half_q] && !drop_q[cons_half_q] && !stop
+                     && (!out_valid_q || seg_ready);
+  assign read_addr = half_base(cons_half_q)
+                     + 6'((stream_q && grouped_q) ? cons_k_q
+                          : 5'((cons_index_q << chunk_log2_q) | BLK_W'(cons_row_off_q)));
+  assign release_half = (cons_fire && cons_chunk_end && stream_q) ? (2'b01 << cons_half_q) : 2'b00;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -625,16 +927,18 @@ module cmb_dma_ptr
       cons_half_q    <= 1'b0;
       cons_row_q     <= '0;
       cons_row_off_q <= '0;
+      cons_wrap_q    <= '0;
       cons_strip_q   <= '0;
       cons_slice_q   <= '0;
       cons_index_q   <= '0;
       cons_k_q       <= '0;
-    end else if (state_q == S_AHEAD) begin
+    end else if (decide) begin
       cons_active_q  <= !nothing;
       cons_done_q    <= nothing;
-      cons_half_q    <= 1'b0;
+      cons_half_q    <= hit && front;
       cons_row_q     <= '0;
-      cons_row_off_q <= hit ? ahead_offset_q[4:0] : '0;
+      cons_row_off_q <= hit ? 5'(front_offset) : '0;
+      cons_wrap_q    <= hit ? kept_at_q[front].count : (single ? own_count_q : chunk_rows);
       cons_strip_q   <= '0;
       cons_slice_q   <= '0;
       cons_index_q   <= '0;
@@ -643,6 +947,9 @@ module cmb_dma_ptr
       if (cons_fire) begin
         if (cons_chunk_end) begin
           cons_half_q <= !cons_half_q;
+          if (!stream_q) begin
+            cons_wrap_q <= kept_at_q[!cons_half_q].count;
+          end
         end
         cons_k_q <= cons_chunk_end ? '0 : cons_k_q + 1'b1;
         if (!cons_last_strip) begin
@@ -657,8 +964,7 @@ module cmb_dma_ptr
           cons_slice_q <= '0;
           cons_index_q <= '0;
           cons_row_q <= cons_row_q + 1'b1;
-          cons_row_off_q <= ((cons_row_off_q == 5'(chunk_rows - 1'b1)) && !ahead_mode_q) ? '0
-                            : cons_row_off_q + 1'b1;
+          cons_row_off_q <= (6'(cons_row_off_q) == cons_wrap_q - 1'b1) ? '0 : cons_row_off_q + 1'b1;
           if (cons_last_row) begin
             cons_active_q <= 1'b0;
             cons_done_q   <= 1'b1;

@@ -38,7 +38,12 @@ module cmb_dma_eload_chk
     input logic [cmb_pkg::AXI_AW-5:0] ptr_run_beat,
     input logic [                5:0] ptr_run_beats,
     input logic ahead_hit,     // with the job's plan: it takes its entries from those read ahead
-    input logic ahead_valid
+    input logic ahead_half,    // with ahead_hit: the half it starts in
+    input logic ahead_spans,   // with ahead_hit: it runs on into the other half
+    input logic ahead_valid,
+    input logic run_half,
+    input logic [1:0] half_claimed,
+    input logic [1:0] half_filled
 );
 
   default clocking @(posedge clk);
@@ -133,28 +138,51 @@ module cmb_dma_eload_chk
   ));
 
   // ENTRIES READ AHEAD
-  // A job served from the entries read ahead reads no entry, and with no job in flight nothing
+  // A job served from the entries read ahead reads none of its own. The only runs while it is in
+  // flight fill the half it does not use with the chunk after it. With no job in flight nothing
   // is kept, because the next one may belong to a layer whose table has been rewritten.
   logic hit_job_q;
+  logic hit_half_q;
+  logic hit_spans_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || clear) hit_job_q <= 1'b0;
-    else if (ahead_hit) hit_job_q <= 1'b1;
-    else if (!ptr_busy) hit_job_q <= 1'b0;
+    if (!rst_n || clear) begin
+      hit_job_q   <= 1'b0;
+      hit_half_q  <= 1'b0;
+      hit_spans_q <= 1'b0;
+    end else if (ahead_hit) begin
+      hit_job_q   <= 1'b1;
+      hit_half_q  <= ahead_half;
+      hit_spans_q <= ahead_spans;
+    end else if (!ptr_busy) begin
+      hit_job_q <= 1'b0;
+    end
   end
 
-  a_hit_reads_nothing :
-  assert property (hit_job_q |-> !ptr_ar_valid);
+  a_hit_reads_ahead_only :
+  assert property (hit_job_q && ptr_run_valid |-> (run_half != hit_half_q) && !hit_spans_q);
 
   a_nothing_kept_idle :
   assert property ((open_q == '0) && !ptr_busy |=> !ahead_valid);
 
-  // Not for the simulator's own use: both points are seen in the loader's unit tests.
+  // A half with a chunk in flight keeps it until every entry has landed, whatever is dropped.
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    a_half_held_in_flight :
+    assert property (half_claimed[h] && !half_filled[h] |=> half_claimed[h]);
+  end
+
+  // Not for the simulator's own use: these points are seen in the loader's unit tests.
   c_two_open :
   cover property (open_q == 2'd2);
 
   c_hit :
   cover property (ahead_hit);
+
+  c_hit_spans :
+  cover property (ahead_hit && ahead_spans);
+
+  c_read_ahead_in_hit :
+  cover property (hit_job_q && ptr_run_valid && ptr_run_ready);
 
 endmodule
 
@@ -188,6 +216,11 @@ bind cmb_dma_eload cmb_dma_eload_chk #(
     .ptr_run_ready(u_ptr.run_ready),
     .ptr_run_beat (u_ptr.run_beat),
     .ptr_run_beats(u_ptr.prod_count),
-    .ahead_hit   ((u_ptr.state_q == u_ptr.S_AHEAD) && u_ptr.hit),
-    .ahead_valid (u_ptr.ahead_valid_q)
+    .ahead_hit   (u_ptr.decide && u_ptr.hit),
+    .ahead_half  (u_ptr.front),
+    .ahead_spans (!u_ptr.fits),
+    .ahead_valid (|u_ptr.kept_q),
+    .run_half    (u_ptr.prod_half_q),
+    .half_claimed(u_ptr.claimed_q),
+    .half_filled (u_ptr.filled_q)
 );
