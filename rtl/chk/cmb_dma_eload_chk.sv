@@ -168,7 +168,7 @@ module cmb_dma_eload_chk
   // A half with a chunk in flight keeps it until every entry has landed, whatever is dropped.
   for (genvar h = 0; h < 2; h++) begin : g_half
     a_half_held_in_flight :
-    assert property (half_claimed[h] && !half_filled[h] |=> half_claimed[h]);
+    assert property (half_claimed[h] && !half_filled[h] && !clear |=> half_claimed[h]);
   end
 
   // Not for the simulator's own use: these points are seen in the loader's unit tests.

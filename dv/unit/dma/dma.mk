@@ -6,7 +6,7 @@ DMA_TESTS      := fetch_4k outstanding density_row density_chan halo slices dr10
                   dw_channels dw_skew dw_overflow dw_error dw_rate \
                   two_tiles dw_two_tiles dw_two_error dw_two_overflow dw_two_reset dw_stop_plain dw_stop_release dw_regions \
                   dw_region_full \
-                  dw_region_overflow ahead
+                  dw_region_overflow ahead dw_ring
 DMA_PE2_TESTS  := multicast error
 DMA_SEEDS      := 1 2
 DMA_SOURCES    := $(shell cat rtl/dma.f) $(wildcard $(DMA_DIR)/*.sv) $(wildcard $(DMA_DIR)/*.f) \

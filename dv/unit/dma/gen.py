@@ -190,6 +190,15 @@ class Test:
                 out.write(" ".join(f"{v:x}" for v in row) + "\n")
         self.say("check_" + kind, name, len(rows))
 
+    def expect_half(self, half, rows):
+        """Words of one half of the per-PE banks, checked and then forgotten by the testbench."""
+        self.files += 1
+        name = f"pe{self.files}.hex"
+        with open(os.path.join(self.dir, name), "w") as out:
+            for row in rows:
+                out.write(" ".join(f"{v:x}" for v in row) + "\n")
+        self.say("check_pe_half", half, name, len(rows))
+
     def job(self, kind, tag, addr=0, beats=0, words=0, image_pes=0, copies=0, sub=0, dst=0,
             row_first=0, row_last=0, strip_first=0, join=0, strips=0, slices=0, rows=0,
             frame_row=0, frame_col=0, left=0, right=0, buf_bank=0, buf_log2=0):
@@ -1341,6 +1350,52 @@ def test_ahead(t):
     t.say("expect_no_error")
 
 
+def test_dw_ring(t):
+    # Two strips of 20 rows with a band each, loaded as the depthwise tiles of a layer: five rows a tile,
+    # every tile taken behind the one before. The first tile reads its own entries and the rest of its
+    # strip's, the second the first chunk of the next strip, and the last tile of that strip runs on from
+    # one half into the other. No entry is read twice, and every tile is checked as it completes, before
+    # the tile two behind it writes its half.
+    t.say("dw", 1)
+    t.say("latency", 60, 200)
+    t.say("pe_stall", 10)
+    lst = dw_list(t, 64, 0.3, rows=20, width=40, strip_w=20, band=2)
+    lst.place(t.mem, 0x700000, 0x6FF000)
+    t.say("clear_counters")
+    loads = []
+    tag = 1
+    for strip in range(2):
+        for first in range(0, 20, 5):
+            events, _ = dw_load(t, tag, lst, tag % 2, row_first=first, row_last=first + 4, strip_first=strip,
+                                join=1, left=1, right=1, frame_row=first, frame_col=strip * 20 - 1)
+            loads.append((tag, events))
+            tag += 1
+    for tag, events in loads:
+        t.say("wait_tag", tag)
+        t.say("expect_done", tag, len(events), 0)
+        t.expect_half(tag % 2, dw_words(events, tag % 2))
+    t.say("wait")
+    t.say("expect_ptr_bytes", 16 * 2 * 2 * lst.rows)
+    t.say("clear")
+
+    # SLVERR on an entry that only the chunk read ahead holds: the layer fails, the reads drain, and after
+    # the flush a tile of those rows reads its entries again.
+    first_entry = lst.table + 16 * (1 + 5)
+    t.say("slverr", lst.table + 16 * (1 + 10), lst.table + 16 * (1 + 10) + 0xF)
+    dw_load(t, 9, lst, 0, row_first=0, row_last=4, strip_first=0, join=1, left=1, right=1, frame_row=0,
+            frame_col=-1)
+    t.say("wait")
+    t.say("expect_error", ERR_AXI_SLVERR, CHAN_PTR_RD, first_entry)
+    t.say("expect_done", 9, "x", 1)
+    t.say("expect_drained")
+    t.say("flush")
+    t.say("clear_errors")
+    t.say("clear")
+    check_dw(t, 10, lst, 1, row_first=8, row_last=12, strip_first=0, join=1, left=1, right=1, frame_row=8,
+             frame_col=-1)
+    t.say("expect_no_error")
+
+
 TESTS = {
     "fetch_4k": test_fetch_4k,
     "outstanding": test_outstanding,
@@ -1383,6 +1438,7 @@ TESTS = {
     "dw_region_full": test_dw_region_full,
     "dw_region_overflow": test_dw_region_overflow,
     "ahead": test_ahead,
+    "dw_ring": test_dw_ring,
 }
 
 

@@ -512,6 +512,57 @@ module tb_dma
     else $display("%s: %0d memory lines match", name, rows);
   endtask
 
+  task automatic wait_tag(logic [3:0] tag);
+    longint unsigned start = cycle;
+    while (!done_seen.exists(tag)) begin
+      @(posedge clk);
+      if (cycle - start > TIMEOUT) begin
+        fail($sformatf("timeout waiting for tag %0d", tag));
+        return;
+      end
+    end
+  endtask
+
+  // Words of one half of the per-PE banks, which are then forgotten, so that a later tile may
+  // write the half again.
+  task automatic check_pe_half(logic half, string name, int rows);
+    int fd = $fopen(path(name), "r");
+    logic [3:0] bank;
+    logic [EVT_AW-1:0] addr;
+    logic [EVT_WORD_W-1:0] data;
+    int bad = 0;
+    int written;
+    logic [11:0] keys[$];
+    if (fd == 0) begin
+      fail({"cannot open ", name});
+      return;
+    end
+    for (int i = 0; i < rows; i++) begin
+      if ($fscanf(fd, "%h %h %h", bank, addr, data) != 3) begin
+        fail({"bad line in ", name});
+        break;
+      end
+      if (!pe_written.exists({bank, addr})) begin
+        bad++;
+        if (bad < 5) fail($sformatf("%s: PE bank %0d word %0d not written", name, bank, addr));
+      end else if (pe_written[{bank, addr}] !== data) begin
+        bad++;
+        if (bad < 5)
+          fail($sformatf("%s: PE bank %0d word %0d is %h, expected %h", name, bank, addr,
+                         pe_written[{bank, addr}], data));
+      end
+    end
+    $fclose(fd);
+    foreach (pe_written[key]) begin
+      if (key[EVT_AW-1] == half) keys.push_back(key);
+    end
+    foreach (keys[k]) pe_written.delete(keys[k]);
+    written = keys.size();
+    if (written != rows)
+      fail($sformatf("%s: %0d PE bank words written in half %0d, expected %0d", name, written, half, rows));
+    else if (bad == 0) $display("%s: %0d PE bank words match", name, rows);
+  endtask
+
   task automatic expect_done(string tag_text, string events_text, string error_text);
     logic [ 3:0] tag;
     logic [15:0] events;
@@ -739,6 +790,14 @@ module tb_dma
         "expect_pending": begin
           void'($fscanf(script, "%h", v[0]));
           if (done_seen.exists(4'(v[0]))) fail($sformatf("tag %0d completed early", v[0]));
+        end
+        "wait_tag": begin
+          void'($fscanf(script, "%h", v[0]));
+          wait_tag(4'(v[0]));
+        end
+        "check_pe_half": begin
+          void'($fscanf(script, "%h %s %h", v[0], a, v[1]));
+          check_pe_half(v[0][0], a, int'(v[1]));
         end
         "expect_done": begin
           void'($fscanf(script, "%s %s %s", a, b, c));
