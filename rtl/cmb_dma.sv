@@ -275,6 +275,7 @@ module cmb_dma
       .chan_major    (merge.active ? merge.chan_major : desc.ctrl.in_chan_major),
       .depthwise     (!merge.active && (desc.ctrl.mode == MODE_DW)),
       .out_c         (desc.out_c),
+      .command_fetch (fetch_start),
       .start         (eload_start),
       .job           (job),
       .job_ready     (eload_job_ready),

@@ -11,6 +11,7 @@ module cmb_dma_eload
     input logic chan_major,
     input logic depthwise,   // the layer's tiles go to the per-PE banks
     input logic [15:0] out_c,       // sets the slice regions of the per-PE banks
+    input logic command_fetch,      // a command's slot or descriptor fetch was taken
 
     // JOB
     input  logic          start,
@@ -162,7 +163,7 @@ module cmb_dma_eload
       .job       (ptr_job),
       .read_ahead(ptr_ahead),
       .ring      (depthwise),
-      .forget    (!head_valid && !pending_q),
+      .forget    (command_fetch && !head_valid && !pending_q),
       .busy      (ptr_busy),
       .ar_valid  (ptr_ar_valid),
       .ar_ready  (ptr_ar_ready),

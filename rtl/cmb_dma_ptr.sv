@@ -12,7 +12,7 @@ module cmb_dma_ptr
     input  cmb_dma_job_t job,
     input  logic         read_ahead,  // with start: read a whole chunk from the job's first row
     input  logic         ring,        // with start: read the chunk after the job's, or the next strip's first
-    input  logic         forget,      // no job in flight, so entries read ahead are dropped
+    input  logic         forget,      // a command was fetched with no job in flight: drop the entries
     output logic         busy,
 
     // READS
@@ -148,6 +148,8 @@ module cmb_dma_ptr
   logic                              hit;
   logic                              quiet;
   logic                              decide;
+  logic                              forget_q;  // forget seen while a job was still being planned or run
+  logic                              drop_all;
   logic                              hit_q;
   logic                              front_q;
   logic                              spans_q;  // the job runs on into the half after its first
@@ -432,7 +434,8 @@ module cmb_dma_ptr
   // ring the other half then receives the chunk after the one the job starts in, or the first
   // chunk of the next strip when the table has no rows left, so that the next tile, and the first
   // tile of the next strip, find their entries. The table does not change while jobs follow each
-  // other, but it may between layers, so the entries are dropped once no job is in flight.
+  // other. It may change before a later command, whose slot is always fetched first, so the entries
+  // are dropped when a command is fetched while no job is in flight, and on every miss.
   assign single  = !grouped_q && !nothing && (nrows_q <= 16'(chunk_rows));
   assign job_key = {job_q.addr[AXI_AW-1:4], strip_lo_q, nstrip_q, use_left_q, use_right_q};
 
@@ -570,13 +573,23 @@ module cmb_dma_ptr
     end else if (want_ok) begin
       kept_q[back]    <= 1'b1;
       kept_at_q[back] <= want;
-    end else if ((state_q == S_IDLE) && forget) begin
+    end else if (drop_all) begin
       kept_q <= '0;
     end
   end
 
+  assign drop_all = (state_q == S_IDLE) && (forget || forget_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      forget_q <= 1'b0;
+    end else begin
+      forget_q <= (forget || forget_q) && (state_q != S_IDLE);
+    end
+  end
+
   assign drop_half = (decide && !hit && !nothing) ? 2'b11
-                   : (want_ok ? (2'b01 << back) : (((state_q == S_IDLE) && forget) ? 2'b11 : 2'b00));
+                   : (want_ok ? (2'b01 << back) : (drop_all ? 2'b11 : 2'b00));
 
   // PRODUCER
   // Runs go out in table order: per chunk of rows every block (strip and

@@ -30,6 +30,7 @@ module cmb_dma_eload_chk
     input logic [cmb_pkg::EVT_AW-1:0]                            region_words,
 
     // POINTER READER
+    input logic command_fetch,
     input logic ptr_start,
     input logic ptr_busy,
     input logic ptr_ar_valid,
@@ -139,8 +140,8 @@ module cmb_dma_eload_chk
 
   // ENTRIES READ AHEAD
   // A job served from the entries read ahead reads none of its own. The only runs while it is in
-  // flight fill the half it does not use with the chunk after it. With no job in flight nothing
-  // is kept, because the next one may belong to a layer whose table has been rewritten.
+  // flight fill the half it does not use with the chunk after it. A command fetched with no job
+  // in flight may read a table that has been rewritten, so the next job finds nothing kept.
   logic hit_job_q;
   logic hit_half_q;
   logic hit_spans_q;
@@ -162,8 +163,16 @@ module cmb_dma_eload_chk
   a_hit_reads_ahead_only :
   assert property (hit_job_q && ptr_run_valid |-> (run_half != hit_half_q) && !hit_spans_q);
 
-  a_nothing_kept_idle :
-  assert property ((open_q == '0) && !ptr_busy |=> !ahead_valid);
+  logic fetched_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) fetched_q <= 1'b0;
+    else if (ptr_start) fetched_q <= 1'b0;
+    else if (command_fetch && (open_q == '0)) fetched_q <= 1'b1;
+  end
+
+  a_nothing_kept_after_fetch :
+  assert property (ptr_start && fetched_q |=> !ahead_valid);
 
   // A half with a chunk in flight keeps it until every entry has landed, whatever is dropped.
   for (genvar h = 0; h < 2; h++) begin : g_half
@@ -209,6 +218,7 @@ bind cmb_dma_eload cmb_dma_eload_chk #(
     .pe_loaded   (pe_loaded),
     .region_base (u_scatter.region_base_q),
     .region_words(u_scatter.region_words_q),
+    .command_fetch(command_fetch),
     .ptr_start   (ptr_start),
     .ptr_busy    (ptr_busy),
     .ptr_ar_valid(ptr_ar_valid),

@@ -1332,8 +1332,9 @@ def test_ahead(t):
     t.expect_file("evt", [word for _, words in loads for word in words])
     t.say("clear")
 
-    # With no job in flight the entries read ahead are dropped: the table is rewritten, as by a later
-    # layer, so that rows 12 to 14 point to the storage tiles of another list, and the next tile loads those.
+    # A command fetched with no job in flight drops the entries read ahead: the table is rewritten, as for
+    # a later layer, so that rows 12 to 14 point to the storage tiles of another list, and the next tile
+    # loads those.
     other = EventList(t.rng, width=28, strip_w=28, band=0, slices=1, slice_chans=64, rows=16, density=0.4,
                       chan_major=False)
     other.place(t.mem, 0x300000, 0x2FF000)
@@ -1341,40 +1342,43 @@ def test_ahead(t):
         index = 1 + row
         entry = int.from_bytes(t.mem.read(other.table + 16 * index, 16), "little")
         t.say("poke", lst.table + 16 * index, entry >> 64, entry & ((1 << 64) - 1))
+    t.fetch(6, 0x10000, 2)
     t.eload(5, lst, row_first=12, row_last=14, strip_first=0, join=1, left=0, right=0, frame_row=12,
             frame_col=0, buf_bank=0, buf_log2=2)
     expected = other.load(12, 14, 0, 1, 0, 0, 12, 0)
     t.say("wait")
     t.say("expect_done", 5, len(expected), 0)
+    t.say("expect_done", 6, 0, 0)
     t.expect_file("evt", buffer_words(expected, 0, 2))
     t.say("expect_no_error")
 
 
 def test_dw_ring(t):
     # Two strips of 20 rows with a band each, loaded as the depthwise tiles of a layer: five rows a tile,
-    # every tile taken behind the one before. The first tile reads its own entries and the rest of its
-    # strip's, the second the first chunk of the next strip, and the last tile of that strip runs on from
-    # one half into the other. No entry is read twice, and every tile is checked as it completes, before
-    # the tile two behind it writes its half.
+    # every tile of a strip taken behind the one before, and the second strip only once the first has
+    # completed. The first tile reads its own entries and the rest of its strip's, the second the first
+    # chunk of the next strip, and the last tile of that strip runs on from one half into the other. No
+    # entry is read twice, and every tile is checked as it completes, before the tile two behind it
+    # writes its half.
     t.say("dw", 1)
     t.say("latency", 60, 200)
     t.say("pe_stall", 10)
     lst = dw_list(t, 64, 0.3, rows=20, width=40, strip_w=20, band=2)
     lst.place(t.mem, 0x700000, 0x6FF000)
     t.say("clear_counters")
-    loads = []
     tag = 1
     for strip in range(2):
+        loads = []
         for first in range(0, 20, 5):
             events, _ = dw_load(t, tag, lst, tag % 2, row_first=first, row_last=first + 4, strip_first=strip,
                                 join=1, left=1, right=1, frame_row=first, frame_col=strip * 20 - 1)
             loads.append((tag, events))
             tag += 1
-    for tag, events in loads:
-        t.say("wait_tag", tag)
-        t.say("expect_done", tag, len(events), 0)
-        t.expect_half(tag % 2, dw_words(events, tag % 2))
-    t.say("wait")
+        for done, events in loads:
+            t.say("wait_tag", done)
+            t.say("expect_done", done, len(events), 0)
+            t.expect_half(done % 2, dw_words(events, done % 2))
+        t.say("wait")
     t.say("expect_ptr_bytes", 16 * 2 * 2 * lst.rows)
     t.say("clear")
 
