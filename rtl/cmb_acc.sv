@@ -21,7 +21,8 @@ module cmb_acc
   input logic                                           upd_token_half,
 
   // HAZARD
-  input  logic [1:0] release_half,
+  input  logic [1:0] clear_half,
+  input  logic       read_clear,  // fire's reads clear the words they read
   output logic [1:0] retire,
   output logic       token,
   output logic       token_half,
@@ -77,11 +78,12 @@ module cmb_acc
     end
   end
 
-  // RELEASE AND FIRE REQUEST
+  // CLEAR AND FIRE REQUEST
   // Both are registered per bank, so that each copy reaches the four slices of its bank only.
-  // Synthesis keeps the copies apart, where it would otherwise join them. The release is
+  // Synthesis keeps the copies apart, where it would otherwise join them. The half clear is
   // registered before it fans out to the valid bits. The dispatcher needs far more than this
-  // cycle to bring a new update of the half to the read stage.
+  // cycle to bring a new update of the half to the read stage. The word decode of a clearing
+  // read is made once per bank and shared by its slices.
   logic fire_valid_q;
 
   always_ff @(posedge clk) begin
@@ -100,16 +102,20 @@ module cmb_acc
 
     (* keep *) logic [       1:0] clear_half_q;
     (* keep *) logic              fire_read_q;
+    (* keep *) logic              fire_clear_q;
     (* keep *) logic              fire_half_q;
     (* keep *) logic [ADDR_W-1:0] fire_addr_q;
+    logic [1:0][DEPTH-1:0]        clear_word;
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
         clear_half_q <= '0;
         fire_read_q  <= 1'b0;
+        fire_clear_q <= 1'b0;
       end else begin
-        clear_half_q <= release_half;
+        clear_half_q <= clear_half;
         fire_read_q  <= rd_valid && (rd_bank == 4'(b));
+        fire_clear_q <= rd_valid && (rd_bank == 4'(b)) && read_clear;
       end
     end
 
@@ -121,6 +127,16 @@ module cmb_acc
     end
 
     assign fire_read[b] = fire_read_q;
+
+    // The slices read the word in this cycle and the clear takes effect at its end.
+    always_comb begin
+      for (int h = 0; h < 2; h++) begin
+        for (int a = 0; a < DEPTH; a++) begin
+          clear_word[h][a] = clear_half_q[h]
+              || (fire_clear_q && (fire_half_q == 1'(h)) && (fire_addr_q == ADDR_W'(a)));
+        end
+      end
+    end
 
     for (genvar l = 0; l < LANES; l++) begin : g_lane
 
@@ -135,7 +151,7 @@ module cmb_acc
         .upd_half   (upd_half[b]),
         .upd_addr   (upd_addr[b][l][ADDR_W-1:0]),
         .upd_product(upd_product[b][l]),
-        .clear_half (clear_half_q),
+        .clear_word (clear_word),
         .fire_read  (fire_read_q),
         .fire_half  (fire_half_q),
         .fire_addr  (fire_addr_q),

@@ -16,8 +16,8 @@ module cmb_acc_slice
   input logic [   ADDR_W-1:0] upd_addr,
   input logic [PRODUCT_W-1:0] upd_product, // signed
 
-  // HALF RELEASE
-  input logic [1:0] clear_half,
+  // VALID BIT CLEARS
+  input logic [1:0][DEPTH-1:0] clear_word,  // a whole half at release, or the word fire reads
 
   // FIRE READ
   input  logic              fire_read,
@@ -97,7 +97,7 @@ module cmb_acc_slice
       word_valid_q <= '0;
     end else begin
       for (int h = 0; h < 2; h++) begin
-        word_valid_q[h] <= (clear_half[h] ? '0 : word_valid_q[h]) | write_select[h];
+        word_valid_q[h] <= (word_valid_q[h] & ~clear_word[h]) | write_select[h];
       end
     end
   end

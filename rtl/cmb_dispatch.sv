@@ -114,6 +114,7 @@ module cmb_dispatch
   logic        [    NUM_PE-1:0]                token_pes;
   logic        [           1:0][   NUM_PE-1:0] retire;
   logic        [           1:0]                release_half;
+  logic        [           1:0][          7:0] fired_rows;
   logic        [           1:0]                fire_ready;
   logic                                        job_accept;
   logic                                        reopen_job;  // a later weight block of a unit taken
@@ -126,6 +127,7 @@ module cmb_dispatch
   logic                                        conv_empty;
   logic                                        fc_empty;
   logic        [           1:0][PENDING_W-1:0] pending;
+  logic                                        layer_accept;  // a layer's first job taken
   // verilator lint_on UNUSEDSIGNAL
 
   // JOBS AND SWEEPS
@@ -335,6 +337,7 @@ module cmb_dispatch
     .weight_wait    (dw_weight_wait),
     .input_wait     (dw_input_wait),
     .release_half   (release_half),
+    .fired_rows     (fired_rows),
     .all_tokens     (dw_tokens),
     .all_tokens_half(dw_tokens_half)
   );
@@ -397,8 +400,10 @@ module cmb_dispatch
   assign job_finished      = mode_dw ? dw_job_take : token_queued;
   assign retire            = hazard.retire;
   assign release_half      = hazard.release_half;
+  assign fired_rows        = hazard.fired_rows;
   assign hazard.fire_ready = fire_ready;
   assign reopen_job        = job_accept && tile.job.unit_open;
+  assign layer_accept      = job_accept && tile.job.first_of_layer;
   assign reopen_job_half   = tile.job.half;
   assign tile.drained      = fire_ready;
 

@@ -36,7 +36,8 @@ module cmb_dispatch_dw
   output logic                                         input_wait,
 
   // TOKENS
-  input  logic [1:0] release_half,
+  input  logic [1:0]      release_half,
+  input  logic [1:0][7:0] fired_rows,  // carry: conv rows of the half in fire read and cleared
   output logic       all_tokens,      // every PE has queued the token of the oldest job
   output logic       all_tokens_half
 );
@@ -138,6 +139,21 @@ module cmb_dispatch_dw
     end
   end
 
+  // FIRED ROWS
+  // Registered here, ahead of the streams' issue stages. The count leaves with the release, in
+  // the same cycle as the sent bits, so a new token never meets the count of the tile before.
+  logic [1:0][7:0] fired_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      fired_q <= '0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        fired_q[h] <= release_half[h] ? 8'd0 : fired_rows[h];
+      end
+    end
+  end
+
   // STREAMS
   logic [NUM_PE-1:0]      event_issued;
   logic [NUM_PE-1:0][1:0] halves;
@@ -185,6 +201,7 @@ module cmb_dispatch_dw
       .rd_rvalid   (rd_rvalid[p]),
       .rd_rdata    (rd_rdata[p]),
       .sent        ({sent_q[1][p], sent_q[0][p]}),
+      .fired_rows  (fired_q),
       .issue_valid (issue_valid[p]),
       .issue_ready (issue_ready[p]),
       .issue_item  (issue_item[p]),

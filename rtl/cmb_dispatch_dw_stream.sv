@@ -26,6 +26,7 @@ module cmb_dispatch_dw_stream
 
   // ISSUE
   input  logic                [1:0] sent,          // halves whose token this PE sent, not yet released
+  input  logic           [1:0][7:0] fired_rows,    // rows of those halves that fire has cleared
   output logic                      issue_valid,
   input  logic                      issue_ready,
   output cmb_pkg::cmb_issue_t       issue_item,
@@ -432,6 +433,8 @@ module cmb_dispatch_dw_stream
   cmb_issue_t                         s4_q;
   logic       [      1:0]             s4_halves_q;
   logic       [      3:0]             s4_macs_q;
+  logic       [      1:0][LOCAL_W-1:0] top_row;
+  logic       [      1:0][LOCAL_W-1:0] s4_top_q;  // highest row reached in each half
 
   for (genvar k = 0; k < 3; k++) begin : g_table
     assign row_mod[k]  = MOD3[s3_q.row_local[k]];
@@ -452,6 +455,20 @@ module cmb_dispatch_dw_stream
   assign halves[0] = (|s3_q.col_ok) && (|(s3_q.row_ok & ~s3_q.row_half));
   assign halves[1] = (|s3_q.col_ok) && (|(s3_q.row_ok & s3_q.row_half));
   assign row_count = 2'(s3_q.row_ok[0]) + 2'(s3_q.row_ok[1]) + 2'(s3_q.row_ok[2]);
+
+  // Offset 0 reaches the highest row, so the first offset in a half gives its highest row.
+  for (genvar h = 0; h < 2; h++) begin : g_top
+    localparam logic HALF = 1'(h);
+    always_comb begin
+      if (s3_q.row_ok[0] && (s3_q.row_half[0] == HALF)) begin
+        top_row[h] = s3_q.row_local[0];
+      end else if (s3_q.row_ok[1] && (s3_q.row_half[1] == HALF)) begin
+        top_row[h] = s3_q.row_local[1];
+      end else begin
+        top_row[h] = s3_q.row_local[2];
+      end
+    end
+  end
   assign col_count = 2'(s3_q.col_ok[0]) + 2'(s3_q.col_ok[1]) + 2'(s3_q.col_ok[2]);
 
   always_comb begin
@@ -474,15 +491,24 @@ module cmb_dispatch_dw_stream
       s4_q        <= item;
       s4_halves_q <= s3_q.token ? 2'b00 : halves;
       s4_macs_q   <= 4'(row_count * col_count);
+      s4_top_q    <= top_row;
     end
   end
 
   // STAGE 5: ISSUE
   // An event waits here, outside the PE queue and uncounted, while a half it reaches is one whose
-  // token this PE has sent and fire has not released. Other streams go on.
-  logic blocked;
+  // token this PE has sent and fire has not released, unless every row it reaches there has been
+  // fired already. Other streams go on. Only rows 0 and 1 are taken early, the rows that a 3x3
+  // window spills into the next tile, and only once fire has cleared both. Fire pauses its reads
+  // of their banks while such updates are in flight, and goes on with the half's other banks.
+  logic [1:0] below;
+  logic       blocked;
 
-  assign blocked      = s4_q.token ? sent[s4_q.token_half] : |(s4_halves_q & sent);
+  for (genvar h = 0; h < 2; h++) begin : g_below
+    assign below[h] = (fired_rows[h][7:1] != '0) && (s4_top_q[h][LOCAL_W-1:1] == '0);
+  end
+
+  assign blocked      = s4_q.token ? sent[s4_q.token_half] : |(s4_halves_q & sent & ~below);
   assign fire         = s4_valid_q && issue_ready && !blocked;
 
   assign issue_valid  = fire;

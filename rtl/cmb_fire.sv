@@ -272,6 +272,29 @@ module cmb_fire #(
     end
   end
 
+  // ROW RELEASE
+  // Under carry tiling the half is released row by row, and fire's reads clear the sums they
+  // read. Only the depthwise streams enter a half under fire, so other modes keep the whole
+  // release. A 2x2 pooled job with an odd row or column count never reads its last conv row or
+  // column, so it keeps the whole release too, which clears those sums.
+  logic carry_q;
+  logic row_release_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      carry_q       <= 1'b0;
+      row_release_q <= 1'b0;
+    end else begin
+      if (accept_job) begin
+        carry_q <= desc.ctrl.carry;
+      end
+      if (state_q == ST_WAIT) begin
+        row_release_q <= carry_q && dw && (pool != POOL_3X3) && (job_q.rows != '0)
+            && (job_q.cols != '0) && !((pool == POOL_2X2) && (job_q.rows[0] || job_q.cols[0]));
+      end
+    end
+  end
+
   assign job.job_ready         = (state_q == ST_IDLE) && (quiet_q == '0);
   assign job.done              = done_q;
   assign job.error             = error_q;
@@ -350,6 +373,7 @@ module cmb_fire #(
   logic [FLIGHT_STAGES-1:0]             flight_valid_q;
   logic [ACC_LATENCY-1:0][FLIGHT_W-1:0] flight_tag_q;
   logic [ACC_LATENCY-1:0]               flight_last_q;
+  logic [ACC_LATENCY-1:0]               flight_row_q;  // last read of a row or pooled row
   logic [     QCOUNT_W:0]               in_flight;
   logic [     SLOT_W-1:0]               sum_slot;
   logic                                 sum_first;
@@ -372,16 +396,37 @@ module cmb_fire #(
     end
   end
 
-  assign issue = (state_q == ST_SWEEP) && step_valid && credit_ok && info_in_ready && (&param_have);
+  // Under the row release, updates of the next tile enter the half while it is swept, and a
+  // slice has one read port per half. Those updates reach only the tile's rows 0 and 1, in banks
+  // 0 to 5, so reads of these banks pause while any of them is in flight, which the half's
+  // readiness shows, and reads of banks 6 to 8 go on. The readiness is registered on the way in,
+  // and an update takes at least five cycles from its issue to a slice's read stage, longer than
+  // the three that a read issued behind the last ready cycle needs to leave it.
+  localparam logic [3:0] FREE_BANK = 4'd6;  // first bank of rows 2, 5, 8 and on
+
+  logic ready_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= hazard.fire_ready[job_q.half];
+    end
+  end
+
+  assign issue = (state_q == ST_SWEEP) && step_valid && credit_ok && info_in_ready && (&param_have)
+      && (ready_q || !row_release_q || (step_bank >= FREE_BANK));
   assign last_issued = issue && step_last;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       flight_valid_q <= '0;
       flight_last_q  <= '0;
+      flight_row_q   <= '0;
     end else begin
       flight_valid_q <= {flight_valid_q[FLIGHT_STAGES-2:0], issue};
       flight_last_q  <= {flight_last_q[ACC_LATENCY-2:0], last_issued};
+      flight_row_q   <= {flight_row_q[ACC_LATENCY-2:0], issue && step_end && info_in_row_end};
     end
   end
 
@@ -400,6 +445,7 @@ module cmb_fire #(
     (* keep *) logic              read_half_q;
     (* keep *) logic [       3:0] read_bank_q;
     (* keep *) logic [ACC_AW-1:0] read_addr_q;
+    (* keep *) logic              read_clear_q;
 
     always_ff @(posedge clk) begin
       if (!rst_n || flush) begin
@@ -407,26 +453,31 @@ module cmb_fire #(
         read_half_q  <= 1'b0;
         read_bank_q  <= '0;
         read_addr_q  <= '0;
+        read_clear_q <= 1'b0;
       end else begin
         read_valid_q <= issue;
         read_half_q  <= job_q.half;
         read_bank_q  <= step_bank;
         read_addr_q  <= step_addr;
+        read_clear_q <= row_release_q;
       end
     end
 
     for (genvar p = g * READ_GROUP; p < (g + 1) * READ_GROUP && p < NUM_PE; p++) begin : g_acc_rd
-      assign acc_rd.valid[p] = read_valid_q;
-      assign acc_rd.half[p]  = read_half_q;
-      assign acc_rd.bank[p]  = read_bank_q;
-      assign acc_rd.addr[p]  = read_addr_q;
+      assign acc_rd.valid[p]      = read_valid_q;
+      assign acc_rd.half[p]       = read_half_q;
+      assign acc_rd.bank[p]       = read_bank_q;
+      assign acc_rd.addr[p]       = read_addr_q;
+      assign hazard.read_clear[p] = read_clear_q;
     end
 
   end
 
   // RELEASE
   // The half is released once its last read has returned, because the accumulator clears the
-  // half's valid bits in the release cycle. A job without outputs releases it unread.
+  // half's valid bits in the release cycle. A job without outputs releases it unread. Under the
+  // row release the reads have cleared every sum already, and the half may hold updates of its
+  // next tile by then, so the release clears nothing.
   logic [1:0] release_q;
 
   always_ff @(posedge clk) begin
@@ -442,6 +493,27 @@ module cmb_fire #(
   end
 
   assign hazard.release_half = release_q;
+  assign hazard.clear_half   = row_release_q ? 2'b00 : release_q;
+
+  // FIRED ROWS
+  // A row counts once its last read has returned, two cycles after the accumulators wrote the
+  // clears of its words. The dispatcher registers the count before its streams compare with it,
+  // and an update takes several more cycles from the issue to the read stage of its slice, so no
+  // update reads a word of the row before the word's clear is written.
+  logic [7:0] fired_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      fired_q <= '0;
+    end else if (|release_q) begin
+      fired_q <= '0;
+    end else if (row_release_q && flight_valid_q[ACC_LATENCY-1] && flight_row_q[ACC_LATENCY-1]) begin
+      fired_q <= fired_q + ((pool == POOL_2X2) ? 8'd2 : 8'd1);
+    end
+  end
+
+  assign hazard.fired_rows[0] = job_q.half ? 8'd0 : fired_q;
+  assign hazard.fired_rows[1] = job_q.half ? fired_q : 8'd0;
 
   // STEP INFO
   logic                            info_valid;

@@ -13,7 +13,7 @@ module cmb_acc_chk
   input logic                 upd_half,
   input logic [   ADDR_W-1:0] upd_addr,
   input logic [PRODUCT_W-1:0] upd_product,
-  input logic [          1:0] clear_half,
+  input logic [1:0][DEPTH-1:0] clear_word,
   input logic                 fire_read,
   input logic                 fire_half,
   input logic [   ADDR_W-1:0] fire_addr,
@@ -47,9 +47,7 @@ module cmb_acc_chk
       shadow_valid <= '0;
     end else begin
       for (int h = 0; h < 2; h++) begin
-        if (clear_half[h]) begin
-          shadow_valid[h] <= '0;
-        end
+        shadow_valid[h] <= shadow_valid[h] & ~clear_word[h];
       end
       if (upd_valid && in_range) begin
         shadow_valid[upd_half][upd_addr] <= 1'b1;
@@ -111,6 +109,9 @@ module cmb_acc_chk
   else $error("fire address %0d beyond the slice depth", fire_addr);
 
   // HALF OWNERSHIP
+  // A slice has one read port per half, so fire reads a half only while none of its updates is
+  // in the slice, also under carry tiling, where the next tile's updates enter other banks of
+  // the half or come between reads.
   logic [1:0] busy;
 
   always_comb begin
@@ -131,8 +132,9 @@ module cmb_acc_chk
   else $error("fire read of half %0d with updates in flight", fire_half);
 
   a_clear_idle_half :
-  assert property (@(posedge clk) (rst_n && !flush) |-> (clear_half & busy) == '0)
-  else $error("half released with updates in flight");
+  assert property (@(posedge clk) (rst_n && !flush)
+    |-> !((|clear_word[0]) && busy[0]) && !((|clear_word[1]) && busy[1]))
+  else $error("valid bits of a half cleared with updates in flight");
 
   // FIRE DATA
   a_fire_word :

@@ -55,7 +55,10 @@ module cmb_dispatch_chk
   input logic                [                    1:0][   TAKE_W-1:0] take,
   input logic                [                    1:0][   NUM_PE-1:0] retire,
   input logic                [                    1:0]                fire_ready,
-  input logic                [                    1:0]                release_half
+  input logic                [                    1:0]                release_half,
+  input logic                [                    1:0][          7:0] fired_rows,
+  input dw_layer_t                                                    dw_layer,
+  input logic                                                         layer_accept
 );
 
   import cmb_pkg::*;
@@ -93,6 +96,28 @@ module cmb_dispatch_chk
     for (int m = 0; m < MULTS; m++) begin
       if (targets[m].valid && busy_halves[targets[m].half]) begin
         hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  // A DW target may enter a busy half only in a row that fire has read and cleared, and only in
+  // rows 0 and 1, whose banks fire keeps free of reads meanwhile. The row is taken back from the
+  // bank and word of the target, with the layer's word counts.
+  function automatic logic reaches_unfired(cmb_tgt_t [MULTS-1:0] targets, logic [1:0] busy_halves,
+                                           logic [1:0][7:0] fired, dw_layer_t layer);
+    logic hit;
+    int   row;
+    hit = 1'b0;
+    for (int m = 0; m < MULTS; m++) begin
+      if (targets[m].valid && busy_halves[targets[m].half]) begin
+        if ((layer.group_words == '0) || (layer.tile_w3 == '0)) begin
+          hit = 1'b1;
+        end else begin
+          row = 3 * ((int'(targets[m].addr) % int'(layer.group_words)) / int'(layer.tile_w3))
+              + int'(targets[m].bank) / 3;
+          if ((row >= int'(fired[targets[m].half])) || (row >= 2)) hit = 1'b1;
+        end
       end
     end
     return hit;
@@ -156,14 +181,21 @@ module cmb_dispatch_chk
     a_dw_event_sound :
     assert property (@(posedge clk) disable iff (!rst_n) (dw_valid[p] && !dw_items[p].token) |-> one_lane);
 
-    a_dw_event_not_busy :
+    a_dw_event_below_fired :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (dw_valid[p] && !dw_items[p].token) |-> !reaches_busy(dw_items[p].op.tgt, busy));
+      (dw_valid[p] && !dw_items[p].token)
+      |-> !reaches_unfired(dw_items[p].op.tgt, busy, fired_rows, dw_layer));
 
     a_dw_token_not_busy :
     assert property (@(posedge clk) disable iff (!rst_n)
       (dw_valid[p] && dw_items[p].token) |-> !busy[dw_items[p].token_half]);
   end
+
+  // The fired-row count speaks for the layer that dispatched the fired tile, whose rows map to
+  // the words of that layer. A layer starts only after the last fire of the layer before has
+  // ended, so no event of another layer ever meets the count.
+  a_layer_after_row_release :
+  assert property (@(posedge clk) disable iff (!rst_n) layer_accept |-> (fired_rows == '0));
 
   a_source_of_mode :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -371,12 +403,19 @@ module cmb_dispatch_chk
     assert property (@(posedge clk) (rst_n && !flush && fire_ready[h] && !release_half[h] && !reopen)
       |=> (!rst_n || flush || fire_ready[h]));
 
+    // A DW half under the row release takes updates of its next tile, whose rows the per-target
+    // check above bounds.
+    logic row_release;
+
+    assign row_release = mode_dw && (fired_rows[h] != '0);
+
     a_no_take_while_busy :
-    assert property (@(posedge clk) disable iff (!rst_n) (busy[h] && !job_info.unit_open) |-> (take[h] == '0));
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (busy[h] && !job_info.unit_open && !row_release) |-> (take[h] == '0));
 
     a_take_into_own_half :
     assert property (@(posedge clk) disable iff (!rst_n)
-      (busy[h] && (take[h] != '0)) |-> ((job_info.half == h[0]) && job_info.unit_open));
+      (busy[h] && (take[h] != '0) && !row_release) |-> ((job_info.half == h[0]) && job_info.unit_open));
 
     a_release_of_busy_half :
     assert property (@(posedge clk) disable iff (!rst_n) release_half[h] |-> busy[h]);

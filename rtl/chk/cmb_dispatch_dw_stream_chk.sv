@@ -16,7 +16,15 @@ module cmb_dispatch_dw_stream_chk (
   input logic                       item_valid,
   input cmb_pkg::cmb_issue_t        item,
   input logic [1:0]                 item_halves,
-  input logic [3:0]                 item_macs
+  input logic [3:0]                 item_macs,
+  input logic                       item_load,  // stage 4 takes stage 3
+  input logic                       row_token,
+  input logic [2:0]                 row_ok,
+  input logic [2:0]                 row_half,
+  input logic [2:0][cmb_dispatch_pkg::LOCAL_W-1:0] row_local,
+  input logic                       issue,
+  input logic [1:0]                 sent,
+  input logic [1:0][7:0]            fired_rows
 );
 
   default clocking @(posedge clk);
@@ -59,6 +67,39 @@ module cmb_dispatch_dw_stream_chk (
   a_item_known :
   assert property (item_valid |-> !$isunknown({item, item_halves, item_macs}));
 
+  // ROW RELEASE
+  // The highest row of each half that the staged event reaches, kept from stage 3. An event
+  // enters a half whose token this PE has sent only below fire's count of cleared rows there,
+  // and in rows 0 and 1 only, whose banks fire keeps free of reads meanwhile. It waits otherwise.
+  logic [1:0][7:0] top;  // highest row plus one, zero for no row
+  logic [1:0][7:0] top_q;
+  logic [1:0]      unfired;
+
+  always_comb begin
+    top = '0;
+    for (int h = 0; h < 2; h++) begin
+      for (int k = 0; k < 3; k++) begin
+        if (!row_token && row_ok[k] && (row_half[k] == 1'(h)) && (8'(row_local[k]) + 8'd1 > top[h])) begin
+          top[h] = 8'(row_local[k]) + 8'd1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (item_load) top_q <= top;
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_half
+    assign unfired[h] = item_halves[h] && sent[h] && ((top_q[h] > fired_rows[h]) || (top_q[h] > 8'd2));
+  end
+
+  a_issue_below_fired :
+  assert property (issue && !item.token |-> (unfired == '0));
+
+  a_hold_at_fired :
+  assert property (item_valid && !item.token && (unfired != '0) |-> !issue);
+
 endmodule
 
 bind cmb_dispatch_dw_stream cmb_dispatch_dw_stream_chk u_cmb_dispatch_dw_stream_chk (
@@ -78,5 +119,13 @@ bind cmb_dispatch_dw_stream cmb_dispatch_dw_stream_chk u_cmb_dispatch_dw_stream_
   .item_valid  (s4_valid_q),
   .item        (s4_q),
   .item_halves (s4_halves_q),
-  .item_macs   (s4_macs_q)
+  .item_macs   (s4_macs_q),
+  .item_load   (s3_valid_q && s4_ready),
+  .row_token   (s3_q.token),
+  .row_ok      (s3_q.row_ok),
+  .row_half    (s3_q.row_half),
+  .row_local   (s3_q.row_local),
+  .issue       (fire),
+  .sent        (sent),
+  .fired_rows  (fired_rows)
 );

@@ -45,6 +45,7 @@ module cmb_dispatch_hazard_chk
   logic [1:0][ NUM_PE-1:0] early_q;
   logic [1:0]              issued_q;
   logic [1:0]              awaiting_q;
+  logic [1:0]              was_ready_q;  // ready since the half's token, so fire may have taken it
   logic [1:0][ NUM_PE-1:0] arrive;
   logic [1:0]              issue;
   logic [1:0]              reopen_of;
@@ -65,6 +66,7 @@ module cmb_dispatch_hazard_chk
       early_q     <= '0;
       issued_q    <= '0;
       awaiting_q  <= '0;
+      was_ready_q <= '0;
     end else begin
       for (int h = 0; h < 2; h++) begin
         in_flight_q[h] <= in_flight_q[h] + COUNT_W'(take[h]) - count_pes(retire[h]);
@@ -74,6 +76,7 @@ module cmb_dispatch_hazard_chk
                           : (early_q[h] | (!issued_q[h] ? arrive[h] : '0));
         issued_q[h] <= issue[h] || (issued_q[h] && !release_half[h]);
         awaiting_q[h] <= !issue[h] && (reopen_of[h] || awaiting_q[h]);
+        was_ready_q[h] <= !release_half[h] && !issue[h] && (was_ready_q[h] || fire_ready[h]);
       end
     end
   end
@@ -95,8 +98,10 @@ module cmb_dispatch_hazard_chk
     assert property (@(posedge clk) (rst_n && !flush && issue[h])
       |-> (owed_q[h] == '0) && (token_pes != '0) && (!issued_q[h] || awaiting_q[h] || reopen_of[h]));
 
+    // Under carry tiling the next tile's updates can enter the half while fire reads it, so the
+    // half need only have been ready when fire took it.
     a_release_when_ready :
-    assert property (@(posedge clk) (rst_n && !flush && release_half[h]) |-> fire_ready[h]);
+    assert property (@(posedge clk) (rst_n && !flush && release_half[h]) |-> fire_ready[h] || was_ready_q[h]);
 
     a_reopen_when_ready :
     assert property (@(posedge clk) (rst_n && !flush && reopen_of[h]) |-> fire_ready[h]);

@@ -24,6 +24,11 @@ module cmb_fire_chk #(
     input logic              [             NUM_PE-1:0][    cmb_pkg::WGT_AW-1:0] prm_addr,
     input logic              [                    1:0]                          fire_ready,
     input logic              [                    1:0]                          release_half,
+    input logic              [                    1:0]                          clear_half,
+    input logic              [                    1:0][                    7:0] fired_rows,
+    input logic              [                    7:0]                          job_rows,
+    input logic              [                    7:0]                          job_cols,
+    input logic              [                    6:0]                          job_steps,
     input logic                                                                 ring_valid0,
     input logic                                                                 ring_ready0,
     input logic              [cmb_pkg::EVT_BANK_W-1:0]                          ring_bank0,
@@ -112,6 +117,41 @@ module cmb_fire_chk #(
 
   a_no_read_after_release :
   assert property (@(posedge clk) (rst_n && !flush && (|acc_valid)) |-> (releases_q == '0));
+
+  // FIRED ROWS
+  // Under the row release the count of cleared conv rows belongs to the job's half, never leads
+  // the sums returned for it (a conv row has cols x steps of them, also under 2x2 pooling), and
+  // leaves with the release. The clear of the whole half comes only with a release.
+  logic [23:0] returned_q;
+  logic        release_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || accept) begin
+      returned_q <= '0;
+    end else if (sum_tag_valid && acc_rvalid[0]) begin
+      returned_q <= returned_q + 24'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    release_q <= rst_n && !flush && (|release_half);
+  end
+
+  for (genvar h = 0; h < 2; h++) begin : g_fired
+    a_fired_own_half :
+    assert property (@(posedge clk) (rst_n && !flush && (fired_rows[h] != '0))
+      |-> (active_q && (job_half_q == 1'(h)) && (fired_rows[h] <= job_rows)));
+
+    a_fired_behind_reads :
+    assert property (@(posedge clk) (rst_n && !flush && (fired_rows[h] != '0))
+      |-> (24'(fired_rows[h]) * 24'(job_cols) * 24'(job_steps) <= returned_q));
+  end
+
+  a_fired_cleared :
+  assert property (@(posedge clk) (rst_n && !flush && release_q) |-> (fired_rows == '0));
+
+  a_clear_with_release :
+  assert property (@(posedge clk) (rst_n && !flush && (|clear_half)) |-> (clear_half == release_half));
 
   // A flush or reset between a read and its data drops the data, so the check allows it.
   logic [1:0] cut_q;
@@ -326,6 +366,11 @@ bind cmb_fire cmb_fire_chk #(
     .prm_addr       (prm.addr),
     .fire_ready     (hazard.fire_ready),
     .release_half   (hazard.release_half),
+    .clear_half     (hazard.clear_half),
+    .fired_rows     (hazard.fired_rows),
+    .job_rows       (job_q.rows),
+    .job_cols       (job_q.cols),
+    .job_steps      (steps_q),
     .ring_valid0    (ring_wr0.valid),
     .ring_ready0    (ring_wr0.ready),
     .ring_bank0     (ring_wr0.bank),

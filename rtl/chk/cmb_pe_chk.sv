@@ -24,7 +24,8 @@ module cmb_pe_chk
   input logic         [PE_COUNT-1:0][          1:0]                           retire,
   input logic         [PE_COUNT-1:0]                                          token,
   input logic         [PE_COUNT-1:0]                                          token_half,
-  input logic         [         1:0]                                          release_half,
+  input logic         [         1:0]                                          clear_half,
+  input logic         [PE_COUNT-1:0]                                          read_clear,
   input logic         [PE_COUNT-1:0]                                          rd_valid,
   input logic         [PE_COUNT-1:0]                                          rd_half,
   input logic         [PE_COUNT-1:0][          3:0]                           rd_bank,
@@ -44,7 +45,7 @@ module cmb_pe_chk
     // The PE drops what it takes while its own flush copy is set, so nothing may come then.
     a_idle_after_flush :
     assert property (@(posedge clk) (rst_n && flush_copy[p])
-      |-> !in_valid[p] && !in_token[p] && !rd_valid[p] && (release_half == '0))
+      |-> !in_valid[p] && !in_token[p] && !rd_valid[p] && (clear_half == '0))
     else $error("PE %0d: input in the cycle after a flush", p);
 
     // VALUE COPIES
@@ -251,8 +252,11 @@ module cmb_pe_chk
       end
     end
 
+    // A clearing read may meet updates of the next tile in other banks of its half, and each
+    // accumulator slice checks its own bank.
     a_fire_idle_half :
-    assert property (@(posedge clk) (rst_n && !flush[p] && rd_valid[p]) |-> !busy[rd_half[p]])
+    assert property (@(posedge clk) (rst_n && !flush[p] && rd_valid[p] && !read_clear[p])
+      |-> !busy[rd_half[p]])
     else $error("PE %0d: fire read of half %0d with updates in flight", p, rd_half[p]);
 
     a_fire_bank :
@@ -265,7 +269,7 @@ module cmb_pe_chk
     else $error("PE %0d: fire read of word %0d", p, rd_addr[p]);
 
     a_release_idle_half :
-    assert property (@(posedge clk) (rst_n && !flush[p]) |-> (release_half & busy) == '0)
+    assert property (@(posedge clk) (rst_n && !flush[p]) |-> (clear_half & busy) == '0)
     else $error("PE %0d: half released with updates in flight", p);
 
     // FIRE READ LATENCY
@@ -329,7 +333,8 @@ bind cmb_pe_array cmb_pe_chk #(
   .retire       (retire),
   .token        (token),
   .token_half   (token_half),
-  .release_half (hazard.release_half),
+  .clear_half   (hazard.clear_half),
+  .read_clear   (hazard.read_clear),
   .rd_valid     (acc_rd.valid),
   .rd_half      (acc_rd.half),
   .rd_bank      (acc_rd.bank),
