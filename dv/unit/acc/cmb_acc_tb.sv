@@ -82,6 +82,7 @@ module cmb_acc_tb #(
   logic            [NUM_PE-1:0][       3:0] stage_rd_bank;
   logic            [NUM_PE-1:0][ACC_AW-1:0] stage_rd_addr;
   logic            [       1:0]             stage_release;
+  logic            [NUM_PE-1:0]             stage_rd_clear;
   logic                                     stage_flush;
   lanes_t                                   stage_rd_expect  [NUM_PE];
   lanes_t                                   drive_rd_expect  [NUM_PE];
@@ -97,6 +98,7 @@ module cmb_acc_tb #(
     stage_rd_bank    = '0;
     stage_rd_addr    = '0;
     stage_release    = '0;
+    stage_rd_clear   = '0;
     stage_flush      = 1'b0;
   endfunction
 
@@ -113,7 +115,8 @@ module cmb_acc_tb #(
     acc_rd.half         = stage_rd_half;
     acc_rd.bank         = stage_rd_bank;
     acc_rd.addr         = stage_rd_addr;
-    hazard.release_half = stage_release;
+    hazard.clear_half   = stage_release;
+    hazard.read_clear   = stage_rd_clear;
     flush               = stage_flush;
     drive_rd_expect     = stage_rd_expect;
     @(posedge clk);
@@ -408,7 +411,7 @@ module cmb_acc_tb #(
   endfunction
 
   function automatic void stage_read(int p, int unsigned half, int unsigned bank,
-                                     int unsigned addr);
+                                     int unsigned addr, bit clear = 1'b0);
     if (inflight[p][half] != 0) begin
       fail($sformatf("testbench: read of PE %0d half %0d staged with updates in flight", p, half));
     end
@@ -416,8 +419,12 @@ module cmb_acc_tb #(
     stage_rd_half[p]  = 1'(half);
     stage_rd_bank[p]  = 4'(bank);
     stage_rd_addr[p]  = ACC_AW'(addr);
+    stage_rd_clear[p] = clear;
     for (int l = 0; l < LANES; l++) begin
       stage_rd_expect[p][l] = model_sum[model_index(p, half, bank, l, addr)];
+      if (clear) begin
+        model_sum[model_index(p, half, bank, l, addr)] = '0;
+      end
     end
   endfunction
 
@@ -474,6 +481,7 @@ module cmb_acc_tb #(
     PH_FC,
     PH_DRAIN,
     PH_SWEEP,
+    PH_ROW_SWEEP,
     PH_RELEASE
   } phase_e;
 
@@ -717,6 +725,54 @@ module cmb_acc_tb #(
         end
       end
 
+      // Clearing reads of every word of one half, as fire sweeps a tile under carry tiling, nine
+      // words at a time. Between the runs of reads every PE adds to words already read, as the
+      // next tile's updates do below the fired rows, and the reads go on once those have retired.
+      // Up to three such words per operation, in distinct banks.
+      PH_ROW_SWEEP: begin
+        int unsigned half;
+        int unsigned words;
+        half  = phase.value;
+        words = ACC_BANKS * ACC_DEPTH;
+        for (int first = 0; first < words; first += ACC_BANKS) begin
+          int unsigned read_words;
+          for (int i = first; (i < first + ACC_BANKS) && (i < words); i++) begin
+            for (int p = 0; p < NUM_PE; p++) begin
+              stage_read(p, half, i % ACC_BANKS, i / ACC_BANKS, 1'b1);
+            end
+            step();
+          end
+          read_words = (first + ACC_BANKS < words) ? first + ACC_BANKS : words;
+          repeat (RD_LATENCY) step();
+          for (int c = 0; c < $urandom_range(6, 0); c++) begin
+            for (int p = 0; p < NUM_PE; p++) begin
+              if ($urandom_range(99, 0) < phase.op_percent) begin
+                cmb_pe_op_t op;
+                op = random_op(1, half, 0);
+                for (int m = 0; m < MULTS; m++) begin
+                  op.tgt[m].valid = 1'b0;
+                end
+                for (int k = 0; k < 3; k++) begin
+                  int unsigned word;
+                  word = $urandom_range(read_words - 1, 0);
+                  for (int m = 0; m < MULTS; m++) begin
+                    if (int'(op.tgt[m].bank) == word % ACC_BANKS) begin
+                      op.tgt[m].valid = 1'b1;
+                      op.tgt[m].addr  = ACC_AW'(word / ACC_BANKS);
+                    end
+                  end
+                end
+                stage_update(p, lane_op(op), random_weights());
+              end
+            end
+            step();
+          end
+          while (!idle()) begin
+            step();
+          end
+        end
+      end
+
       PH_RELEASE: begin
         for (int h = 0; h < 2; h++) begin
           if (phase.value[h]) begin
@@ -833,6 +889,19 @@ module cmb_acc_tb #(
     end
     add(PH_RELEASE, 3);
     add_test("overlap");
+
+    // a half swept with clearing reads takes the next tile's updates behind the sweep, and holds
+    // only those afterwards, with no release
+    add(PH_BEGIN);
+    for (int half = 0; half < 2; half++) begin
+      add_traffic(100, ACC_DEPTH, 2, 80, 0);
+      add(PH_DRAIN);
+      add(PH_ROW_SWEEP, half, 0, ACC_DEPTH, half, 60);
+      add(PH_DRAIN);
+      add(PH_SWEEP, 3);
+    end
+    add(PH_RELEASE, 3);
+    add_test("row_release");
 
     // tokens right behind operations, back to back and between bubbles
     add(PH_BEGIN);

@@ -70,6 +70,7 @@ module cmb_stream_tb #(
   );
 
   assign hazard.fire_ready = '0;
+  assign hazard.read_clear = '0;
 
   // WEIGHT BANK MODEL
   // A grant in the request cycle, the word two cycles later, as the scratchpad arbiter gives them.
@@ -508,10 +509,10 @@ module cmb_stream_tb #(
       end
     end
     acc_rd.valid        = '0;
-    hazard.release_half = 2'b11;
+    hazard.clear_half = 2'b11;
     @(posedge clk);
     #1;
-    hazard.release_half = '0;
+    hazard.clear_half = '0;
     clear_model();
   endtask
 
@@ -844,7 +845,7 @@ module cmb_stream_tb #(
     acc_rd.half         = '0;
     acc_rd.bank         = '0;
     acc_rd.addr         = '0;
-    hazard.release_half = '0;
+    hazard.clear_half = '0;
     clear_model();
     for (int p = 0; p < NUM_PE; p++) begin
       ops_seen[p] = 0;

@@ -25,6 +25,7 @@ module cmb_dispatch_dw_tb #(
     int    write_pct;    // loader word writes per cycle and bank
     int    fire_min;
     int    fire_max;
+    bit    row_release;  // fire counts the rows it has cleared, one every one to three cycles
     int    queue_depth;
     bit    need_full;    // some cycle must issue to every PE
     bit    need_ahead;   // a PE must wait two jobs ahead while another issues
@@ -116,6 +117,8 @@ module cmb_dispatch_dw_tb #(
   int tokens_back[NUM_PE];
   int releases;
   int half_job[2][$];  // jobs of each half, oldest first
+  int fired[2];  // rows the fire model has cleared in each half
+  int early_updates;  // updates into a half while it was fired
   int stalls_hazard;
 
   task automatic fail(string text);
@@ -371,6 +374,7 @@ module cmb_dispatch_dw_tb #(
   } queued_t;
 
   queued_t              queue        [NUM_PE]                                                                   [$];
+  int                   fire_step    [     2];
   int                   release_due  [     2];
   bit                   release_wait [     2];
   int                   release_cycle[     2];  // fire_ready still shows the half for a cycle after its release
@@ -387,9 +391,12 @@ module cmb_dispatch_dw_tb #(
     for (int p = 0; p < NUM_PE; p++) ready_bits[p] <= ($urandom_range(99) < ly.ready_pct);
   end
 
+  // An update into a half that fire is reading belongs to the half's next job, and may reach only
+  // rows that fire has cleared. The row is taken back from the target's bank and word.
   task automatic record_item(int p, cmb_issue_t item);
     int lane;
     int epoch;
+    int row;
     lane = -1;
     for (int l = 0; l < LANES; l++) if (item.op.lane_en[l]) lane = (lane == -1) ? l : 99;
     if (lane < 0 || lane > 3) fail($sformatf("PE %0d: lanes %b", p, item.op.lane_en));
@@ -400,6 +407,19 @@ module cmb_dispatch_dw_tb #(
         continue;
       end
       epoch = half_job[item.op.tgt[m].half][0];
+      if (release_wait[item.op.tgt[m].half]) begin
+        row = 3 * ((int'(item.op.tgt[m].addr) % group_words) / tile_w3) + int'(item.op.tgt[m].bank) / 3;
+        if ((row >= fired[item.op.tgt[m].half]) || (row >= 2)) begin
+          fail($sformatf("PE %0d: update of row %0d of half %0d, which fire has cleared to row %0d", p, row,
+                         item.op.tgt[m].half, fired[item.op.tgt[m].half]));
+        end
+        if (half_job[item.op.tgt[m].half].size() < 2) begin
+          fail($sformatf("PE %0d: update of half %0d under fire with no next job", p, item.op.tgt[m].half));
+          continue;
+        end
+        epoch = half_job[item.op.tgt[m].half][1];
+        early_updates++;
+      end
       actual[epoch][update_key(
         p,
         item.op.tgt[m].half,
@@ -462,6 +482,7 @@ module cmb_dispatch_dw_tb #(
       for (int p = 0; p < NUM_PE; p++) begin
         if (issue.valid[p] && issue.ready[p]) begin
           queue[p].push_back('{item: issue.item[p], due: cycle + $urandom_range(6, 2)});
+          if (!issue.item[p].token) record_item(p, issue.item[p]);
           if (issue.item[p].token) begin
             if (issue.item[p].token_half != 1'(jobs[tokens_sent[p]].half)) begin
               fail($sformatf("PE %0d: token of job %0d for half %0d", p, tokens_sent[p], issue.item[p].token_half));
@@ -477,7 +498,6 @@ module cmb_dispatch_dw_tb #(
             token_half[p] = head.item.token_half;
             tokens_back[p]++;
           end else begin
-            record_item(p, head.item);
             for (int m = 0; m < MULTS; m++) begin
               if (head.item.op.tgt[m].valid) retire[head.item.op.tgt[m].half][p] = 1'b1;
             end
@@ -486,11 +506,18 @@ module cmb_dispatch_dw_tb #(
       end
 
       // Fire waits a random time after fire_ready, checks the half's updates and releases it.
+      // Under the row release it counts the tile's rows meanwhile and releases once all are read.
       for (int h = 0; h < 2; h++) begin
         if (hazard.fire_ready[h] && !release_wait[h] && (cycle > release_cycle[h] + 1)) begin
           release_wait[h] = 1'b1;
           release_due[h]  = cycle + $urandom_range(ly.fire_max, ly.fire_min);
-        end else if (release_wait[h] && release_due[h] <= cycle) begin
+          fire_step[h]    = cycle + $urandom_range(3, 1);
+        end else if (release_wait[h] && ly.row_release && (fired[h] < jobs[half_job[h][0]].rows)
+                     && (fire_step[h] <= cycle)) begin
+          fired[h]++;
+          fire_step[h] = cycle + $urandom_range(3, 1);
+        end else if (release_wait[h] && release_due[h] <= cycle
+                     && (!ly.row_release || (fired[h] == jobs[half_job[h][0]].rows))) begin
           release_wait[h]  = 1'b0;
           release_now[h]   = 1'b1;
           release_cycle[h] = cycle;
@@ -525,6 +552,10 @@ module cmb_dispatch_dw_tb #(
     hazard.token        <= token;
     hazard.token_half   <= token_half;
     hazard.release_half <= release_now;
+    for (int h = 0; h < 2; h++) begin
+      hazard.fired_rows[h] <= 8'(fired[h]);
+      if (release_now[h] || !rst_n || flush) fired[h] = 0;
+    end
   end
 
   // LAYER SET-UP
@@ -648,6 +679,8 @@ module cmb_dispatch_dw_tb #(
     ahead_seen = 0;
     jobs_done = 0;
     releases = 0;
+    early_updates = 0;
+    fired = '{0, 0};
     stalls_hazard = 0;
     tokens_sent = '{default: 0};
     tokens_back = '{default: 0};
@@ -736,10 +769,11 @@ module cmb_dispatch_dw_tb #(
     if (ly.need_ahead && !ahead_seen) fail("no PE waited two jobs ahead while another issued");
     if (ly.need_ahead && stalls_hazard == 0) fail("no hazard stall counted");
     if (expect_events == 0) fail("no events in the layer");
+    if (ly.row_release && (early_updates == 0)) fail("no update entered a half under fire");
     if (!first_taken) fail("the first job was not taken in the first cycle");
     $display(
-      "%-16s %0d jobs, %0d issues, %0d products, %0d updates checked, at most %0d issues a cycle, %0d hazard stall cycles: %s",
-      ly.name, jobs.size(), seen_events, seen_macs, passed, max_per_cycle, stalls_hazard,
+      "%-16s %0d jobs, %0d issues, %0d products, %0d updates checked (%0d under fire), at most %0d issues a cycle, %0d hazard stall cycles: %s",
+      ly.name, jobs.size(), seen_events, seen_macs, passed, early_updates, max_per_cycle, stalls_hazard,
       (errors == 0) ? "pass" : "FAIL");
     total_errors += errors;
   endtask
@@ -763,6 +797,7 @@ module cmb_dispatch_dw_tb #(
     l.write_pct   = 50;
     l.fire_min    = 1;
     l.fire_max    = 12;
+    l.row_release = 0;
     l.queue_depth = 8;
     l.need_full   = 0;
     l.need_ahead  = 0;
@@ -800,6 +835,30 @@ module cmb_dispatch_dw_tb #(
     l.carry = 1;
     l.tile_h = 3;
     l.in_h = 14;
+    run(l);
+
+    // The next tile's updates enter a half while fire reads it, below the rows fire has cleared.
+    l = base("carry_row_release");
+    l.carry = 1;
+    l.tile_h = 3;
+    l.in_h = 14;
+    l.density = 60;
+    l.fire_min = 30;
+    l.fire_max = 60;
+    l.row_release = 1;
+    run(l);
+
+    l = base("carry_s2_row_release");
+    l.carry = 1;
+    l.stride = 2;
+    l.pad = 0;
+    l.in_h = 35;
+    l.in_w = 13;
+    l.tile_h = 3;
+    l.density = 60;
+    l.fire_min = 200;
+    l.fire_max = 300;
+    l.row_release = 1;
     run(l);
 
     l = base("carry_s2_p0");

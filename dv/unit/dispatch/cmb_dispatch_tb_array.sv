@@ -252,6 +252,7 @@ module cmb_dispatch_tb_array #(
       hazard.token        <= '0;
       hazard.token_half   <= '0;
       hazard.release_half <= '0;
+      hazard.fired_rows   <= '0;
     end else begin
       logic [NUM_PE-1:0] next_ready;
       logic [1:0][NUM_PE-1:0] retire;
@@ -375,6 +376,7 @@ module cmb_dispatch_tb_array #(
       hazard.token        <= token;
       hazard.token_half   <= token_half;
       hazard.release_half <= release_half;
+      hazard.fired_rows   <= '0;
     end
   end
 

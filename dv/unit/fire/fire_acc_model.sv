@@ -5,7 +5,8 @@ module fire_acc_model #(
     input logic                   clk,
     input logic                   rst_n,
     input logic             [1:0] fire_ready,
-    input logic             [1:0] release_half,
+    input logic             [1:0] clear_half,
+    input logic      [NUM_PE-1:0] read_clear,
           cmb_acc_rd_if.acc       acc_rd
 );
 
@@ -16,6 +17,8 @@ module fire_acc_model #(
   logic [1:0][NUM_PE-1:0]             half_q;
   logic [1:0][NUM_PE-1:0][       3:0] bank_q;
   logic [1:0][NUM_PE-1:0][ACC_AW-1:0] addr_q;
+  logic [1:0][NUM_PE-1:0]             clear_q;
+  logic [1:0][1:0]                    ready_q;  // readiness one and two cycles before
 
   int                                 read_count[ACC_BANKS][32];  // PE 0 reads since the last clear
   int                                 reads;
@@ -31,8 +34,11 @@ module fire_acc_model #(
     end else begin
       valid_q <= {valid_q[0], acc_rd.valid};
       if (acc_rd.valid[0]) begin
-        if (!fire_ready[acc_rd.half[0]]) begin
-          fail($sformatf("accumulator read of half %0d before fire_ready", acc_rd.half[0]));
+        // A clearing read of banks 0 to 5 pauses with the readiness, which fire registers before
+        // its read issue.
+        if (read_clear[0] ? (!ready_q[1][acc_rd.half[0]] && (acc_rd.bank[0] < 4'd6))
+                          : !fire_ready[acc_rd.half[0]]) begin
+          fail($sformatf("accumulator read of half %0d without fire_ready", acc_rd.half[0]));
         end
         if (acc_rd.bank[0] >= 4'(ACC_BANKS) || acc_rd.addr[0] >= 5'(ACC_DEPTH)) begin
           fail(
@@ -48,13 +54,22 @@ module fire_acc_model #(
     half_q <= {half_q[0], acc_rd.half};
     bank_q <= {bank_q[0], acc_rd.bank};
     addr_q <= {addr_q[0], acc_rd.addr};
+    clear_q <= {clear_q[0], acc_rd.valid & read_clear};
+    ready_q <= {ready_q[0], fire_ready};
   end
 
-  // A released half has its valid bits cleared at once, and a read still in flight then returns
-  // zeros.
+  // A cleared half has its valid bits cleared at once, and a read still in flight then returns
+  // zeros. A clearing read zeroes its word once its data has gone back.
   always @(posedge clk) begin
+    for (int p = 0; p < NUM_PE; p++) begin
+      if (rst_n && clear_q[1][p] && (bank_q[1][p] < 4'(ACC_BANKS))) begin
+        for (int k = 0; k < LANES; k++) begin
+          acc_sum[half_q[1][p]][p][bank_q[1][p]][addr_q[1][p]][k] = 0;
+        end
+      end
+    end
     for (int h = 0; h < 2; h++) begin
-      if (rst_n && release_half[h]) begin
+      if (rst_n && clear_half[h]) begin
         for (int i = 0; i < MAX_PE * ACC_BANKS * 32; i++) begin
           for (int k = 0; k < LANES; k++) begin
             acc_sum[h][i/(ACC_BANKS*32)][(i/32)%ACC_BANKS][i%32][k] = 0;

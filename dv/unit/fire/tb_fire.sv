@@ -78,7 +78,8 @@ module tb_fire #(
       .clk         (clk),
       .rst_n       (rst_n),
       .fire_ready  (fire_ready_q),
-      .release_half(hazard.release_half),
+      .clear_half  (hazard.clear_half),
+      .read_clear  (hazard.read_clear),
       .acc_rd      (acc_rd)
   );
 
@@ -110,23 +111,35 @@ module tb_fire #(
 
   // HAZARD MODEL
   // The half of an accepted job becomes ready after a random delay and drops when fire releases it.
+  // When the job releases its half row by row, the half also drops its readiness for a few cycles
+  // now and then while the job reads it, as it does while updates of the next tile are in flight,
+  // and fire must pause its reads.
   int   ready_delay;
   bit   ready_pending;
   logic ready_half;
   int   expected_reads;
   int   releases;
   int   accepted_jobs;
+  int   pause_left;
+  int   pauses;
+  bit   row_release;  // the job's half is released row by row
+  int   job_rows;
 
   always @(posedge clk) begin
     if (!rst_n || flush) begin
       fire_ready_q <= '0;
       ready_pending = 1'b0;
       releases      = 0;
+      pause_left    = 0;
     end else begin
       if (job.job_valid && job.job_ready) begin
         ready_pending = 1'b1;
         ready_half    = job.job.half;
         ready_delay   = urange(0, 12);
+        job_rows      = int'(job.job.rows);
+        row_release   = desc.ctrl.carry && (desc.ctrl.mode == MODE_DW) && (desc.ctrl.pool != POOL_3X3)
+            && (job.job.rows != 0) && (job.job.cols != 0)
+            && !((desc.ctrl.pool == POOL_2X2) && (job.job.rows[0] || job.job.cols[0]));
         accepted_jobs++;
       end else if (ready_pending) begin
         if (ready_delay == 0) begin
@@ -135,14 +148,30 @@ module tb_fire #(
         end else begin
           ready_delay--;
         end
+      end else if (pause_left != 0) begin
+        pause_left--;
+        if (pause_left == 0) fire_ready_q[ready_half] <= 1'b1;
+      end else if (row_release && fire_ready_q[ready_half] && (u_acc.reads != 0)
+                   && !(|hazard.release_half) && (urange(0, 15) == 0)) begin
+        fire_ready_q[ready_half] <= 1'b0;
+        pause_left = urange(1, 6);
+        pauses++;
       end
       for (int h = 0; h < 2; h++) begin
         if (hazard.release_half[h]) begin
           releases++;
           fire_ready_q[h] <= 1'b0;
+          pause_left = 0;
           if (u_acc.reads != expected_reads) begin
             fail($sformatf(
                  "half %0d released after %0d of %0d reads", h, u_acc.reads, expected_reads));
+          end
+          if (hazard.clear_half != (row_release ? 2'b00 : hazard.release_half)) begin
+            fail($sformatf("release of half %0d clears %b", h, hazard.clear_half));
+          end
+          if (row_release && (expected_reads != 0) && (int'(hazard.fired_rows[h]) != job_rows)) begin
+            fail($sformatf("half %0d released with %0d of %0d rows fired", h, hazard.fired_rows[h],
+                           job_rows));
           end
         end
       end
@@ -192,6 +221,7 @@ module tb_fire #(
     cmb_pool_e    pool;
     bit           pool_avg;
     bit           chan_major;
+    bit           carry;
   } step_t;
 
   step_t plan[$];
@@ -227,6 +257,7 @@ module tb_fire #(
     st.pool       = POOL_NONE;
     st.pool_avg   = 1'b0;
     st.chan_major = 1'b0;
+    st.carry      = 1'b0;
     return st;
   endfunction
 
@@ -407,6 +438,7 @@ module tb_fire #(
     desc.ctrl.pool       = st.pool;
     desc.ctrl.pool_avg   = st.pool_avg;
     desc.ctrl.chan_major = st.chan_major;
+    desc.ctrl.carry      = st.carry;
     desc.out_c           = 16'(st.out_c);
     desc.out_h           = 16'(st.layer_h);
     desc.out_w           = 16'(st.layer_w);
@@ -1897,6 +1929,17 @@ module tb_fire #(
     add_dw("dw channel-major avg 2x2", ACT_RELU6, wide, 1, 2, 6, 4, 8, POOL_2X2, 1'b1, 1'b1,
            PARAM_RANDOM, SUMS_SMALL);
 
+    // carry tiling: reads clear their sums and fire pauses while the half drops its readiness
+    add_dw("dw carry", ACT_RELU, GROUP_CHANS, 1, 6, 6, 11, 10, POOL_NONE, 1'b0, 1'b0, PARAM_RANDOM,
+           SUMS_WIDE);
+    plan[$].carry = 1'b1;
+    add_dw("dw carry avg 2x2", ACT_NONE, 2 * GROUP_CHANS, 1, 6, 6, 10, 12, POOL_2X2, 1'b1, 1'b0,
+           PARAM_RANDOM, SUMS_SMALL);
+    plan[$].carry = 1'b1;
+    add_dw("dw carry max 2x2 odd", ACT_NONE, GROUP_CHANS, 1, 6, 6, 9, 11, POOL_2X2, 1'b0, 1'b0,
+           PARAM_RANDOM, SUMS_WIDE);
+    plan[$].carry = 1'b1;
+
     add_knobs(100, 100, 100, 0, 0);
     st = layer_step(
         "dw relu half dense",
@@ -1978,6 +2021,7 @@ module tb_fire #(
     desc          = '0;
     geom          = '0;
     errors        = 0;
+    pauses        = 0;
     set_knobs('{70, 80, 70, 20, 8});
     reset_models();
     if (!$value$plusargs("random_layers=%d", random_layers)) random_layers = 6;
@@ -2024,6 +2068,7 @@ module tb_fire #(
       if (cover_skipped == 0) fail("no sum skipped the requantizer");
     end
     if (records_checked == 0 || events_checked == 0) fail("nothing was checked");
+    if ((only == "" || only == "dw") && (pauses == 0)) fail("no read pause under carry tiling");
 
     $display(
         "fire NUM_PE=%0d: %0d storage tiles and %0d events checked, %0d jobs, %0d stall cycles, %0d ring wraps",
