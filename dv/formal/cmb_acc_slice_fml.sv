@@ -13,7 +13,7 @@ module cmb_acc_slice_fml
     input logic                 upd_half,
     input logic [   ADDR_W-1:0] upd_addr,
     input logic [PRODUCT_W-1:0] upd_product,
-    input logic [          1:0] clear_half,
+    input logic [1:0][DEPTH-1:0] clear_word,
     input logic                 fire_read,
     input logic                 fire_half,
     input logic [   ADDR_W-1:0] fire_addr
@@ -32,7 +32,7 @@ module cmb_acc_slice_fml
       .upd_half   (upd_half),
       .upd_addr   (upd_addr),
       .upd_product(upd_product),
-      .clear_half (clear_half),
+      .clear_word (clear_word),
       .fire_read  (fire_read),
       .fire_half  (fire_half),
       .fire_addr  (fire_addr),
@@ -87,13 +87,16 @@ module cmb_acc_slice_fml
 
   // ENVIRONMENT
   // Addresses stay below the depth, and the dispatcher and fire keep to the half ownership rule:
-  // a half is released or fired only when none of its updates is in flight.
+  // a half is read, or any of its valid bits cleared, only when none of its updates is in flight.
+  // The clears come a half at a time at release, or a word at a time as fire reads it.
   always_comb begin
     if (rst_n && !flush) begin
       if (upd_valid) assume (32'(upd_addr) < DEPTH);
       if (fire_read) assume (32'(fire_addr) < DEPTH);
       if (fire_read) assume (!busy[fire_half]);
-      assume ((clear_half & busy) == '0);
+      for (int h = 0; h < 2; h++) begin
+        if (clear_word[h] != '0) assume (!busy[h]);
+      end
     end
   end
 
@@ -113,7 +116,7 @@ module cmb_acc_slice_fml
     end else if (chosen_update) begin
       shadow_valid_q <= 1'b1;
       shadow_sum_q   <= shadow_next;
-    end else if (clear_half[chosen_half]) begin
+    end else if (clear_word[chosen_half][chosen_addr]) begin
       shadow_valid_q <= 1'b0;
       shadow_sum_q   <= '0;
     end
@@ -139,7 +142,7 @@ module cmb_acc_slice_fml
       write_chosen_q <= add_chosen_q;
       if (write_chosen_q) begin
         committed_valid_q <= 1'b1;
-      end else if (clear_half[chosen_half]) begin
+      end else if (clear_word[chosen_half][chosen_addr]) begin
         committed_valid_q <= 1'b0;
       end
     end

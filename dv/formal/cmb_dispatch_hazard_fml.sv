@@ -85,6 +85,7 @@ module cmb_dispatch_hazard_fml
   logic [1:0][ NUM_PE-1:0] early_q;
   logic [1:0]              issued_q;
   logic [1:0]              awaiting_q;
+  logic [1:0]              was_ready_q;  // ready since the half's token, so fire may have taken it
   logic [1:0][ NUM_PE-1:0] arrive;
   logic [1:0]              issue;
   logic [1:0]              reopen_of;
@@ -105,6 +106,7 @@ module cmb_dispatch_hazard_fml
       early_q     <= '0;
       issued_q    <= '0;
       awaiting_q  <= '0;
+      was_ready_q <= '0;
     end else begin
       for (int h = 0; h < 2; h++) begin
         in_flight_q[h] <= in_flight_q[h] + COUNT_W'(take[h]) - count_pes(retire[h]);
@@ -114,6 +116,7 @@ module cmb_dispatch_hazard_fml
                           : (early_q[h] | (!issued_q[h] ? arrive[h] : '0));
         issued_q[h] <= issue[h] || (issued_q[h] && !release_half[h]);
         awaiting_q[h] <= !issue[h] && (reopen_of[h] || awaiting_q[h]);
+        was_ready_q[h] <= !release_half[h] && !issue[h] && (was_ready_q[h] || fire_ready[h]);
       end
     end
   end
@@ -122,8 +125,10 @@ module cmb_dispatch_hazard_fml
   // The dispatcher queues at most one word for every PE a cycle and never more than the count
   // holds, the accumulators retire only operations they were given and, once the half holds its
   // token, return only tokens they were sent, and fire and the next weight block take only a
-  // ready half. A token goes to at least one PE, only to a half whose tokens are back, and to a
-  // busy half only for a weight block that reopened it, because every job sends one token.
+  // ready half. Fire may release a half that was ready when it took it, even if updates of the
+  // next tile have entered it since, as they do under carry tiling. A token goes to at least one
+  // PE, only to a half whose tokens are back, and to a busy half only for a weight block that
+  // reopened it, because every job sends one token.
   always_comb begin
     if (rst_n && !flush) begin
       for (int h = 0; h < 2; h++) begin
@@ -132,7 +137,7 @@ module cmb_dispatch_hazard_fml
         assume (count_pes(retire[h]) <= in_flight_q[h]);
         if (issued_q[h]) assume ((arrive[h] & ~owed_q[h]) == '0);
         if (issue[h]) assume ((owed_q[h] == '0) && (!issued_q[h] || awaiting_q[h] || reopen_of[h]));
-        if (release_half[h]) assume (fire_ready[h]);
+        if (release_half[h]) assume (fire_ready[h] || was_ready_q[h]);
         if (reopen_of[h]) assume (fire_ready[h]);
       end
       if (token_issue) assume (token_pes != '0);

@@ -23,6 +23,7 @@ module cmb_dispatch_issue_fml
     input logic                [              NUM_PE-1:0] token_arrive,
     input logic                [              NUM_PE-1:0] token_arrive_half,
     input logic                [                   1:0] release_half,
+    input logic                [              1:0][7:0] fired_rows,
 
     // DEPTHWISE
     input logic                                                                  dw_job_valid,
@@ -172,6 +173,7 @@ module cmb_dispatch_issue_fml
         .weight_wait    (),
         .input_wait     (),
         .release_half   (release_half),
+        .fired_rows     (fired_rows),
         .all_tokens     (dw_tokens),
         .all_tokens_half(dw_tokens_half)
     );
@@ -240,15 +242,47 @@ module cmb_dispatch_issue_fml
     if (started_q) assume (mode == mode_q);
   end
 
+  // FIRE
+  // Fire takes a half once it is ready and releases it once read, and updates of the next tile
+  // may enter it meanwhile. Its count of cleared rows is zero until it takes the half, only
+  // grows while it reads it, up to the tile's 6 rows, and is zero again the cycle after the
+  // release.
+  logic [1:0]      was_ready_q;
+  logic [1:0]      released_q;
+  logic [1:0][7:0] fired_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      was_ready_q <= '0;
+    end else begin
+      for (int h = 0; h < 2; h++) begin
+        was_ready_q[h] <= !release_half[h] && busy[h] && (was_ready_q[h] || fire_ready[h]);
+      end
+    end
+    released_q <= release_half;
+    fired_q    <= fired_rows;
+  end
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      if (!dw_mode || !rst_n || flush || released_q[h] || !(was_ready_q[h] || fire_ready[h])) begin
+        assume (fired_rows[h] == '0);
+      end else begin
+        assume ((fired_rows[h] >= fired_q[h]) && (fired_rows[h] <= 8'd6));
+      end
+    end
+  end
+
   // A DW proof gives the CONV, FC and PW pipelines no event. DW layers stream no weights, so no
-  // unit is reopened, and fire releases only a half that it may fire. The tile is kept small:
-  // up to 6 rows and 6 columns of outputs, in one slice.
+  // unit is reopened, and fire releases only a half that it has taken. The tile is kept small:
+  // up to 6 rows and 6 columns of outputs, in one slice. Rows spill into the next tile only from
+  // a whole tile of 3 rows, as carry tiling has it, so that a target's bank gives its row modulo 3.
   always_comb begin
     if (dw_mode) begin
       assume (!ev_valid);
       assume (!reopen);
       for (int h = 0; h < 2; h++) begin
-        if (release_half[h]) assume (fire_ready[h]);
+        if (release_half[h]) assume (fire_ready[h] || was_ready_q[h]);
       end
       assume (dw_job.rows <= 8'd6);
       assume (dw_job.row_limit <= LIMIT_W'(6));
@@ -256,6 +290,9 @@ module cmb_dispatch_issue_fml
       assume (dw_layer.tile_h <= LOCAL_W'(6));
       assume (dw_layer.slices == cmb_pkg::DW_SLICES_W'(1));
       assume (dw_job.chan_first == '0);
+      if (dw_job.row_limit > LIMIT_W'(dw_job.rows)) begin
+        assume ((dw_job.rows == 8'd3) && (dw_layer.tile_h == LOCAL_W'(3)));
+      end
     end
   end
 
@@ -264,41 +301,61 @@ module cmb_dispatch_issue_fml
   // valid bits are cleared. Only a later weight block of the unit that holds the half may add
   // operations or a token to it, and FC layers never stream their weights. The pipelines take any
   // events and job values, and the accumulators and fire return anything, so the rule holds for
-  // every busy state that the half interlocks reach.
+  // every busy state that the half interlocks reach. Under the row release a DW half under fire
+  // takes the next tile's updates, whose rows the check below bounds.
   always_comb begin
     if (rst_n && !flush && started_q) begin
       for (int h = 0; h < 2; h++) begin
-        if (take[h] != '0) assert (!busy[h] || job_info.unit_open);
+        if (take[h] != '0) begin
+          assert (!busy[h] || job_info.unit_open || (dw_mode && (fired_rows[h] != '0)));
+        end
       end
       if (token_issue) assert (!busy[token_half] || job_info.unit_open);
       if (fc_event || fc_token) assert (!busy[job_info.half]);
     end
   end
 
-  // A DW stream's event writes no target in a busy half, and its token enters only a free half.
-  // One assertion for every PE and target.
-  logic dw_into_busy;
+  // A DW stream's event writes a target in a busy half only in a row that fire has cleared, and
+  // there only in rows 0 and 1, whose banks fire keeps free of reads meanwhile. Its token enters
+  // only a free half. One assertion for every PE and target. The row is taken modulo 3, from the
+  // bank. Taken whole from the word it made the bounded run take 219 s for 17 of its 20 cycles,
+  // twice as long with every cycle. The dispatcher's bound checker takes the whole row in every
+  // simulation.
+  logic dw_into_unfired;
+  logic dw_into_fired;
+
+  function automatic logic [1:0] row_mod(logic [3:0] bank);
+    return (bank >= 4'd6) ? 2'd2 : ((bank >= 4'd3) ? 2'd1 : 2'd0);
+  endfunction
 
   always_comb begin
-    dw_into_busy = 1'b0;
+    dw_into_unfired = 1'b0;
+    dw_into_fired   = 1'b0;
     for (int p = 0; p < NUM_PE; p++) begin
-      if (dw_valid[p] && dw_items[p].token && busy[dw_items[p].token_half]) dw_into_busy = 1'b1;
+      if (dw_valid[p] && dw_items[p].token && busy[dw_items[p].token_half]) dw_into_unfired = 1'b1;
       for (int m = 0; m < cmb_pkg::MULTS; m++) begin
         if (dw_valid[p] && !dw_items[p].token && dw_items[p].op.tgt[m].valid
             && busy[dw_items[p].op.tgt[m].half]) begin
-          dw_into_busy = 1'b1;
+          if ((8'(row_mod(dw_items[p].op.tgt[m].bank)) >= fired_rows[dw_items[p].op.tgt[m].half])
+              || (row_mod(dw_items[p].op.tgt[m].bank) == 2'd2)) begin
+            dw_into_unfired = 1'b1;
+          end else begin
+            dw_into_fired = 1'b1;
+          end
         end
       end
     end
   end
 
   always_comb begin
-    if (rst_n && !flush && started_q) assert (!dw_into_busy);
+    if (rst_n && !flush && started_q) assert (!dw_into_unfired);
   end
 
-  // A stream holds an event back while a half is busy, so the bound reaches the interlock.
+  // A stream holds an event back while a half is busy, and another enters a half under fire, so
+  // the bound reaches both sides of the interlock.
   always_comb begin
     if (rst_n && !flush && started_q && dw_mode) cover (dw_hazard_wait && (busy != 2'b00));
+    if (rst_n && !flush && started_q && dw_mode) cover (dw_into_fired);
   end
 
 endmodule

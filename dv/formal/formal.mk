@@ -9,6 +9,9 @@ FORMAL_PROOFS  := fifo fifo_pow2 rr_arb acc_slice acc_slice_full hazard hazard_i
 # Proofs that find a fault not yet fixed in the RTL
 FORMAL_KNOWN   :=
 
+# Proofs that need longer than FORMAL_TIMEOUT, each with its own limit in seconds
+FORMAL_TIMEOUT_hazard_issue_dw := 900
+
 # Sizes at which each proof runs, printed with its result
 FORMAL_SIZE_fifo := WIDTH 4, DEPTH 3
 FORMAL_SIZE_fifo_pow2 := WIDTH 4, DEPTH 4
@@ -43,7 +46,7 @@ $(addprefix formal-,$(FORMAL_PROOFS) $(FORMAL_KNOWN)): formal-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@rm -rf $(FORMAL_BUILD)/$*
 	@start=$$(date +%s); \
-	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$* $(FORMAL_DIR)/$*.sby \
+	timeout $(or $(FORMAL_TIMEOUT_$*),$(FORMAL_TIMEOUT)) $(SBY) -f -d $(FORMAL_BUILD)/$* $(FORMAL_DIR)/$*.sby \
 	  > $(FORMAL_BUILD)/$*.log 2>&1; status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	if [ $$status -ne 0 ] || ! grep -q "DONE (PASS, rc=0)" $(FORMAL_BUILD)/$*.log; then \
