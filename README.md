@@ -90,10 +90,10 @@ make -j "$(nproc)" lint elab test mutants coverage
 | the same layer run after another layer, with its weights read ahead, from its own counters | at least 80 % | 93.4 % | `make top-pf_target_56x56_chain` |
 | multiplier utilization, 56x56 64-to-160 1x1, E = 3, G = 5, 50 % sparsity | at least 75 % | 75.2 % | `make top-target_pw_64x160` |
 | the same layer run after another layer, with its weights read ahead | at least 75 % | 75.9 % | `make top-pf_target_pw_64x160_chain` |
-| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 14,563, worst tile 703 against 703 (missed after three attempts) | `make top-target_dw` |
+| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 13,191, worst tile 656 against 703 | `make top-target_dw` |
 | the same at stride 2, tiles by the depthwise tiling rule | at most 13,624 | 14,446, worst tile 1,041 against 715 (missed after three attempts) | `make top-target_dw_s2` |
-| the same with 16 channels | at most 7,568 | 7,086 | `make top-target_dw_c16` |
-| the same, 28x28 with 256 channels | at most 14,088 | 15,450, worst tile 1,190 against 875 (missed after three attempts) | `make top-target_dw_c256` |
+| the same with 16 channels | at most 7,568 | 6,526 | `make top-target_dw_c16` |
+| the same, 28x28 with 256 channels | at most 14,088 | 15,007, worst tile 1,145 against 875 (missed after four attempts) | `make top-target_dw_c256` |
 | depthwise 7x7 with 960 channels, cycles (a timing, not a target) | sum of tile bounds 17,271 (28 tiles by the depthwise tiling rule) | 19,399 | `make top-time_dw_c960` |
 | benchmark scene network, one 640x480 frame (`doc/network.rst`): sustained multiplier utilization from the first command fetch to the last write response | at least 65 % | 65.1 % | `make top-target_network` |
 | the same network, frame time | at most 1,600,000 cycles | 1,181,830 | `make top-target_network` |
@@ -152,13 +152,14 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 
 - The clock of 384 MHz is missed at 16 PEs after four attempts with changes of microarchitecture (`make synth`): the layout estimate is -34 ps (-99 before the first attempt, -67 after the first, -46 after the second and the third), and two units are short with area-based wire loads, the DMA at -200 ps and the merge at -149 ps (worst paths in the synthesis table above). The third and fourth attempts split the event unpacker's 32-bit rank count into two 16-bit stages and registered its beat before the packets are classified, gave the merge stream one-hot copies of its slot and the rescaler 17x5 partial products, built the requantizer's products from 16x4 parts, registered the accumulator's sums at each fire lane's input, copied the layer flags into every lane and put the bias add and the max-pool compare in separate stages, gave every PE and the hazard unit a registered flush copy of their own, and gave the scatter a stage that reads its region's state ahead. The paths named after the second attempt are gone, and the DMA's worst path is now the read port's skid buffer into the pointer reader's segment length, the merge's the select of one stream's head into the other's. In the "cells only" column the dispatcher (-1,172 ps), stager (-452 ps), scratchpad (-406 ps), DMA (-336 ps) and fire (-196 ps) are short, most of them on paths that start at a flush copy or a queue pointer that reaches many ends. Layout has not run on this RTL, so no routed slack exists.
 - Equivalence has not been run on the netlist of this RTL. On the netlist of the RTL before it, `make equiv` proved the top and 45 of the 46 kept modules equal to the RTL (table in `tools/README.rst`), and `cmb_dispatch_dw` stayed undecided at a budget of 7,200 s (9,510 s of processor time, 7.1 GB). Since then most units changed (the DMA's unpacker, pointer reader, weight loader, burst former, dense load, input buffer writer and scatter, fire's lanes and requantizer, the merge stream and rescaler, the PE array, the dispatcher's hazard unit and depthwise streams, the command processor's descriptor check and merge sequencer, and the ingest), so those proofs no longer speak for the netlist. Every register that the reset probe of the equivalence flow listed as shown at a port without a reset is read only under a valid bit or state that has a reset. `tools/README.rst` gives the qualifier of each, and a known-value assertion in the unit's checker fails a four-state run in which such a read sees a power-up value. The ten four-state top-level cases of `make top` run with these assertions on.
-- The depthwise cycle targets at 64 and 256 channels are missed after three attempts (`top-target_dw`, `top-target_dw_s2`, `top-target_dw_c256`, listed in `TOP_KNOWN`). The target cases print a per-tile timeline (`TIMELINE` lines in the case log). In the third attempt the depthwise weight image lost its words of groups that do not exist, and the pointer reader keeps a chunk of entries read ahead for tiles of several storage strips too, so that most tiles of a strip with a band no longer wait for a pointer read. What is left differs by layer. At stride 1 and 64 channels the tiles after the first run below their bound, but every tile's spill events wait for the previous tile's whole fire (about 350 cycles per tile), and the first tile takes about 1,900 cycles above its bound for the command fetch, the first load and the first fire and store. At stride 2 the layer is bound by the read channel, and every second tile of the second strip still waits for a pointer read (about 150 cycles each). At 256 channels the first tile and the first tile of the second strip carry most of the excess.
+- The depthwise cycle targets at stride 2 and at 256 channels are missed (`top-target_dw_s2`, `top-target_dw_c256`, listed in `TOP_KNOWN`). The target cases print a per-tile timeline (`TIMELINE` lines in the case log). In the third attempt the depthwise weight image lost its words of groups that do not exist, and the pointer reader keeps a chunk of entries read ahead for tiles of several storage strips too, so that most tiles of a strip with a band no longer wait for a pointer read. In the fourth, an accumulator half under carry tiling is released row by row: a tile's spill events enter rows 0 and 1 of the next tile's half once fire has read and cleared them, instead of waiting for the whole fire. Their wait fell from about 350 to about 80 cycles per tile at 64 channels, which meets that target, and to about 60 at 256 channels. What is left differs by layer. At stride 2 the layer is bound by the read channel, and every second tile of the second strip still waits for a pointer read (about 150 cycles each). At 256 channels the tiles after the first are bound by the read channel, and the first tile and the first tile of the second strip carry most of the excess.
+- A slice of the accumulator has one read port per half, so fire pauses its reads of banks 0 to 5 (rows 0 and 1 modulo 3) while spill updates are in flight into the half that it reads, and only rows 0 and 1 are taken early. Tiles of 3 rows, as in the depthwise targets, never pause, but fire of a taller tile waits for the spill updates at its rows 3, 4, 6, 7 and on. An event that reaches row 2 or below of a half under fire, which the sequencer's order of tile jobs never issues, waits for the whole release. A 2x2 pooled tile with an odd row or column count keeps the whole release, because fire never reads its last conv row or column, and CONV layers under carry tiling keep it too, since only the depthwise streams enter a half under fire.
 - A depthwise layer of several slices reads only its own slice's region. `top-time_dw_c960` fell from 23,963 to 19,399 cycles once its tiles took their pointer entries from those read ahead, and its streams still wait for input words in most of its cycles (figure in the results table). The regions are `floor(128 / S)` words of a bank half for S slices, so with three slices or more the depthwise tiling rule leaves a stride-1 layer only one-column strips, which the strip check refuses: the widest depthwise layer of stride 1 that can be tiled has 1,152 channels (1,360 with the single region before). The per-region partial words of the event loader are about 28,700 flops.
 - The benchmark network meets its sustained utilization target by a thin margin (results table). The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle, the resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. `top-target_network` runs for about 12 minutes, so it stands in `TOP_LONG`, outside `make top`, and is run by its own target for this README.
 - The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
 - A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
 - The random cases of each mode (`random_setting`, `dw_random`, `int4_dw_random`, `random_fc`, `int4_fc_random` and `merge_random`) each run a ring of layers or merges, and between them they draw every combination of the settings that the coverage crosses (kernel, stride, weight width, activation, pooling and order, or op, activation and order), each once. `dw_random_again` draws the combinations of `dw_random_2` and `dw_random_4` again with shapes of its own. `dv/coverage/bins.txt` therefore gives reasons only for streamed depthwise weights (refused by the specification) and stalls of write responses, which the block drives itself and never stalls. The coverage report of the clean-clone run shows every cross bin hit. The full benchmark frame is left out of coverage (about an hour in the coverage build). The dispatcher unit run that failed in Verilator before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`).
-- The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves is full for CONV, PW and FC. In depthwise mode (`formal-hazard_issue_dw`, 2 PEs, one slice, tiles of up to 6 x 6 outputs) it is bounded to 20 cycles, with the streams' event words and the end of each load left free: PDR had not finished after 40 minutes on the streams as they are, nor after 50 minutes with those cuts, and k-induction to depth 12 with the helper invariant that a busy half has the token bit of every PE set failed its induction step. A stream that holds an event back from a busy half is reached at cycle 12, and a copy of the stream without that hold fails the bound at cycle 12. The same property is a concurrent assertion of the dispatcher's bound checker in every simulation.
+- The event store port's proof closes by induction with its in-flight limit set to 4 bursts, which the bounded part reaches. At the real limit of 16 the induction did not finish within 400 s. The proof that the issue pipelines write only into free halves is full for CONV, PW and FC. In depthwise mode (`formal-hazard_issue_dw`, 2 PEs, one slice, tiles of up to 6 x 6 outputs) it is bounded to 20 cycles, with the streams' event words and the end of each load left free: PDR had not finished after 40 minutes on the streams as they are, nor after 50 minutes with those cuts, and k-induction to depth 12 with the helper invariant that a busy half has the token bit of every PE set failed its induction step. Under the row release the proof allows a target into a busy half only below fire's count of cleared rows, and there only in rows 0 and 1, with the row taken modulo 3 from the target's bank. The whole row, taken from the word, made the bound run past 200 s at 17 of its 20 cycles, so the dispatcher's bound checker checks the whole row in every simulation. The bound of 20 cycles takes 216 s, so the proof has a time limit of 900 s of its own. A stream that holds an event back from a busy half and one whose event enters a half under fire are both reached at cycle 12 (the proof's covers, run in cover mode on a copy), and a copy of the stream that lets events in once fire has cleared one row fails the bound at cycle 12. The same property is a concurrent assertion of the dispatcher's bound checker in every simulation.
 - The read port of the DMA still withdraws the beat that it offers to an engine when a stop rises. The weight loader, the dense loader and the event loader's unpacker take no beat while the stop is high, and the flush waits for every burst in flight to drain through the read port, so a held beat would block the flush. No beat is lost to a job that goes on, because every job that could take it fails. The command fetch offers its run to its burst former without regard to the stop and withdraws it if the stop rises in the cycle of the offer, in which the burst former takes nothing. The weight write, the burst formers' read requests and the row runs of the pointer reader, the dense loader and the weight loader hold an offered valid through a stop until it is taken or flushed.
 - The top-level cases start from a random two-state value, so the known-value checks of unreset registers act there only in the ten cases that `make top` runs again in four states from X (`x_<case>`, listed in `TOP_X_CASES`).
 - The testbench cannot see a command's completion at the ports, so the prefetch order checks compare against the last write response, and the CNT_CYCLES window of a command read ahead is loose (up to about 2,300 cycles wide).
