@@ -79,7 +79,8 @@ module cmb_dispatch_dw_stream_chk (
     top = '0;
     for (int h = 0; h < 2; h++) begin
       for (int k = 0; k < 3; k++) begin
-        if (!row_token && row_ok[k] && (row_half[k] == 1'(h)) && (8'(row_local[k]) + 8'd1 > top[h])) begin
+        if (!row_token && row_ok[k] && (row_half[k] == 1'(h))
+            && (8'(row_local[k]) + 8'd1 > top[h])) begin
           top[h] = 8'(row_local[k]) + 8'd1;
         end
       end
@@ -91,7 +92,8 @@ module cmb_dispatch_dw_stream_chk (
   end
 
   for (genvar h = 0; h < 2; h++) begin : g_half
-    assign unfired[h] = item_halves[h] && sent[h] && ((top_q[h] > fired_rows[h]) || (top_q[h] > 8'd2));
+    assign unfired[h] = item_halves[h] && sent[h]
+        && ((top_q[h] > fired_rows[h]) || (top_q[h] > 8'd2));
   end
 
   a_issue_below_fired :
