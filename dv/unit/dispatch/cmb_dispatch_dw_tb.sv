@@ -410,7 +410,7 @@ module cmb_dispatch_dw_tb #(
       if (release_wait[item.op.tgt[m].half]) begin
         row = 3 * ((int'(item.op.tgt[m].addr) % group_words) / tile_w3) + int'(item.op.tgt[m].bank) / 3;
         if ((row >= fired[item.op.tgt[m].half]) || (row >= 2)) begin
-          fail($sformatf("PE %0d: update of row %0d of half %0d, which fire has cleared to row %0d", p, row,
+          fail($sformatf("PE %0d: update of row %0d of half %0d under fire, with %0d rows cleared", p, row,
                          item.op.tgt[m].half, fired[item.op.tgt[m].half]));
         end
         if (half_job[item.op.tgt[m].half].size() < 2) begin
