@@ -18,6 +18,10 @@ module fire_acc_model #(
   logic [1:0][NUM_PE-1:0][       3:0] bank_q;
   logic [1:0][NUM_PE-1:0][ACC_AW-1:0] addr_q;
   logic [1:0][NUM_PE-1:0]             clear_q;
+  logic [NUM_PE-1:0]                  zero_q;  // the word returned in the cycle before is zeroed
+  logic [NUM_PE-1:0]                  zero_half_q;
+  logic [NUM_PE-1:0][       3:0]      zero_bank_q;
+  logic [NUM_PE-1:0][ACC_AW-1:0]      zero_addr_q;
   logic [1:0][1:0]                    ready_q;  // readiness one and two cycles before
 
   int                                 read_count[ACC_BANKS][32];  // PE 0 reads since the last clear
@@ -56,15 +60,20 @@ module fire_acc_model #(
     addr_q <= {addr_q[0], acc_rd.addr};
     clear_q <= {clear_q[0], acc_rd.valid & read_clear};
     ready_q <= {ready_q[0], fire_ready};
+    zero_q      <= rst_n ? clear_q[1] : '0;
+    zero_half_q <= half_q[1];
+    zero_bank_q <= bank_q[1];
+    zero_addr_q <= addr_q[1];
   end
 
   // A cleared half has its valid bits cleared at once, and a read still in flight then returns
-  // zeros. A clearing read zeroes its word once its data has gone back.
+  // zeros. A clearing read zeroes its word a cycle after its data has gone back, so that the
+  // zeroing never meets fire's sampling of the data at the same edge.
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PE; p++) begin
-      if (rst_n && clear_q[1][p] && (bank_q[1][p] < 4'(ACC_BANKS))) begin
+      if (rst_n && zero_q[p] && (zero_bank_q[p] < 4'(ACC_BANKS))) begin
         for (int k = 0; k < LANES; k++) begin
-          acc_sum[half_q[1][p]][p][bank_q[1][p]][addr_q[1][p]][k] = 0;
+          acc_sum[zero_half_q[p]][p][zero_bank_q[p]][zero_addr_q[p]][k] = 0;
         end
       end
     end
