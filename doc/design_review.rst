@@ -240,3 +240,41 @@ Mapping CONV and DW slices, filter groups and depthwise channels by the PE count
      - low
      - The text names it as the most slices the block sequences, reachable only in the reduced array.
      - No case yet.
+
+Review of the row-by-row release of accumulator halves
+-------------------------------------------------------
+
+Releasing an accumulator half row by row under carry tiling, so that a tile's carry updates enter the next tile's half while fire still reads it, was read by a reader who had no part in it, with the specification and the change request only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A sum that fire never reads is never cleared: under 2x2 pooling with an odd ``out_h`` the last conv row lies in no window, so the next tile of that half adds onto its stale sum.
+     - high
+     - The text clears the whole half when a fire ends, unread rows included. A 2x2 pooled tile with an odd row or column count keeps the whole release, and under the row release every word that updates can reach is read and cleared by fire.
+     - ``top-carry_pool_max2x2_odd_strips``, ``top-pe2_carry_pool_avg2x2_odd_strips``, ``top-carry_pool_max2x2_h6``, and the model test of the carry cases, which shows that leftover sums would change the odd case.
+   * - The count of fired rows can stop short of the rows a waiting event reaches (a last tile shorter than ``tile_h``, a tile of one row), so a literal reading waits for ever.
+     - high
+     - The text frees the whole half when its fire ends. The release clears the streams' sent bits whatever the count.
+     - ``top-carry_s1_h12_short``, ``top-carry_s1_h15_short``, ``top-pe2_carry_h15_short``, ``top-carry_one_tile``.
+   * - "The next tile of that half" was undefined across layers. A later layer's first tile, with another ``tile_w`` or group layout, could enter rows of the previous layer's last tile that fire has not read.
+     - medium
+     - Row release applies only between work units of one layer, and an update of another layer waits for the whole fire. A layer's input is never read before the layer before it completes (section Prefetch), so the case cannot arise at the ports. The dispatcher's checker asserts that a layer starts with a fired-row count of zero.
+     - ``top-carry_layers_three`` (three carry layers of different shapes; its timeline shows the second layer's first load after the first layer's last fire), the dispatcher checker in every simulation.
+   * - An abort or error in the middle of a fire leaves unread rows of one tile and early sums of the next in a half.
+     - medium
+     - The flush clears every valid bit and the fired-row counts, as it cleared the halves before.
+     - ``top-ahead_abort_dw_strips`` and ``top-abort_mid_layer`` run a clean layer after an abort. Neither is shown to abort inside a fire under the row release.
+   * - Section Input tile said carry updates reach the next tile "before that tile is loaded", which would keep the next load behind them.
+     - medium
+     - The text says "before that tile is fired".
+     - Specification text only.
+   * - The unit that waits (an event or each of its issues), the counting of hazard stalls with many streams waiting, and how soon a released event must enter were not given.
+     - low
+     - The text says that an event waits whole. The stall count and the delay to entry are left to the implementation.
+     - None. ``CNT_STALL_HAZARD`` is not compared with the model.
