@@ -17,7 +17,7 @@ TOP_FAILING  :=
 
 # Cases that fail against the model, an assertion or their target, each listed in the README under
 # Known issues.
-TOP_KNOWN    := target_dw_s2 target_dw_c256 $(TOP_FAILING)
+TOP_KNOWN    := target_dw_c256 $(TOP_FAILING)
 
 # Cases run a second time four-state from X, as x_<case>, so that the known-value assertions act.
 TOP_X_CASES  := conv3x3_s1_p1_relu pw_e3_g5 dw_c32_s1_carry random_fc_1 merge_gap_events dense_rgb \
