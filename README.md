@@ -90,11 +90,11 @@ make -j "$(nproc)" lint elab test mutants coverage
 | the same layer run after another layer, with its weights read ahead, from its own counters | at least 80 % | 93.4 % | `make top-pf_target_56x56_chain` |
 | multiplier utilization, 56x56 64-to-160 1x1, E = 3, G = 5, 50 % sparsity | at least 75 % | 75.2 % | `make top-target_pw_64x160` |
 | the same layer run after another layer, with its weights read ahead | at least 75 % | 75.9 % | `make top-pf_target_pw_64x160_chain` |
-| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 13,191, worst tile 656 against 703 | `make top-target_dw` |
-| the same at stride 2, tiles by the depthwise tiling rule | at most 13,624 | 14,446, worst tile 1,041 against 715 (missed after three attempts) | `make top-target_dw_s2` |
-| the same with 16 channels | at most 7,568 | 6,526 | `make top-target_dw_c16` |
-| the same, 28x28 with 256 channels | at most 14,088 | 15,007, worst tile 1,145 against 875 (missed after four attempts) | `make top-target_dw_c256` |
-| depthwise 7x7 with 960 channels, cycles (a timing, not a target) | sum of tile bounds 17,271 (28 tiles by the depthwise tiling rule) | 19,399 | `make top-time_dw_c960` |
+| depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 13,065, worst tile 636 against 703 | `make top-target_dw` |
+| the same at stride 2, tiles by the depthwise tiling rule | at most 13,624 | 13,387, worst tile 853 against 715 | `make top-target_dw_s2` |
+| the same with 16 channels | at most 7,568 | 6,100 | `make top-target_dw_c16` |
+| the same, 28x28 with 256 channels | at most 14,088 | 14,370, worst tile 927 against 875 (missed after four attempts) | `make top-target_dw_c256` |
+| depthwise 7x7 with 960 channels, cycles (a timing, not a target) | sum of tile bounds 17,271 (28 tiles by the depthwise tiling rule) | 18,180 | `make top-time_dw_c960` |
 | benchmark scene network, one 640x480 frame (`doc/network.rst`): sustained multiplier utilization from the first command fetch to the last write response | at least 65 % | 65.1 % | `make top-target_network` |
 | the same network, frame time | at most 1,600,000 cycles | 1,181,830 | `make top-target_network` |
 | dense ingest, cycles in which RREADY is held low while a dense tile's beats are offered, worst tile load | at most 16 | 0 in every tile load | `make top-target_ingest` |
@@ -152,9 +152,9 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 
 - The clock of 384 MHz is missed at 16 PEs after four attempts with changes of microarchitecture (`make synth`): the layout estimate is -34 ps (-99 before the first attempt, -67 after the first, -46 after the second and the third), and two units are short with area-based wire loads, the DMA at -200 ps and the merge at -149 ps (worst paths in the synthesis table above). The third and fourth attempts split the event unpacker's 32-bit rank count into two 16-bit stages and registered its beat before the packets are classified, gave the merge stream one-hot copies of its slot and the rescaler 17x5 partial products, built the requantizer's products from 16x4 parts, registered the accumulator's sums at each fire lane's input, copied the layer flags into every lane and put the bias add and the max-pool compare in separate stages, gave every PE and the hazard unit a registered flush copy of their own, and gave the scatter a stage that reads its region's state ahead. The paths named after the second attempt are gone, and the DMA's worst path is now the read port's skid buffer into the pointer reader's segment length, the merge's the select of one stream's head into the other's. In the "cells only" column the dispatcher (-1,172 ps), stager (-452 ps), scratchpad (-406 ps), DMA (-336 ps) and fire (-196 ps) are short, most of them on paths that start at a flush copy or a queue pointer that reaches many ends. Layout has not run on this RTL, so no routed slack exists.
 - Equivalence has not been run on the netlist of this RTL. On the netlist of the RTL before it, `make equiv` proved the top and 45 of the 46 kept modules equal to the RTL (table in `tools/README.rst`), and `cmb_dispatch_dw` stayed undecided at a budget of 7,200 s (9,510 s of processor time, 7.1 GB). Since then most units changed (the DMA's unpacker, pointer reader, weight loader, burst former, dense load, input buffer writer and scatter, fire's lanes and requantizer, the merge stream and rescaler, the PE array, the dispatcher's hazard unit and depthwise streams, the command processor's descriptor check and merge sequencer, and the ingest), so those proofs no longer speak for the netlist. Every register that the reset probe of the equivalence flow listed as shown at a port without a reset is read only under a valid bit or state that has a reset. `tools/README.rst` gives the qualifier of each, and a known-value assertion in the unit's checker fails a four-state run in which such a read sees a power-up value. The ten four-state top-level cases of `make top` run with these assertions on.
-- The depthwise cycle targets at stride 2 and at 256 channels are missed (`top-target_dw_s2`, `top-target_dw_c256`, listed in `TOP_KNOWN`). The target cases print a per-tile timeline (`TIMELINE` lines in the case log). In the third attempt the depthwise weight image lost its words of groups that do not exist, and the pointer reader keeps a chunk of entries read ahead for tiles of several storage strips too, so that most tiles of a strip with a band no longer wait for a pointer read. In the fourth, an accumulator half under carry tiling is released row by row: a tile's spill events enter rows 0 and 1 of the next tile's half once fire has read and cleared them, instead of waiting for the whole fire. Their wait fell from about 350 to about 80 cycles per tile at 64 channels, which meets that target, and to about 60 at 256 channels. What is left differs by layer. At stride 2 the layer is bound by the read channel, and every second tile of the second strip still waits for a pointer read (about 150 cycles each). At 256 channels the tiles after the first are bound by the read channel, and the first tile and the first tile of the second strip carry most of the excess.
+- The depthwise cycle target at 256 channels is missed after four attempts, by 2 % (`top-target_dw_c256`, 14,370 against 14,088 cycles, listed in `TOP_KNOWN`). The target cases print a per-tile timeline (`TIMELINE` lines in the case log). The third attempt cut the depthwise weight image to the groups that exist and kept the pointer entries read ahead across storage strips. The fourth released an accumulator half row by row under carry tiling, so that a tile's spill events enter rows 0 and 1 of the next tile's half once fire has read and cleared them (their wait fell from about 350 to about 80 cycles per tile at 64 channels), and made the pointer reader's two entry halves a ring, so that the next tile's entries, or the next strip's first ones, are read while the current tile's events still arrive (no load after the first waits for a pointer read, and each entry is read once). Those two changes met the targets at 64 channels (13,065) and at stride 2 (13,387). At 256 channels the tiles after the first take 611 cycles against a bound of 695 on average, bound by the read channel, but the first tile takes 2,739 cycles: the command fetch, the weight and parameter images and the first tile's 1,048 beats share the read channel before the first fire. The first tile of the second strip waits about 250 cycles for its first event beat: its load can start only when the tile two before it frees its input buffer, and the tile between them has no events to keep the read channel busy.
 - A slice of the accumulator has one read port per half, so fire pauses its reads of banks 0 to 5 (rows 0 and 1 modulo 3) while spill updates are in flight into the half that it reads, and only rows 0 and 1 are taken early. Tiles of 3 rows, as in `top-target_dw`, never pause, but fire of a taller tile waits for the spill updates at its rows 3, 4, 6, 7 and on. An event that reaches row 2 or below of a half under fire, which the sequencer's order of tile jobs never issues, waits for the whole release. A 2x2 pooled tile with an odd row or column count keeps the whole release, because fire never reads its last conv row or column, and CONV layers under carry tiling keep it too, since only the depthwise streams enter a half under fire.
-- A depthwise layer of several slices reads only its own slice's region. `top-time_dw_c960` fell from 23,963 to 19,399 cycles once its tiles took their pointer entries from those read ahead, and its streams still wait for input words in most of its cycles (figure in the results table). The regions are `floor(128 / S)` words of a bank half for S slices, so with three slices or more the depthwise tiling rule leaves a stride-1 layer only one-column strips, which the strip check refuses: the widest depthwise layer of stride 1 that can be tiled has 1,152 channels (1,360 with the single region before). The per-region partial words of the event loader are about 28,700 flops.
+- A depthwise layer of several slices reads only its own slice's region. `top-time_dw_c960` fell from 23,963 to 18,180 cycles once its tiles took their pointer entries from those read ahead, and its streams still wait for input words in most of its cycles (figure in the results table). The regions are `floor(128 / S)` words of a bank half for S slices, so with three slices or more the depthwise tiling rule leaves a stride-1 layer only one-column strips, which the strip check refuses: the widest depthwise layer of stride 1 that can be tiled has 1,152 channels (1,360 with the single region before). The per-region partial words of the event loader are about 28,700 flops.
 - The benchmark network meets its sustained utilization target by a thin margin (results table). The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle, the resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. `top-target_network` runs for about 12 minutes, so it stands in `TOP_LONG`, outside `make top`, and is run by its own target for this README.
 - The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
 - A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
