@@ -78,7 +78,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 | `make coverage` | line and branch coverage of the design files in Verilator over every top-level case but the benchmark network's full frame and every unit testbench, with the thresholds of the results table per unit and in all, the exclusions of `dv/coverage/exclusions.txt`, known misses in `dv/coverage/known.txt` (none), and a functional coverage report whose empty bins are listed with their reasons from `dv/coverage/bins.txt`. Part of the test command. |
 | `make synth` | hierarchical synthesis of the whole design at the slow corner with area and slack per unit, the PE and the accumulator slice built once (`make synth NUM_PE=2` for the reduced array) |
 | `make gate` | one small case each of CONV, PW, depthwise, FC and MERGE on the netlist of the last `make synth`, with the kit's cell models and no timing, from X: the testbench sets no register, only `rst_n` brings the netlist to a known state, every control output must be known from the second clock edge of reset on, and each case must pass against the model as in RTL. Outside the test command. |
-| `make pnr` | layout with the stock flow on ASAP7 from `syn/pnr/config.mk` and `syn/cmb_top.sdc`, at 2 PEs by default (`PNR_NUM_PE`), through detailed route, with `syn/pnr_report.py` printing setup and hold slack at both corners, area, utilization, macros and router DRC count. Outside the test command; it has not yet run to the end (see Known issues). |
+| `make pnr` | layout with the stock flow on ASAP7 from `syn/pnr/config.mk` and `syn/cmb_top.sdc`, at 2 PEs by default (`PNR_NUM_PE`), through detailed route, with `syn/pnr_report.py` printing setup and hold slack at both corners, area, utilization, macros and router DRC count. Outside the test command; it has not run on this RTL (see Known issues). |
 | `make equiv` | the synthesized netlist proved equal to the RTL module by module, the DMA, fire, dispatcher, merge and stager submodule by submodule with their parents' stitching, outside the test command |
 | `make top-verilator` | builds the top-level testbench in Verilator (`top-verilator-all` runs every case there) |
 
@@ -110,7 +110,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 | formal proofs | every proof decided | 15 pass, 14 by induction or PDR; the event store port with its in-flight limit set to 4 bursts; the depthwise issue proof only bounded to 20 cycles (see Known issues) | `make formal` |
 | mutants killed | every row, at most two waived | 101 killed, 4 proved equivalent (reset values that are never read), none waived (m91 in a separate run on its named test after its target was mended) | `make mutants` |
 | gate-level cases on the 16-PE netlist from X (5,666,391 cells) | every case passes | not run on this RTL; on the netlist of the RTL before it 5 of 5 passed, as in RTL, in 505 s and at most 6.9 GB | `make gate` |
-| layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not finished (see Known issues) | `make pnr` |
+| layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not run on this RTL (see Known issues) | `make pnr` |
 | line and branch coverage of the design, 455 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.7 % lines (6,585 of 6,605), 99.2 % branches (2,753 of 2,776); per unit at least 98.9 % lines and 98.3 % branches (table below) | `make coverage` |
 
 Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them. The layer passes when its cycles are at most the sum of the per-tile limits. The depthwise tiles follow the specification's depthwise tiling rule, which sizes a tile for a fully nonzero input. The activation read ratio is defined in the specification's section DRAM activation reads. The read bytes are counted by the testbench's memory, and the bound comes from the reference model. The network's layer table was fixed before its first run and has not been changed since.
@@ -178,4 +178,4 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - `make gate` has not been run on the netlist of this RTL, so no gate-level figure speaks for it.
 - The reduced array (2 PEs) runs FC layers of up to 8 neurons only. `top-pe2_fc_20`, an FC layer of 20 neurons at 2 PEs, differs from the model in 26 bytes of its output list and is listed in `TOP_KNOWN`. The specification's neuron mapping names 16 PEs and banks of 64 neurons, fire counts FC steps of 64 neurons, and the model keeps the 16-PE bank rule, so the mapping at 2 PEs is still to be decided. CONV and DW layers follow the PE count, and PW layers are refused past E x G of 2 there.
 - The carry cases (`carry_*` and `pe2_carry_*`) place dense input rows so that updates reach a half while the tile before it is fired, and they check the output list, pointer table and counters only. Whether an update did meet a fire shows only in the TIMELINE lines that each depthwise case prints, which nothing judges, and the two CONV carry cases print none. A release that is wrong only in a timing these shapes do not reach would pass them. Layers back to back never overlap there (`top-carry_layers_three` shows the second layer's first load taken after the first layer's last fire), because a layer's input is read only once the command before it has completed, so the rule that an update of another layer waits for the whole fire cannot be reached from the ports.
-- `make pnr` has not run to the end. Its one run, at 2 PEs (1,038,693 cells, 36 macros, a 733 um square die at 45 % utilization), placed the design and built the clock tree (skew 368 ps) and was then stopped by the machine's out-of-memory handler in the timing repair after the tree, while other jobs held most of the memory. Global placement took 8.0 GB for 1.04 million cells, so the full 16-PE design (5.4 million cells) would need some 42 GB and is laid out at 2 PEs. The report script has only run on a small trial design. No layout figure exists yet, and the routed netlist has not been simulated or proved.
+- `make pnr` has not run on this RTL. It ran to the end once at 2 PEs on the RTL before the row release of accumulator halves and the pointer entry ring, flat, in 51 minutes and 15.6 GB at the peak (detailed route), with nothing else on the machine but single simulations. Every one of its 1,340,962 nets was routed with no router DRC violation (36 macros, core 536,690 um2 at 50.1 % utilization). Timing missed at both corners: setup at WC -101.9 ps (total -1,594 ps), hold at WC -34.2 ps (total -115.8 ps) and at BC -6.4 ps (total -54.8 ps), setup at BC +866 ps. The setup paths run from the APB inputs into the register file through some 50 hold buffers, which the hold repair put in because the input ports' minimum delay (60 ps) is timed against a clock that reaches the flops 460 to 850 ps after the root. The WC hold paths run from the scratchpad macros' read data into the PE ports' read registers, whose clock arrives up to 385 ps later, and the flow repairs hold only before detailed route. The next run needs port delays referred to the clock's insertion delay and a larger hold margin. The routed netlist has not been simulated or proved.
