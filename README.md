@@ -96,7 +96,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 | the same, 28x28 with 256 channels | at most 14,088 | 14,370, worst tile 927 against 875 (missed after four attempts) | `make top-target_dw_c256` |
 | depthwise 7x7 with 960 channels, cycles (a timing, not a target) | sum of tile bounds 17,271 (28 tiles by the depthwise tiling rule) | 18,180 | `make top-time_dw_c960` |
 | benchmark scene network, one 640x480 frame (`doc/network.rst`): sustained multiplier utilization from the first command fetch to the last write response | at least 65 % | 65.1 % | `make top-target_network` |
-| the same network, frame time | at most 1,600,000 cycles | 1,181,830 | `make top-target_network` |
+| the same network, frame time | at most 1,600,000 cycles | 1,181,455 | `make top-target_network` |
 | dense ingest, cycles in which RREADY is held low while a dense tile's beats are offered, worst tile load | at most 16 | 0 in every tile load | `make top-target_ingest` |
 | merge, input events per cycle per stream, 56x56x64 residual add of two 50 % dense lists | at least 1.0 | 1.267 and 1.266 | `make top-target_merge` |
 | global average pooling of the benchmark network (192 channels, 20x15), input events per cycle | at least 1.0, the merge's figure | 2.27 (28,802 events in 12,663 cycles) | `make top-target_network` |
