@@ -102,6 +102,22 @@ package cmb_dispatch_pkg;
     logic [cmb_pkg::DW_SLICES_W-1:0] slices;  // one bank region each
   } dw_layer_t;
 
+  // A DW event at the end of stage 3 of its stream: output rows and columns and weight word.
+  typedef struct packed {
+    logic                    token;
+    logic signed [7:0]       value;
+    logic [1:0]              lane;
+    logic [WGT_AW-1:0]       waddr;
+    logic                    nibble;
+    logic [2:0]              row_ok;
+    logic [2:0]              row_half;
+    logic [2:0][LOCAL_W-1:0] row_local;
+    logic [2:0]              col_ok;
+    logic [2:0][LOCAL_W-1:0] col_local;
+    logic [ACC_AW-1:0]       group_offset;
+    logic                    half;
+  } dw_place_t;
+
   // A buffer word in a PW group queue. Slot data is the same for every group and the mask picks
   // the group's own events.
   typedef struct packed {

@@ -57,6 +57,7 @@ rtl/cmb_dispatch_conv.sv
 rtl/cmb_dispatch_fc.sv
 rtl/cmb_dispatch_pw.sv
 rtl/cmb_dispatch_hazard.sv
+rtl/cmb_dispatch_dw_place.sv
 rtl/cmb_dispatch_dw_stream.sv
 rtl/cmb_dispatch_dw.sv
 rtl/cmb_dispatch.sv

@@ -43,6 +43,7 @@ FILE_TARGETS = {
     "rtl/cmb_wstage.sv": "unit-wstage",
     "rtl/cmb_wstage_pe.sv": "unit-acc-stream",
     "rtl/cmb_dispatch_dw.sv": "unit-dispatch-dw",
+    "rtl/cmb_dispatch_dw_place.sv": "unit-dispatch-dw",
     "rtl/cmb_dispatch_dw_stream.sv": "unit-dispatch-dw",
     "rtl/cmb_cmdproc_merge.sv": "top-merge_add_relu",
     "rtl/cmb_seg_mux.sv": "top-merge_add_relu",
