@@ -63,16 +63,6 @@ module cmb_dispatch_dw
   logic      [  PTR_W-1:0]                  head_slot;
   logic      [  PTR_W-1:0]                  tail_slot;
 
-  // LAYER VALUES
-  // Taken with each job. A new layer's first job is offered only after the streams have drained.
-  dw_layer_t                                layer_q;
-
-  always_ff @(posedge clk) begin
-    if (job_take) begin
-      layer_q <= layer;
-    end
-  end
-
   assign head_slot = head_q[PTR_W-1:0];
   assign tail_slot = tail_q[PTR_W-1:0];
   assign job_ready = rst_n && !flush && (COUNT_W'(tail_q - head_q) != COUNT_W'(DW_JOBS));
@@ -150,6 +140,17 @@ module cmb_dispatch_dw
 
     logic             present;
     logic [PTR_W-1:0] slot;
+
+    // LAYER VALUES
+    // Taken with each job. A new layer's first job is offered only after the streams have drained.
+    // Every stream keeps its own copy, so that no layer register drives all 16 streams.
+    (* keep *) dw_layer_t layer_q;
+
+    always_ff @(posedge clk) begin
+      if (job_take) begin
+        layer_q <= layer;
+      end
+    end
 
     assign slot    = place_q[p][PTR_W-1:0];
     assign present = (place_q[p] != tail_q);
