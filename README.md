@@ -74,7 +74,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 | `make top-all` | every top-level case, the known failures and long cases included |
 | `make top-target_56x56` and the other `top-target_*` | the measured targets below, each failing when its figure misses the target |
 | `make formal` | 15 proofs in SymbiYosys at small sizes (accumulator slice, half interlocks, the issue pipelines into free halves in CONV, PW and FC and, bounded, in depthwise mode, FIFO, arbiter, APB registers, the DMA's read port, burst former and both write ports), each also a simulator assertion in a bound checker. An undecided proof fails. Part of `make test`. |
-| `make mutants` | the 105 deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy against the test named in its row (`dv/mutants/draw.py` draws the rows). The four rows of `dv/mutants/equivalent.tsv` run a SymbiYosys proof instead (`dv/mutants/prove.py`): a miter of the unchanged module and its faulty copy, from one shared power-up state through reset, must show every output equal in every later cycle. |
+| `make mutants` | the 104 deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy against the test named in its row (`dv/mutants/draw.py` draws the rows). The four rows of `dv/mutants/equivalent.tsv` run a SymbiYosys proof instead (`dv/mutants/prove.py`): a miter of the unchanged module and its faulty copy, from one shared power-up state through reset, must show every output equal in every later cycle. |
 | `make coverage` | line and branch coverage of the design files in Verilator over every top-level case but the benchmark network's full frame and the carry release and pointer read-ahead cases (`TOP_CARRY_CASES`, `TOP_AHEAD`, left out for the test command's run time), and every unit testbench, with the thresholds of the results table per unit and in all, the exclusions of `dv/coverage/exclusions.txt`, known misses in `dv/coverage/known.txt` (none), and a functional coverage report whose empty bins are listed with their reasons from `dv/coverage/bins.txt`. Part of the test command. |
 | `make synth` | hierarchical synthesis of the whole design at the slow corner with area and slack per unit, the PE and the accumulator slice built once (`make synth NUM_PE=2` for the reduced array) |
 | `make gate` | one small case each of CONV, PW, depthwise, FC and MERGE on the netlist of the last `make synth`, with the kit's cell models and no timing, from X: the testbench sets no register, only `rst_n` brings the netlist to a known state, every control output must be known from the second clock edge of reset on, and each case must pass against the model as in RTL. Outside the test command. |
@@ -108,14 +108,14 @@ make -j "$(nproc)" lint elab test mutants coverage
 | logic area without macros at 16 PEs | | 833,276 um2 (PE array 635,772 um2), macros 176,121 um2 | `make synth` |
 | worst setup slack at 384 MHz, slow corner, synthesis's layout estimate for the whole design | no negative slack | -35 ps (missed after four attempts) | `make synth` |
 | formal proofs | every proof decided | 15 pass, 14 by induction or PDR; the event store port with its in-flight limit set to 4 bursts; the depthwise issue proof only bounded to 20 cycles (see Known issues) | `make formal` |
-| mutants killed | every row, at most two waived | 101 killed, 4 proved equivalent (reset values that are never read), none waived (m91 in a separate run on its named test after its target was mended) | `make mutants` |
+| mutants killed | every row, at most two waived | 100 killed, 4 proved equivalent (reset values that are never read), none waived | `make mutants` |
 | gate-level cases on the 16-PE netlist from X (5,666,391 cells) | every case passes | not run on this RTL; on the netlist of the RTL before it 5 of 5 passed, as in RTL, in 505 s and at most 6.9 GB | `make gate` |
 | layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not run on this RTL (see Known issues) | `make pnr` |
 | line and branch coverage of the design, 455 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.7 % lines (6,585 of 6,605), 99.2 % branches (2,753 of 2,776); per unit at least 98.9 % lines and 98.3 % branches (table below) | `make coverage` |
 
 Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them. The layer passes when its cycles are at most the sum of the per-tile limits. The depthwise tiles follow the specification's depthwise tiling rule, which sizes a tile for a fully nonzero input. The activation read ratio is defined in the specification's section DRAM activation reads. The read bytes are counted by the testbench's memory, and the bound comes from the reference model. The network's layer table was fixed before its first run and has not been changed since.
 
-The mutant table holds 105 rows. Row m110 left it because its line is gone: the event loader's drain test was rewritten when the input buffer writer began to hold an offered word through a stop. Forty-five of them had been retired by earlier draws while their text was still in their files (a moved, re-indented or joined line, or text that stood on several lines), and are back on the lines that now do their jobs. The draw now follows a row's line through the history of its file. Four rows change only a reset value that is never read (m31, m69, m90, m113). Tests cannot catch them, so each is proved equivalent by its miter instead of waived. Rows m03 and m39 are the same fault on the same line, and so are m17 and m92 since the unpacker's 32-bit prefix loop, m92's line, became two 16-bit stages and the draw moved the row onto m17's line. Thirteen DMA rows name a top-level case in place of `unit-dma`, because the case catches them in about 30 s of processor time against 178 s, as earlier rows' targets were changed.
+The mutant table holds 104 rows. Row m14 left it because its line is gone: the pointer reader's consumer changed when its entry halves became a ring. Row m110 left it earlier for the same reason: the event loader's drain test was rewritten when the input buffer writer began to hold an offered word through a stop. Forty-five of them had been retired by earlier draws while their text was still in their files (a moved, re-indented or joined line, or text that stood on several lines), and are back on the lines that now do their jobs. The draw now follows a row's line through the history of its file. Four rows change only a reset value that is never read (m31, m69, m90, m113). Tests cannot catch them, so each is proved equivalent by its miter instead of waived. Rows m03 and m39 are the same fault on the same line, and so are m17 and m92 since the unpacker's 32-bit prefix loop, m92's line, became two 16-bit stages and the draw moved the row onto m17's line. Thirteen DMA rows name a top-level case in place of `unit-dma`, because the case catches them in about 30 s of processor time against 178 s, as earlier rows' targets were changed.
 
 Line and branch coverage per unit from `make coverage` (design files only, 12 exclusions in `dv/coverage/exclusions.txt`, each a state machine default that cannot be reached):
 
