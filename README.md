@@ -111,7 +111,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 | mutants killed | every row, at most two waived | 100 killed, 4 proved equivalent (reset values that are never read), none waived | `make mutants` |
 | gate-level cases on the 16-PE netlist from X (5,666,391 cells) | every case passes | not run on this RTL; on the netlist of the RTL before it 5 of 5 passed, as in RTL, in 505 s and at most 6.9 GB | `make gate` |
 | layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not run on this RTL (see Known issues) | `make pnr` |
-| line and branch coverage of the design, 455 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.7 % lines (6,585 of 6,605), 99.2 % branches (2,753 of 2,776); per unit at least 98.9 % lines and 98.3 % branches (table below) | `make coverage` |
+| line and branch coverage of the design, 457 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.7 % lines (6,805 of 6,825), 99.1 % branches (2,826 of 2,852); per unit at least 99.0 % lines and 98.3 % branches (table below) | `make coverage` |
 
 Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them. The layer passes when its cycles are at most the sum of the per-tile limits. The depthwise tiles follow the specification's depthwise tiling rule, which sizes a tile for a fully nonzero input. The activation read ratio is defined in the specification's section DRAM activation reads. The read bytes are counted by the testbench's memory, and the bound comes from the reference model. The network's layer table was fixed before its first run and has not been changed since.
 
@@ -122,12 +122,12 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 | unit | lines | branches |
 |---|---|---|
 | command processor | 99.3 % (1,408 of 1,418) | 98.4 % (683 of 694) |
-| dispatcher | 98.9 % (741 of 749) | 98.3 % (350 of 356) |
-| DMA with the store | 99.9 % (2,101 of 2,103) | 99.4 % (825 of 830) |
-| fire | 100 % (1,126) | 100 % (433) |
+| dispatcher | 99.0 % (756 of 764) | 98.3 % (357 of 363) |
+| DMA with the store | 99.9 % (2,270 of 2,272) | 99.1 % (873 of 881) |
+| fire | 100 % (1,155) | 100 % (451) |
 | ingest | 100 % (151) | 100 % (71) |
 | merge | 100 % (585) | 99.5 % (206 of 207) |
-| PE array and accumulators | 100 % (153) | 100 % (58) |
+| PE array and accumulators | 100 % (160) | 100 % (58) |
 | shared modules (FIFO, arbiter, RAM wrappers and the like) | 100 % (59) | 100 % (28) |
 | scratchpad | 100 % (92) | 100 % (34) |
 | stager | 100 % (169) | 100 % (65) |
@@ -174,7 +174,7 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The top-level testbench takes the array size from its parameter and does not check it against the size a case was written for, so a 2-PE case run on the 16-PE top (or the reverse) fails against the model rather than with a plain message.
 - The command processor checker counts open DMA jobs from take to done in three assertions (`a_two_stores`, `a_two_event_loads`, `a_one_dma_job_per_kind`). The merge sequencer's third store showed that a job can be taken in the cycle that a done arrives. Only the store offer has been made to count that done, and whether another sequencer can trip the other two the same way has not been checked.
 - If a stop is released without a flush while a stopped job's reads are outstanding, the DMA does not return to idle. The command processor always flushes before it releases the stop, so no top-level case can reach it.
-- The test command takes 57.6 minutes on 8 cores, close to the 60 minutes that we aim for. The coverage runs start only when the tests end, and the ring cases that draw the coverage crosses (`random_setting_1` to `8` above all) run for 5 to 8 minutes each in the coverage build.
+- The test command takes 68.8 minutes on 8 cores from a clean clone (phases: tests 37.4 min, then mutants 13.1 and coverage runs 31.2 beside each other), above the 60 minutes that we aim for and within CI's limit of 120. The 86 carry release and pointer read-ahead runs added to `make top` account for most of the growth from 57.6 minutes, although they are left out of coverage. The coverage runs start only when the tests end, and the ring cases that draw the coverage crosses (`random_setting_1` to `8` above all) are the longest cases of both the simulator and the coverage build. That clean-clone run failed on one coverage exclusion whose line had moved by one; with the exclusion on the state machine's default again, the report passes on the same run's data.
 - `make gate` has not been run on the netlist of this RTL, so no gate-level figure speaks for it.
 - The reduced array (2 PEs) runs FC layers of up to 8 neurons only. `top-pe2_fc_20`, an FC layer of 20 neurons at 2 PEs, differs from the model in 26 bytes of its output list and is listed in `TOP_KNOWN`. The specification's neuron mapping names 16 PEs and banks of 64 neurons, fire counts FC steps of 64 neurons, and the model keeps the 16-PE bank rule, so the mapping at 2 PEs is still to be decided. CONV and DW layers follow the PE count, and PW layers are refused past E x G of 2 there.
 - The carry cases (`carry_*` and `pe2_carry_*`) place dense input rows so that updates reach a half while the tile before it is fired, and they check the output list, pointer table and counters only. Whether an update did meet a fire shows only in the TIMELINE lines that each depthwise case prints, which nothing judges, and the two CONV carry cases print none. A release that is wrong only in a timing these shapes do not reach would pass them. Layers back to back never overlap there (`top-carry_layers_three` shows the second layer's first load taken after the first layer's last fire), because a layer's input is read only once the command before it has completed, so the rule that an update of another layer waits for the whole fire cannot be reached from the ports.
