@@ -62,7 +62,7 @@ The test command is
 make -j "$(nproc)" lint elab test mutants coverage
 ```
 
-`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. The command runs under one pool of job slots, one per core: the Verilator builds of coverage start at once beside the simulator, the mutants and the coverage runs start when the tests end and share the slots, and `.ci/run` prints the begin, end and wall time of each phase. A clean-clone run of `.ci/run` with an empty HOME on an otherwise quiet 8-core machine took 57.6 minutes (3,455 s): lint, elab, the unit tests, the model, the proofs and the 322 top-level cases 27.5 minutes (the coverage builds, 20 minutes, ran beside them), then the 105 mutants in 12 minutes and the 455 coverage runs and report in 30 minutes, side by side. That run stopped with two faults of the tables, both since mended and checked alone: mutant row m91 named a top-level case that no longer catches it (it names `unit-dma` again, which kills it), and six coverage exclusions pointed at lines that had moved (the report, run again on the same data with the relocated exclusions, passes). No later run of the whole command has been made.
+`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. The command runs under one pool of job slots, one per core: the Verilator builds of coverage start at once beside the simulator, the mutants and the coverage runs start when the tests end and share the slots, and `.ci/run` prints the begin, end and wall time of each phase. A run of `.ci/run` with an empty HOME on an otherwise quiet 8-core machine, from a clean clone of the final RTL, took 68.8 minutes (4,116 s): lint, elab, the unit tests, the model, the proofs and the 394 top-level runs (27 of them at 2 PEs) 37.4 minutes (the coverage builds, 25 minutes, ran beside them), then the 104 mutants in 13 minutes and the 457 coverage runs and report in 31 minutes, side by side. That run stopped on one fault of the tables, since mended and checked alone: a coverage exclusion pointed one line above the state machine default that it names (the report, run again on the same data with the exclusion on the default, passes). No later run of the whole command has been made.
 
 | target | what it runs |
 |---|---|
