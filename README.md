@@ -70,7 +70,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 | `make elab` | synthesis lint with chip rules: no latch, combinational loop, undriven or multiply driven net |
 | `make unit` | unit testbenches of the scratchpad, command processor, DMA, store, dispatcher (also in depthwise mode, there at 16 and at 2 PEs), accumulator, stager, FC entry streams, fire, merge and ingest (the PE-array units also at 2 PEs, and most from a random start state) |
 | `make model` | the reference model's own tests, including the cross-check of CONV, PW, FC and INT4 FC against onnxruntime ConvInteger and MatMulInteger and NumPy, and the check that the one-LSB cases see every weight |
-| `make top` | top-level cases against the reference model (`top-regress`: every case of `dv/tests/top.mk` but the known failures of `TOP_KNOWN` and the long benchmark network of `TOP_LONG`, each from a random two-state start, and the ten cases of `TOP_X_CASES` again in four states from X as `x_<case>`, so that the known-value assertions act), and the cases of the reduced array (`top-pe2`: depthwise layers and one CONV, PW, FC and MERGE case, written by the model for 2 PEs and run on the top built at that size, but the known failure `pe2_fc_20`) |
+| `make top` | top-level cases against the reference model (`top-regress`: every case of `dv/tests/top.mk` but the known failures of `TOP_KNOWN` and the long benchmark network of `TOP_LONG`, each from a random two-state start, and the ten cases of `TOP_X_CASES` again in four states from X as `x_<case>`, so that the known-value assertions act), and the cases of the reduced array (`top-pe2`: depthwise layers, carry release and pointer read-ahead cases, and one CONV, PW, FC and MERGE case, written by the model for 2 PEs and run on the top built at that size, but the known failure `pe2_fc_20`) |
 | `make top-all` | every top-level case, the known failures and long cases included |
 | `make top-target_56x56` and the other `top-target_*` | the measured targets below, each failing when its figure misses the target |
 | `make formal` | 15 proofs in SymbiYosys at small sizes (accumulator slice, half interlocks, the issue pipelines into free halves in CONV, PW and FC and, bounded, in depthwise mode, FIFO, arbiter, APB registers, the DMA's read port, burst former and both write ports), each also a simulator assertion in a bound checker. An undecided proof fails. Part of `make test`. |
