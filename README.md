@@ -154,6 +154,8 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - Equivalence has not been run on the netlist of this RTL. On the netlist of the RTL before it, `make equiv` proved the top and 45 of the 46 kept modules equal to the RTL (table in `tools/README.rst`), and `cmb_dispatch_dw` stayed undecided at a budget of 7,200 s (9,510 s of processor time, 7.1 GB). Since then the depthwise stream's first three stages (event select, positions and word index) form a proof module of their own, `cmb_dispatch_dw_place`, and each stream has its own copy of the layer's values, which moved the path that had made a border around the stream cost about 400 ps. In a trial on this border at 16 PEs the dispatcher's slack with wire loads went from 117 to 158 ps and the whole design's estimate stayed at -34 ps, for 4 % more dispatcher area; `cmb_dispatch_dw_place` proved equivalent in 1 s, and `cmb_dispatch_dw` was still undecided after 728 s with 5 points open, a budget far below the 7,200 s of the earlier run. A second border, around the whole stream, has not been tried. Since then most units changed (the DMA's unpacker, pointer reader, weight loader, burst former, dense load, input buffer writer and scatter, fire's lanes and requantizer, the merge stream and rescaler, the PE array, the dispatcher's hazard unit and depthwise streams, the command processor's descriptor check and merge sequencer, and the ingest), so those proofs no longer speak for the netlist. Every register that the reset probe of the equivalence flow listed as shown at a port without a reset is read only under a valid bit or state that has a reset. `tools/README.rst` gives the qualifier of each, and a known-value assertion in the unit's checker fails a four-state run in which such a read sees a power-up value. The ten four-state top-level cases of `make top` run with these assertions on.
 - The depthwise cycle target at 256 channels is missed after four attempts, by 2 % (`top-target_dw_c256`, 14,370 against 14,088 cycles, listed in `TOP_KNOWN`). The target cases print a per-tile timeline (`TIMELINE` lines in the case log). The third attempt cut the depthwise weight image to the groups that exist and kept the pointer entries read ahead across storage strips. The fourth released an accumulator half row by row under carry tiling, so that a tile's spill events enter rows 0 and 1 of the next tile's half once fire has read and cleared them (their wait fell from about 350 to about 80 cycles per tile at 64 channels), and made the pointer reader's two entry halves a ring, so that the next tile's entries, or the next strip's first ones, are read while the current tile's events still arrive (no load after the first waits for a pointer read, and each entry is read once). Those two changes met the targets at 64 channels (13,065) and at stride 2 (13,387). At 256 channels the tiles after the first take 611 cycles against a bound of 695 on average, bound by the read channel, but the first tile takes 2,739 cycles: the command fetch, the weight and parameter images and the first tile's 1,048 beats share the read channel before the first fire. The first tile of the second strip waits about 250 cycles for its first event beat: its load can start only when the tile two before it frees its input buffer, and the tile between them has no events to keep the read channel busy.
 - A slice of the accumulator has one read port per half, so fire pauses its reads of banks 0 to 5 (rows 0 and 1 modulo 3) while spill updates are in flight into the half that it reads, and only rows 0 and 1 are taken early. Tiles of 3 rows, as in `top-target_dw`, never pause, but fire of a taller tile waits for the spill updates at its rows 3, 4, 6, 7 and on. An event that reaches row 2 or below of a half under fire, which the sequencer's order of tile jobs never issues, waits for the whole release. A 2x2 pooled tile with an odd row or column count keeps the whole release, because fire never reads its last conv row or column, and CONV layers under carry tiling keep it too, since only the depthwise streams enter a half under fire.
+- The pointer reader's entry ring has three weaknesses found by reading it, none seen to fail a case. A read-ahead of entries not yet issued when a layer's last load completes can still go out after it, so an error on it would be reported late. When a load runs on into a strip's last chunk no half is left free for the next strip, whose first load then waits for its own entry read (seen in `top-time_dw_c960`). Entries kept across commands are dropped when a command fetch is taken with no load in flight, so keeping them safe relies on every command's slot being fetched through the DMA before its first load.
+- The carry cases print each unit's timeline, and most show the next tile's updates meeting the half under fire, but no case judges it, so a release that is wrong only at a timing those shapes do not reach would pass. The proof of the depthwise issue pipelines takes the row modulo 3 from the target's bank; the dispatcher's checker takes the whole row in every simulation.
 - A depthwise layer of several slices reads only its own slice's region. `top-time_dw_c960` fell from 23,963 to 18,180 cycles once its tiles took their pointer entries from those read ahead, and its streams still wait for input words in most of its cycles (figure in the results table). The regions are `floor(128 / S)` words of a bank half for S slices, so with three slices or more the depthwise tiling rule leaves a stride-1 layer only one-column strips, which the strip check refuses: the widest depthwise layer of stride 1 that can be tiled has 1,152 channels (1,360 with the single region before). The per-region partial words of the event loader are about 28,700 flops.
 - The benchmark network meets its sustained utilization target by a thin margin (results table). The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle, the resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. `top-target_network` runs for about 12 minutes, so it stands in `TOP_LONG`, outside `make top`, and is run by its own target for this README.
 - The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
