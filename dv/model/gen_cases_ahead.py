@@ -145,19 +145,25 @@ def sub_banks(descs):
 
 
 # CHAINS
-def case_ahead_chain_dw(case):
-    """PW, DW stride 1 and DW stride 2 in one ring, each DW layer reading the list of the layer before over
-    stale tables, three strips with bands."""
-    pw_desc = more.layer_desc(MODE_PW, in_w=24, in_h=18, in_c=24, out_c=64, tile_w=8, tile_h=6, act=ACT_RELU,
-                              groups=(2, 8, 8), out_band=1)
-    first_desc = dw.dw_desc(in_w=24, in_h=18, channels=64, tile_w=8, tile_h=3, carry=True, in_band=1, out_band=1)
-    second_desc = dw.dw_desc(in_w=24, in_h=18, channels=64, tile_w=4, tile_h=2, stride=2, in_band=1,
+def pw_dw_chain(case, *, in_h, in_c, channels, pw_tile_h, groups):
+    """PW, DW carry and DW stride 2 over three strips with bands, in one ring over stale tables."""
+    pw_desc = more.layer_desc(MODE_PW, in_w=24, in_h=in_h, in_c=in_c, out_c=channels, tile_w=8, tile_h=pw_tile_h,
+                              act=ACT_RELU, groups=groups, out_band=1)
+    first_desc = dw.dw_desc(in_w=24, in_h=in_h, channels=channels, tile_w=8, tile_h=3, carry=True, in_band=1,
+                            out_band=1)
+    second_desc = dw.dw_desc(in_w=24, in_h=in_h, channels=channels, tile_w=4, tile_h=2, stride=2, in_band=1,
                              act=ACT_NONE)
     sub_banks((pw_desc, first_desc, second_desc))
     producer = more.place_layer(case, pw_desc, density=0.4)
     first = dw.dw_layer(case, first_desc, source=more.stream_of(producer))
     second = dw.dw_layer(case, second_desc, source=more.stream_of(first))
     run_chain(case, [producer, first, second], ["pw", "dw_s1", "dw_s2"])
+
+
+def case_ahead_chain_dw(case):
+    """PW, DW stride 1 and DW stride 2 in one ring, each DW layer reading the list of the layer before over
+    stale tables, three strips with bands."""
+    pw_dw_chain(case, in_h=18, in_c=24, channels=64, pw_tile_h=6, groups=(2, 8, 8))
 
 
 def case_ahead_chain_conv(case):
@@ -592,16 +598,7 @@ def case_ahead_reads_dw_s2(case):
 # REDUCED ARRAY
 def case_pe2_ahead_chain_dw(case):
     """PW, DW stride 1 and DW stride 2 at 2 PEs in one ring over stale tables, three strips with bands."""
-    pw_desc = more.layer_desc(MODE_PW, in_w=24, in_h=12, in_c=8, out_c=16, tile_w=8, tile_h=3, act=ACT_RELU,
-                              groups=(1, 2, 8), out_band=1)
-    first_desc = dw.dw_desc(in_w=24, in_h=12, channels=16, tile_w=8, tile_h=3, carry=True, in_band=1, out_band=1)
-    second_desc = dw.dw_desc(in_w=24, in_h=12, channels=16, tile_w=4, tile_h=2, stride=2, in_band=1,
-                             act=ACT_NONE)
-    sub_banks((pw_desc, first_desc, second_desc))
-    producer = more.place_layer(case, pw_desc, density=0.4)
-    first = dw.dw_layer(case, first_desc, source=more.stream_of(producer))
-    second = dw.dw_layer(case, second_desc, source=more.stream_of(first))
-    run_chain(case, [producer, first, second], ["pw", "dw_s1", "dw_s2"])
+    pw_dw_chain(case, in_h=12, in_c=8, channels=16, pw_tile_h=3, groups=(1, 2, 8))
 
 
 def case_pe2_ahead_chain_conv(case):
