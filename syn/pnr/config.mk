@@ -24,15 +24,18 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION  ?= 45
+export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export MACRO_PLACE_HALO   = 4 4
 export PLACE_DENSITY     ?= 0.55
 
 # TIMING REPAIR
+# Hold is repaired for the last time after global route, and detailed route took up to 39 ps of
+# hold slack from the scratchpad macros' read paths, whose clock pins sit early in the tree. The
+# margin covers that, and the lower utilization leaves room for the delay cells.
 export SETUP_SLACK_MARGIN ?= 0
-export HOLD_SLACK_MARGIN  ?= 5
+export HOLD_SLACK_MARGIN  ?= 40
 export TNS_END_PERCENT     = 100
 
 # REPORTS
