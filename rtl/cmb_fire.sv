@@ -310,6 +310,7 @@ module cmb_fire #(
   logic                 step_end;
   logic [          3:0] step_count;
   logic                 step_last;
+  logic                 step_free;
   logic                 info_push;
   logic [EV_CHAN_W-1:0] info_in_chan;
   logic [ EV_COL_W-1:0] info_in_col;
@@ -356,6 +357,7 @@ module cmb_fire #(
       .step_end      (step_end),
       .step_count    (step_count),
       .step_last     (step_last),
+      .step_free     (step_free),
       .info_push     (info_push),
       .info_chan     (info_in_chan),
       .info_col      (info_in_col),
@@ -401,9 +403,9 @@ module cmb_fire #(
   // 0 to 5, so reads of these banks pause while any of them is in flight, which the half's
   // readiness shows, and reads of banks 6 to 8 go on. The readiness is registered on the way in,
   // and an update takes at least five cycles from its issue to a slice's read stage, longer than
-  // the three that a read issued behind the last ready cycle needs to leave it.
-  localparam logic [3:0] FREE_BANK = 4'd6;  // first bank of rows 2, 5, 8 and on
-
+  // the three that a read issued behind the last ready cycle needs to leave it. The sweep keeps the
+  // step's row class in a register of its own, since the bank comes too late for the issue. The row
+  // release is set for depthwise jobs only, whose banks follow the row and column.
   logic ready_q;
 
   always_ff @(posedge clk) begin
@@ -415,7 +417,7 @@ module cmb_fire #(
   end
 
   assign issue = (state_q == ST_SWEEP) && step_valid && credit_ok && info_in_ready && (&param_have)
-      && (ready_q || !row_release_q || (step_bank >= FREE_BANK));
+      && (ready_q || !row_release_q || step_free);
   assign last_issued = issue && step_last;
 
   always_ff @(posedge clk) begin

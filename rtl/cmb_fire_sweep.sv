@@ -36,6 +36,7 @@ module cmb_fire_sweep #(
     output logic                       step_end,    // last read of a pooling window
     output logic [                3:0] step_count,  // conv outputs of the window
     output logic                       step_last,
+    output logic                       step_free,
 
     // MERGER STEP
     output logic                          info_push,
@@ -65,6 +66,12 @@ module cmb_fire_sweep #(
     return 2'(value - 8'(div3(value)) * 8'd3);
   endfunction
 
+  function automatic logic [1:0] mod3_add(logic [1:0] value, logic [1:0] step);
+    logic [2:0] sum;
+    sum = 3'(value) + 3'(step);
+    return (sum >= 3'd3) ? 2'(sum - 3'd3) : 2'(sum);
+  endfunction
+
   logic                 running_q;
   logic [         15:0] outer_q;  // row, pooled row or PW word
   logic [          7:0] col_q;
@@ -75,6 +82,8 @@ module cmb_fire_sweep #(
   logic [   ACC_AW-1:0] fc_word_q;  // FC step div 9
   logic [   ACC_AW-1:0] group_word_q;  // g group_words
   logic [EV_CHAN_W-1:0] chan_q;
+  logic [          1:0] row_mod_q;  // row mod 3 of the step
+  logic [          1:0] row_lo_mod_q;  // row mod 3 of the window's first row
 
   // LOOP LIMITS
   // Bounds and counts are registered while the job waits for its half, ahead of the sweep, so
@@ -284,6 +293,20 @@ module cmb_fire_sweep #(
   assign step_end   = last_dr && last_dc;
   assign step_last  = step_end && last_group && last_col && last_outer;
 
+  // ROW CLASS
+  // The row's class is counted along with the sweep rather than taken from the bank, because the
+  // bank's position arithmetic is too deep for the read issue that depends on the class. Between
+  // windows the first row moves by two under pooling, except from the first 3x3 window of a tile
+  // that starts on an even row, whose first row is clipped to row 0.
+  logic [1:0] lo_step;
+  logic [1:0] next_lo_mod;
+  logic [1:0] first_lo_mod;
+
+  assign lo_step      = (conv_pool2_q || (pool3_q && ((outer_q != '0) || row_odd))) ? 2'd2 : 2'd1;
+  assign next_lo_mod  = mod3_add(row_lo_mod_q, lo_step);
+  assign first_lo_mod = conv_pool2_q ? 2'(row_odd) : 2'd0;
+  assign step_free    = row_mod_q[1];
+
   // MERGER STEP
   logic in_left;
   logic in_right;
@@ -323,6 +346,8 @@ module cmb_fire_sweep #(
       fc_word_q    <= '0;
       group_word_q <= '0;
       chan_q       <= '0;
+      row_mod_q    <= '0;
+      row_lo_mod_q <= '0;
     end else if (start) begin
       running_q    <= 1'b1;
       outer_q      <= '0;
@@ -334,15 +359,19 @@ module cmb_fire_sweep #(
       fc_word_q    <= '0;
       group_word_q <= '0;
       chan_q       <= chan_base;
+      row_mod_q    <= first_lo_mod;
+      row_lo_mod_q <= first_lo_mod;
     end else if (running_q && advance) begin
       if (!last_dc) begin
         dc_q <= dc_q + 2'd1;
       end else if (!last_dr) begin
-        dc_q <= '0;
-        dr_q <= dr_q + 2'd1;
+        dc_q      <= '0;
+        dr_q      <= dr_q + 2'd1;
+        row_mod_q <= mod3_add(row_mod_q, 2'd1);
       end else if (chan_major_q) begin
-        dc_q <= '0;
-        dr_q <= '0;
+        dc_q      <= '0;
+        dr_q      <= '0;
+        row_mod_q <= row_lo_mod_q;
         if (!last_col) begin
           col_q <= next_col;
         end else begin
@@ -356,15 +385,18 @@ module cmb_fire_sweep #(
             group_word_q <= '0;
             chan_q       <= chan_base;
             if (!last_outer) begin
-              outer_q <= outer_q + 16'd1;
+              outer_q      <= outer_q + 16'd1;
+              row_mod_q    <= next_lo_mod;
+              row_lo_mod_q <= next_lo_mod;
             end else begin
               running_q <= 1'b0;
             end
           end
         end
       end else begin
-        dc_q <= '0;
-        dr_q <= '0;
+        dc_q      <= '0;
+        dr_q      <= '0;
+        row_mod_q <= row_lo_mod_q;
         if (!last_group) begin
           group_q      <= group_q + 1'b1;
           group_word_q <= group_word_q + group_words;
@@ -386,7 +418,9 @@ module cmb_fire_sweep #(
           end else begin
             col_q <= '0;
             if (!last_outer) begin
-              outer_q <= outer_q + 16'd1;
+              outer_q      <= outer_q + 16'd1;
+              row_mod_q    <= next_lo_mod;
+              row_lo_mod_q <= next_lo_mod;
             end else begin
               running_q <= 1'b0;
             end
