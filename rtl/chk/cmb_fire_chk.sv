@@ -53,7 +53,12 @@ module cmb_fire_chk #(
     input logic                                                                 info_pop,
     input logic              [                 INFO_W-1:0]                      info_data,
     input logic              [                    3:0]                          merge_valid,
-    input logic              [                    3:0]                          merge_parity  // of each stage
+    input logic              [                    3:0]                          merge_parity,  // of each stage
+    input logic                                                                 step_valid,
+    input logic                                                                 step_conv,
+    input logic              [                    3:0]                          step_bank,
+    input logic                                                                 step_free,
+    input logic                                                                 row_release
 );
 
   import cmb_pkg::*;
@@ -117,6 +122,18 @@ module cmb_fire_chk #(
 
   a_no_read_after_release :
   assert property (@(posedge clk) (rst_n && !flush && (|acc_valid)) |-> (releases_q == '0));
+
+  // ROW CLASS
+  // The read issue under the row release takes the sweep's registered row class in place of the
+  // bank compare. Banks 6 to 8 hold the conv rows whose row mod 3 is 2.
+  localparam logic [3:0] FREE_BANK = 4'd6;
+
+  a_row_class :
+  assert property (@(posedge clk) (rst_n && !flush && step_valid && step_conv)
+    |-> (step_free == (step_bank >= FREE_BANK)));
+
+  a_row_release_conv :
+  assert property (@(posedge clk) (rst_n && !flush && row_release && step_valid) |-> step_conv);
 
   // FIRED ROWS
   // Under the row release the count of cleared conv rows belongs to the job's half, never leads
@@ -410,5 +427,10 @@ bind cmb_fire cmb_fire_chk #(
       ^u_merge.s3_q,
       ^{u_merge.s2_info_q, u_merge.s2_values_q, u_merge.s2_local_q, u_merge.s2_offset_q, u_merge.s2_total_q},
       ^{u_merge.s1_info_q, u_merge.s1_values_q, u_merge.s1_local_q, u_merge.s1_count_q}
-    })
+    }),
+    .step_valid     (step_valid),
+    .step_conv      (!pw && !fc),
+    .step_bank      (step_bank),
+    .step_free      (step_free),
+    .row_release    (row_release_q)
 );
