@@ -113,14 +113,15 @@ endef
 # Seed 1 starts from zeros, as the unit targets do, and seed 2 from a random state.
 COV_RANDOM = +verilator+rand+reset+$(if $(filter 1,$(1)),0,2) +verilator+seed+$(1)
 
-# The benchmark network is left out: its 1.2 million cycles would take about an hour in the coverage build,
-# more than a CI run allows. network_smoke runs the same layers on a 128x96 frame. The known cases that fail
-# in the testbench are left out too, and so are the carry release and pointer read-ahead cases, which were
-# written for the order and timing of updates and reads rather than for lines, and whose 53 runs would
-# take the test command past its hour.
-COV_TOP_SKIP    := target_network $(TOP_FAILING) $(TOP_CARRY_CASES) $(TOP_AHEAD)
+# The long cases of TOP_LONG are left out. The benchmark network's 1.2 million cycles would take about an
+# hour in the coverage build, more than a CI run allows, and network_smoke runs the same layers on a 128x96
+# frame. The other long cases are measured targets of shapes that shorter cases also run. The known cases
+# that fail in the testbench are left out too, and so are the carry release and pointer read-ahead cases,
+# which were written for the order and timing of updates and reads rather than for lines, and whose 53 runs
+# would take the test command past its hour.
+COV_TOP_SKIP    := $(TOP_LONG) $(TOP_FAILING) $(TOP_CARRY_CASES) $(TOP_AHEAD)
 
-# The measured cases are the longest, so they start first.
+# The measured cases are among the longest, so they start first.
 COV_TOP_ORDER   := $(filter-out $(COV_TOP_SKIP),$(TOP_MEASURED) $(filter-out $(TOP_MEASURED),$(TOP_CASES)))
 $(foreach case,$(COV_TOP_ORDER),\
 	$(eval $(call cov_run,top-$(case),top,\

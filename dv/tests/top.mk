@@ -23,9 +23,11 @@ TOP_KNOWN    := target_dw_c256 $(TOP_FAILING)
 TOP_X_CASES  := conv3x3_s1_p1_relu pw_e3_g5 dw_c32_s1_carry random_fc_1 merge_gap_events dense_rgb \
 		reset_mid_traffic pw_reset_mid_traffic dma_read_error
 
-# Cases left out of top-regress for their run time alone, each run by its own target for the README:
-# the benchmark network's full frame takes about 12 minutes in the simulator.
-TOP_LONG     := target_network
+# Cases left out of top-regress and coverage for their run time alone, run by top-long and each by its
+# own target for the README. The benchmark network's full frame takes about 12 minutes in the simulator,
+# and the seven other cases are the longest of the measured targets, at 36,000 to 108,000 cycles each.
+TOP_LONG     := target_network pf_target_56x56_chain target_56x56 target_merge target_reads_strips \
+		pf_target_pw_64x160_chain target_pw_64x160 target_ingest
 
 TOP_CASES := \
 	conv3x3_s1_p1_relu \
@@ -317,7 +319,7 @@ top-model-carry:
 
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
-.PHONY: top-model top-all top-regress top-verilator top-verilator-all $(addprefix top-,$(TOP_CASES)) \
+.PHONY: top-model top-all top-regress top-long top-verilator top-verilator-all $(addprefix top-,$(TOP_CASES)) \
 	$(addprefix top-x_,$(TOP_X_CASES))
 
 # MODEL
@@ -387,6 +389,9 @@ top-all:
 
 top-regress:
 	$(call top_summary,$(filter-out $(TOP_KNOWN) $(TOP_LONG),$(TOP_CASES) $(addprefix x_,$(TOP_X_CASES))))
+
+top-long:
+	$(call top_summary,$(filter-out $(TOP_KNOWN),$(TOP_LONG)))
 
 # VERILATOR
 # The same testbench built by Verilator, which later measures coverage.
