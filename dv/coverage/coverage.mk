@@ -121,8 +121,8 @@ COV_RANDOM = +verilator+rand+reset+$(if $(filter 1,$(1)),0,2) +verilator+seed+$(
 # would take the test command past its hour.
 COV_TOP_SKIP    := $(TOP_LONG) $(TOP_FAILING) $(TOP_CARRY_CASES) $(TOP_AHEAD)
 
-# The measured cases are among the longest, so they start first.
-COV_TOP_ORDER   := $(filter-out $(COV_TOP_SKIP),$(TOP_MEASURED) $(filter-out $(TOP_MEASURED),$(TOP_CASES)))
+# The longest cases start first.
+COV_TOP_ORDER   := $(filter-out $(COV_TOP_SKIP),$(filter $(TOP_CASES),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_CASES)))
 $(foreach case,$(COV_TOP_ORDER),\
 	$(eval $(call cov_run,top-$(case),top,\
 	+CASE=$(TOP_DIR)/cases/$(case) +verilator+rand+reset+2 +verilator+seed+$(SEED) +verilator+error+limit+100,^PASS $(case)$$$$,\

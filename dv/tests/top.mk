@@ -29,6 +29,15 @@ TOP_X_CASES  := conv3x3_s1_p1_relu pw_e3_g5 dw_c32_s1_carry random_fc_1 merge_ga
 TOP_LONG     := target_network pf_target_56x56_chain target_56x56 target_merge target_reads_strips \
 		pf_target_pw_64x160_chain target_pw_64x160 target_ingest
 
+# The longest cases of the last runs, longest first. They start ahead of the others in the simulator
+# and in coverage, so that a phase does not end on one long case.
+TOP_FIRST    := target_network $(addprefix random_setting_,1 2 3 4 5 6 7 8) pf_target_56x56_chain \
+		target_56x56 st_conv_256 int4_dw_random_1 target_merge int4_dw_random_3 network_smoke \
+		target_reads_strips int4_dw_random_4 ahead_conv_halo_strips st_abort_mid_layer \
+		pf_target_pw_64x160_chain st_param_error target_pw_64x160 target_ingest ahead_chain_conv \
+		dw_random_8 int4_dw_random_2 dw_random_again ho_dw_int4 dw_random_2 ahead_chain_skip \
+		reset_compute time_dw_c960 x_pw_reset_mid_traffic
+
 TOP_CASES := \
 	conv3x3_s1_p1_relu \
 	conv3x3_s1_p0_relu6 \
@@ -368,12 +377,12 @@ endef
 
 $(foreach case,$(TOP_X_CASES),$(eval $(call top_x_case_rule,$(case))))
 
-# Every case, in parallel and the measured ones first, which are among the longest, then one
-# summary line. top-regress leaves out the known failures and the long cases.
+# Every case, in parallel and the longest first, then one summary line. top-regress leaves out the
+# known failures and the long cases.
 define top_summary
 	@mkdir -p $(TOP_DIR)
 	@rm -f $(foreach case,$(1),$(TOP_DIR)/$(case).pass)
-	-@$(MAKE) --no-print-directory -k $(call sub_jobs,$(TOP_JOBS)) $(addprefix top-,$(filter $(TOP_MEASURED),$(1)) $(filter-out $(TOP_MEASURED),$(1)))
+	-@$(MAKE) --no-print-directory -k $(call sub_jobs,$(TOP_JOBS)) $(addprefix top-,$(filter $(1),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(1)))
 	@passed=0; failed=0; failing=""; \
 	for case in $(1); do \
 		if [ -f $(TOP_DIR)/$$case.pass ]; then passed=$$((passed + 1)); \
