@@ -62,7 +62,7 @@ The test command is
 make -j "$(nproc)" lint elab test mutants coverage
 ```
 
-`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. The command runs under one pool of job slots, one per core: the Verilator builds of coverage start at once beside the simulator, the mutants and the coverage runs start when the tests end and share the slots, and `.ci/run` prints the begin, end and wall time of each phase. A run of `.ci/run` with an empty HOME on an otherwise quiet 8-core machine, from a clean clone of the final RTL, took 68.8 minutes (4,116 s): lint, elab, the unit tests, the model, the proofs and the 394 top-level runs (27 of them at 2 PEs) 37.4 minutes (the coverage builds, 25 minutes, ran beside them), then the 104 mutants in 13 minutes and the 457 coverage runs and report in 31 minutes, side by side. That run stopped on one fault of the tables, since mended and checked alone: a coverage exclusion pointed one line above the state machine default that it names (the report, run again on the same data with the exclusion on the default, passes). No later run of the whole command has been made.
+`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. The command runs under one pool of job slots, one per core: the Verilator builds of coverage start at once beside the simulator, the mutants and the coverage runs start when the tests end and share the slots, and `.ci/run` prints the begin, end and wall time of each phase. A run of `.ci/run` with an empty HOME on an otherwise quiet 8-core machine, from a clean clone of the final RTL, took 68.8 minutes (4,116 s): lint, elab, the unit tests, the model, the proofs and the 394 top-level runs (27 of them at 2 PEs) 37.4 minutes (the coverage builds, 25 minutes, ran beside them), then the 104 mutants in 13 minutes and the 457 coverage runs and report in 31 minutes, side by side. That run stopped on one fault of the tables, since mended and checked alone: a coverage exclusion pointed one line above the state machine default that it names (the report, run again on the same data with the exclusion on the default, passes). No later run of the whole command has been made. Since that run, the seven longest measured cases have left the command for `make top-long` (see Known issues).
 
 | target | what it runs |
 |---|---|
@@ -70,12 +70,13 @@ make -j "$(nproc)" lint elab test mutants coverage
 | `make elab` | synthesis lint with chip rules: no latch, combinational loop, undriven or multiply driven net |
 | `make unit` | unit testbenches of the scratchpad, command processor, DMA, store, dispatcher (also in depthwise mode, there at 16 and at 2 PEs), accumulator, stager, FC entry streams, fire, merge and ingest (the PE-array units also at 2 PEs, and most from a random start state) |
 | `make model` | the reference model's own tests, including the cross-check of CONV, PW, FC and INT4 FC against onnxruntime ConvInteger and MatMulInteger and NumPy, and the check that the one-LSB cases see every weight |
-| `make top` | top-level cases against the reference model (`top-regress`: every case of `dv/tests/top.mk` but the known failures of `TOP_KNOWN` and the long benchmark network of `TOP_LONG`, each from a random two-state start, and the ten cases of `TOP_X_CASES` again in four states from X as `x_<case>`, so that the known-value assertions act), and the cases of the reduced array (`top-pe2`: depthwise layers, carry release and pointer read-ahead cases, and one CONV, PW, FC and MERGE case, written by the model for 2 PEs and run on the top built at that size, but the known failure `pe2_fc_20`) |
+| `make top` | top-level cases against the reference model (`top-regress`: every case of `dv/tests/top.mk` but the known failures of `TOP_KNOWN` and the long cases of `TOP_LONG`, each from a random two-state start, and the ten cases of `TOP_X_CASES` again in four states from X as `x_<case>`, so that the known-value assertions act), and the cases of the reduced array (`top-pe2`: depthwise layers, carry release and pointer read-ahead cases, and one CONV, PW, FC and MERGE case, written by the model for 2 PEs and run on the top built at that size, but the known failure `pe2_fc_20`) |
 | `make top-all` | every top-level case, the known failures and long cases included |
 | `make top-target_56x56` and the other `top-target_*` | the measured targets below, each failing when its figure misses the target |
+| `make top-long` | the long cases of `TOP_LONG`, outside the test command: the benchmark network, the 3x3 and 1x1 targets alone and after another layer, the read ratio of three strips, dense ingest and the merge, each against the model and failing when its figure misses its target |
 | `make formal` | 15 proofs in SymbiYosys at small sizes (accumulator slice, half interlocks, the issue pipelines into free halves in CONV, PW and FC and, bounded, in depthwise mode, FIFO, arbiter, APB registers, the DMA's read port, burst former and both write ports), each also a simulator assertion in a bound checker. An undecided proof fails. Part of `make test`. |
 | `make mutants` | the 104 deliberate test bugs of `dv/mutants/mutants.tsv`, each run on a copy against the test named in its row (`dv/mutants/draw.py` draws the rows). The four rows of `dv/mutants/equivalent.tsv` run a SymbiYosys proof instead (`dv/mutants/prove.py`): a miter of the unchanged module and its faulty copy, from one shared power-up state through reset, must show every output equal in every later cycle. |
-| `make coverage` | line and branch coverage of the design files in Verilator over every top-level case but the benchmark network's full frame and the carry release and pointer read-ahead cases (`TOP_CARRY_CASES`, `TOP_AHEAD`, left out for the test command's run time), and every unit testbench, with the thresholds of the results table per unit and in all, the exclusions of `dv/coverage/exclusions.txt`, known misses in `dv/coverage/known.txt` (none), and a functional coverage report whose empty bins are listed with their reasons from `dv/coverage/bins.txt`. Part of the test command. |
+| `make coverage` | line and branch coverage of the design files in Verilator over every top-level case but the long cases of `TOP_LONG` (the benchmark network's full frame and seven measured targets) and the carry release and pointer read-ahead cases (`TOP_CARRY_CASES`, `TOP_AHEAD`, left out for the test command's run time), and every unit testbench, with the thresholds of the results table per unit and in all, the exclusions of `dv/coverage/exclusions.txt`, known misses in `dv/coverage/known.txt` (none), and a functional coverage report whose empty bins are listed with their reasons from `dv/coverage/bins.txt`. Part of the test command. |
 | `make synth` | hierarchical synthesis of the whole design at the slow corner with area and slack per unit, the PE and the accumulator slice built once (`make synth NUM_PE=2` for the reduced array) |
 | `make gate` | one small case each of CONV, PW, depthwise, FC and MERGE on the netlist of the last `make synth`, with the kit's cell models and no timing, from X: the testbench sets no register, only `rst_n` brings the netlist to a known state, every control output must be known from the second clock edge of reset on, and each case must pass against the model as in RTL. Outside the test command. |
 | `make pnr` | layout with the stock flow on ASAP7 from `syn/pnr/config.mk` and `syn/cmb_top.sdc`, at 2 PEs by default (`PNR_NUM_PE`), through detailed route, with `syn/pnr_report.py` printing setup and hold slack at both corners, area, utilization, macros and router DRC count. Outside the test command; it has not run on this RTL (see Known issues). |
@@ -157,7 +158,7 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The pointer reader's entry ring has three weaknesses found by reading it, none seen to fail a case. A read-ahead of entries not yet issued when a layer's last load completes can still go out after it, so an error on it would be reported late. When a load runs on into a strip's last chunk no half is left free for the next strip, whose first load then waits for its own entry read (seen in `top-time_dw_c960`). Entries kept across commands are dropped when a command fetch is taken with no load in flight, so keeping them safe relies on every command's slot being fetched through the DMA before its first load.
 - The carry cases print each unit's timeline, and most show the next tile's updates meeting the half under fire, but no case judges it, so a release that is wrong only at a timing those shapes do not reach would pass. The proof of the depthwise issue pipelines takes the row modulo 3 from the target's bank; the dispatcher's checker takes the whole row in every simulation.
 - A depthwise layer of several slices reads only its own slice's region. `top-time_dw_c960` fell from 23,963 to 18,180 cycles once its tiles took their pointer entries from those read ahead, and its streams still wait for input words in most of its cycles (figure in the results table). The regions are `floor(128 / S)` words of a bank half for S slices, so with three slices or more the depthwise tiling rule leaves a stride-1 layer only one-column strips, which the strip check refuses: the widest depthwise layer of stride 1 that can be tiled has 1,152 channels (1,360 with the single region before). The per-region partial words of the event loader are about 28,700 flops.
-- The benchmark network meets its sustained utilization target by a thin margin (results table). The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle, the resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. `top-target_network` runs for about 12 minutes, so it stands in `TOP_LONG`, outside `make top`, and is run by its own target for this README.
+- The benchmark network meets its sustained utilization target by a thin margin (results table). The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle, the resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. `top-target_network` runs for about 12 minutes, so it stands in `TOP_LONG`, outside `make top`, and is run by its own target for this README and by `make top-long`.
 - The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
 - A streamed layer reloads every block for every work unit, so it is paced by the weight loads (`top-st_conv_256` waits 30,199 of its 101,620 cycles for blocks, by `CNT_STALL_BLOCK`). Nothing is read ahead while a streamed layer runs.
 - The random cases of each mode (`random_setting`, `dw_random`, `int4_dw_random`, `random_fc`, `int4_fc_random` and `merge_random`) each run a ring of layers or merges, and between them they draw every combination of the settings that the coverage crosses (kernel, stride, weight width, activation, pooling and order, or op, activation and order), each once. `dw_random_again` draws the combinations of `dw_random_2` and `dw_random_4` again with shapes of its own. `dv/coverage/bins.txt` therefore gives reasons only for streamed depthwise weights (refused by the specification) and stalls of write responses, which the block drives itself and never stalls. The coverage report of the clean-clone run shows every cross bin hit. The full benchmark frame is left out of coverage (about an hour in the coverage build). The dispatcher unit run that failed in Verilator before (`dispatch-1`, case `random_5`) was a testbench fault: a streamed layer of one weight block per work unit puts block 0 in the sub-bank of the job before it, so the design waits for that job to drain, and the testbench now waits the same way (new directed scenario `conv_one_block`).
@@ -176,7 +177,7 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The top-level testbench takes the array size from its parameter and does not check it against the size a case was written for, so a 2-PE case run on the 16-PE top (or the reverse) fails against the model rather than with a plain message.
 - The command processor checker counts open DMA jobs from take to done in three assertions (`a_two_stores`, `a_two_event_loads`, `a_one_dma_job_per_kind`). The merge sequencer's third store showed that a job can be taken in the cycle that a done arrives. Only the store offer has been made to count that done, and whether another sequencer can trip the other two the same way has not been checked.
 - If a stop is released without a flush while a stopped job's reads are outstanding, the DMA does not return to idle. The command processor always flushes before it releases the stop, so no top-level case can reach it.
-- The test command takes 68.8 minutes on 8 cores from a clean clone (phases: tests 37.4 min, then mutants 13.1 and coverage runs 31.2 beside each other), above the 60 minutes that we aim for and within CI's limit of 120. The 70 carry release and pointer read-ahead runs added to `make top` account for most of the growth from 57.6 minutes, although they are left out of coverage. The coverage runs start only when the tests end, and the ring cases that draw the coverage crosses (`random_setting_1` to `8` above all) are the longest cases of both the simulator and the coverage build. That clean-clone run failed on one coverage exclusion whose line had moved by one; with the exclusion on the state machine's default again, the report passes on the same run's data.
+- The test command took 68.8 minutes on 8 cores from a clean clone (phases: tests 37.4 min, then mutants 13.1 and coverage runs 31.2 beside each other), above the 60 minutes that we aim for and within CI's limit of 120. The 70 carry release and pointer read-ahead runs added to `make top` account for most of the growth from 57.6 minutes, although they are left out of coverage. That clean-clone run failed on one coverage exclusion whose line had moved by one. With the exclusion on the state machine's default again, the report passes on the same run's data. The machine was busy for nearly all of the run (519 minutes of processor time in 68.8 minutes on 8 cores), so only less work shortens it. The seven longest measured cases (`target_56x56`, `pf_target_56x56_chain`, `target_pw_64x160`, `pf_target_pw_64x160_chain`, `target_reads_strips`, `target_ingest` and `target_merge`, 36,000 to 108,000 cycles each) have since joined the benchmark network in `TOP_LONG`, so they run in neither `make top` nor `make coverage`, and `make top-long` runs them. With them these checks leave the test command: the 3x3 and 1x1 utilization targets alone and after another layer, the read ratios of the 3x3 and 1x1 layers and of three strips, the ingest's RREADY limit, the merge's input rate, and the comparison of those seven cases' output lists, pointer tables, registers and counters with the model in both simulators. The depthwise targets, `time_dw_c960` and the read ratios of the read-ahead cases stay in `make top`. The longest cases now start first in the simulator and in coverage (`TOP_FIRST` of `dv/tests/top.mk`), so that neither phase ends on one long case. The coverage runs still start only when the tests end, because they read the case folders that the tests write, and since the machine is already busy while the tests run, an earlier start would gain little. The ring cases that draw the coverage crosses (`random_setting_1` to `8` above all) are the longest cases of both the simulator and the coverage build, and they stay in both. With these changes the test command takes XX.X minutes from a clean clone (to be measured). Whether one of the seven cases was the only run to reach a line, branch or bin of coverage has not been checked, because no per-run coverage data of the last run was kept, so the next clean-clone run's report will show it.
 - `make gate` has not been run on the netlist of this RTL, so no gate-level figure speaks for it.
 - The reduced array (2 PEs) runs FC layers of up to 8 neurons only. `top-pe2_fc_20`, an FC layer of 20 neurons at 2 PEs, differs from the model in 26 bytes of its output list and is listed in `TOP_KNOWN`. The specification's neuron mapping names 16 PEs and banks of 64 neurons, fire counts FC steps of 64 neurons, and the model keeps the 16-PE bank rule, so the mapping at 2 PEs is still to be decided. CONV and DW layers follow the PE count, and PW layers are refused past E x G of 2 there.
 - The carry cases (`carry_*` and `pe2_carry_*`) place dense input rows so that updates reach a half while the tile before it is fired, and they check the output list, pointer table and counters only. Whether an update did meet a fire shows only in the TIMELINE lines that each depthwise case prints, which nothing judges, and the two CONV carry cases print none. A release that is wrong only in a timing these shapes do not reach would pass them. Layers back to back never overlap there (`top-carry_layers_three` shows the second layer's first load taken after the first layer's last fire), because a layer's input is read only once the command before it has completed, so the rule that an update of another layer waits for the whole fire cannot be reached from the ports.
