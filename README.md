@@ -177,7 +177,8 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The top-level testbench takes the array size from its parameter and does not check it against the size a case was written for, so a 2-PE case run on the 16-PE top (or the reverse) fails against the model rather than with a plain message.
 - The command processor checker counts open DMA jobs from take to done in three assertions (`a_two_stores`, `a_two_event_loads`, `a_one_dma_job_per_kind`). The merge sequencer's third store showed that a job can be taken in the cycle that a done arrives. Only the store offer has been made to count that done, and whether another sequencer can trip the other two the same way has not been checked.
 - If a stop is released without a flush while a stopped job's reads are outstanding, the DMA does not return to idle. The command processor always flushes before it releases the stop, so no top-level case can reach it.
-- The test command took 68.8 minutes on 8 cores from a clean clone (phases: tests 37.4 min, then mutants 13.1 and coverage runs 31.2 beside each other), above the 60 minutes that we aim for and within CI's limit of 120. The 70 carry release and pointer read-ahead runs added to `make top` account for most of the growth from 57.6 minutes, although they are left out of coverage. That clean-clone run failed on one coverage exclusion whose line had moved by one. With the exclusion on the state machine's default again, the report passes on the same run's data. The machine was busy for nearly all of the run (519 minutes of processor time in 68.8 minutes on 8 cores), so only less work shortens it. The seven longest measured cases (`target_56x56`, `pf_target_56x56_chain`, `target_pw_64x160`, `pf_target_pw_64x160_chain`, `target_reads_strips`, `target_ingest` and `target_merge`, 36,000 to 108,000 cycles each) have since joined the benchmark network in `TOP_LONG`, so they run in neither `make top` nor `make coverage`, and `make top-long` runs them. With them these checks leave the test command: the 3x3 and 1x1 utilization targets alone and after another layer, the read ratios of the 3x3 and 1x1 layers and of three strips, the ingest's RREADY limit, the merge's input rate, and the comparison of those seven cases' output lists, pointer tables, registers and counters with the model in both simulators. The depthwise targets, `time_dw_c960` and the read ratios of the read-ahead cases stay in `make top`. The longest cases now start first in the simulator and in coverage (`TOP_FIRST` of `dv/tests/top.mk`), so that neither phase ends on one long case. The coverage runs still start only when the tests end, because they read the case folders that the tests write, and since the machine is already busy while the tests run, an earlier start would gain little. The ring cases that draw the coverage crosses (`random_setting_1` to `8` above all) are the longest cases of both the simulator and the coverage build, and they stay in both. With these changes the test command takes XX.X minutes from a clean clone (to be measured). Whether one of the seven cases was the only run to reach a line, branch or bin of coverage has not been checked, because no per-run coverage data of the last run was kept, so the next clean-clone run's report will show it.
+- The test command took 68.8 minutes on 8 cores from a clean clone (phases: tests 37.4 min, then mutants 13.1 and coverage runs 31.2 beside each other), above the 60 minutes that we aim for and within CI's limit of 120. The 70 carry release and pointer read-ahead runs added to `make top` account for most of the growth from 57.6 minutes, although they are left out of coverage. That clean-clone run failed on one coverage exclusion whose line had moved by one. With the exclusion on the state machine's default again, the report passes on the same run's data. The machine was busy for nearly all of the run (519 minutes of processor time in 68.8 minutes on 8 cores), so only less work shortens it.
+- The seven longest measured cases (`target_56x56`, `pf_target_56x56_chain`, `target_pw_64x160`, `pf_target_pw_64x160_chain`, `target_reads_strips`, `target_ingest` and `target_merge`, 36,000 to 108,000 cycles each) have since joined the benchmark network in `TOP_LONG`, so they run in neither `make top` nor `make coverage`, and `make top-long` runs them. With them these checks leave the test command: the 3x3 and 1x1 utilization targets alone and after another layer, the read ratios of the 3x3 and 1x1 layers and of three strips, the ingest's RREADY limit, the merge's input rate, and the comparison of those seven cases' output lists, pointer tables, registers and counters with the model, in the simulator and in the coverage build. The depthwise targets, `time_dw_c960` and the read ratios of the read-ahead cases stay in `make top`. The longest cases now start first in the simulator and in coverage (`TOP_FIRST` of `dv/tests/top.mk`), so that neither phase ends on one long case. The coverage runs still start only when the tests end, because they read the case folders that the tests write, and since the machine is already busy while the tests run, an earlier start would gain little. The ring cases that draw the coverage crosses (`random_setting_1` to `8` above all) are the longest cases of both the simulator and the coverage build, and they stay in both. With these changes the test command takes XX.X minutes from a clean clone (to be measured). Whether one of the seven cases was the only run to reach a line, branch or bin of coverage has not been checked, because no per-run coverage data of the last run was kept, so the next clean-clone run's report will show it.
 - `make gate` has not been run on the netlist of this RTL, so no gate-level figure speaks for it.
 - The reduced array (2 PEs) runs FC layers of up to 8 neurons only. `top-pe2_fc_20`, an FC layer of 20 neurons at 2 PEs, differs from the model in 26 bytes of its output list and is listed in `TOP_KNOWN`. The specification's neuron mapping names 16 PEs and banks of 64 neurons, fire counts FC steps of 64 neurons, and the model keeps the 16-PE bank rule, so the mapping at 2 PEs is still to be decided. CONV and DW layers follow the PE count, and PW layers are refused past E x G of 2 there.
 - The carry cases (`carry_*` and `pe2_carry_*`) place dense input rows so that updates reach a half while the tile before it is fired, and they check the output list, pointer table and counters only. Whether an update did meet a fire shows only in the TIMELINE lines that each depthwise case prints, which nothing judges, and the two CONV carry cases print none. A release that is wrong only in a timing these shapes do not reach would pass them. Layers back to back never overlap there (`top-carry_layers_three` shows the second layer's first load taken after the first layer's last fire), because a layer's input is read only once the command before it has completed, so the rule that an update of another layer waits for the whole fire cannot be reached from the ports.
