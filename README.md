@@ -29,7 +29,7 @@ Comber-NPU is an event-driven sparse convolution accelerator for a smart-glasses
                         +---------------------------------------------------------+
 ```
 
-The interface specification (`doc/interface.rst`) defines the ports, registers, command ring, layer and merge descriptors, DRAM formats, arithmetic and errors. The C register header is `sw/include/cmb_regs.h`. The design review table is `doc/design_review.rst`.
+The interface specification (`doc/interface.rst`) defines the ports, registers, command ring, layer and merge descriptors, DRAM formats, arithmetic and errors. The C register header is `sw/include/cmb_regs.h`. The design review table is `doc/design_review.rst`, and the microarchitecture notes (units, pipelines, hazards, reset and timing constraints) are `doc/design.rst`.
 
 ## What works today
 
