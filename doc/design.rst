@@ -91,9 +91,9 @@ Units are joined by the SystemVerilog interfaces of ``rtl/if``. The top keeps fl
      - scratchpad (``spad``)
      - one read or write port on the event banks: DMA buffer write, the store's two ring reads, ingest even and odd writes, dispatcher read, fire's two ring writes, merge reads A and B and merge write
    * - ``cmb_pebank_if``
-     - DMA scatter (``load``)
-     - dispatcher (``disp``) and scratchpad (``spad``)
-     - depthwise per-PE banks: a read port per PE, the loader's multi-bank write, words loaded per half, bank and region
+     - DMA scatter (``load``) and dispatcher (``disp``)
+     - scratchpad (``spad``)
+     - depthwise per-PE banks, with a read port per PE for the dispatcher and the loader's multi-bank write, and the words loaded per half, bank and region from the loader to the dispatcher
    * - ``cmb_wbank_if``
      - DMA weight loader (``req``)
      - scratchpad (``spad``)
@@ -115,11 +115,11 @@ Units are joined by the SystemVerilog interfaces of ``rtl/if``. The top keeps fl
      - PE array (``acc``)
      - accumulator reads, one bank and word per PE and cycle, four sums back two cycles later
    * - ``cmb_hazard_if``
-     - PE array (``acc``) and fire (``fire``)
-     - dispatcher (``disp``)
-     - retires and returned tokens per half, fire ready, release, clear, clearing reads, fired rows
+     - PE array (``acc``), dispatcher (``disp``), fire (``fire``)
+     - the other two
+     - retires and returned tokens per half from the accumulators, fire ready from the dispatcher, and from fire the release, the fired rows, the half clear and the clearing reads
 
-A valid that is offered is held until taken or flushed. The issue and PE interfaces are the two exceptions by design: ``issue.ready`` is queue space and never depends on ``valid``, and the PE array takes every operation the stager sends.
+Two interfaces differ from a plain valid/ready pair. ``issue.ready`` is queue space and never depends on ``valid``, and the PE interface has no ready, because the PE array takes every operation that the stager sends.
 
 Pipelines
 ---------
@@ -246,7 +246,7 @@ Accumulator halves
 
 Work units alternate between the two halves. The dispatcher's hazard unit (``cmb_dispatch_hazard``) keeps, per half, a busy bit from the token's issue to fire's release, the count of operations taken and not yet retired, and the PEs whose token has come back. CONV and FC operations are counted as they enter the PE queues, PW events as they enter a group queue (once for each PE of the group) and depthwise operations as each stream queues them. A depthwise job's token counts once every PE has queued its own. A half is ready for fire when it is busy, every expected token is back and no operation is pending. PEs outside the PW groups are not expected. Retires are counted a cycle late, so a half can read as ready one cycle late, never early.
 
-An event waits in the last stage of its pipeline, before any queue, while a half it reaches is busy, and a token waits while its own half is. A waiting event therefore never holds back the half that it waits for. Fire releases a half once its last read has returned (a job without outputs releases it unread), and the accumulator then clears the half's valid bits. A word whose valid bit is clear reads as zero, so the half needs no clearing writes.
+An event waits in the last stage of its pipeline, before any queue, while a half it reaches is busy, and a token waits while its own half is. A waiting event therefore never holds back the half that it waits for. A depthwise stream tests a busy bit per PE instead, set when that PE's token is issued, and the other streams go on. Fire releases a half once its last read has returned (a job without outputs releases it unread), and the accumulator then clears the half's valid bits. A word whose valid bit is clear reads as zero, so the half needs no clearing writes.
 
 The rules are given in section Shared resources of the interface specification. The proof and checker targets that hold them are listed in the README.
 
@@ -255,7 +255,7 @@ Carry tiling
 
 Under carry tiling an event may reach output rows past its tile. The target pipelines send those rows into the other half at row ``r - tile_h``, where the next tile's unit will be, unless the tile is the last of its strip (the tile job's ``spill`` bit). That half may still hold the unit before, under fire. A CONV event that reaches it waits for the whole release, as above.
 
-Depthwise layers release the half row by row. Fire's reads then clear each word they read (``read_clear``), and fire counts the conv rows whose last read has returned (``fired_rows``, two per pooled row under 2x2 pooling). A depthwise stream lets an event into a half whose token it has sent only when fire has cleared at least rows 0 and 1 of that half and every row that the event reaches there is 0 or 1, the rows that a 3x3 window spills into. Other streams go on meanwhile. The release at the end of such a fire clears nothing, because the reads have cleared every sum and the half may already hold updates of the next tile. Fire keeps the whole release for 3x3 pooling and for a 2x2 pooled tile with an odd row or column count, because it never reads that tile's last conv row or column.
+Depthwise layers under carry tiling release the half row by row. Fire's reads then clear each word they read (``read_clear``), and fire counts the conv rows whose last read has returned (``fired_rows``, two per pooled row under 2x2 pooling). A depthwise stream lets an event into a half whose token it has sent only when fire has cleared at least rows 0 and 1 of that half and every row that the event reaches there is 0 or 1, the rows that a 3x3 window spills into. The release at the end of such a fire clears nothing, because the reads have cleared every sum and the half may already hold updates of the next tile. Fire keeps the whole release for 3x3 pooling and for a 2x2 pooled tile with an odd row or column count, because it never reads that tile's last conv row or column.
 
 An accumulator slice has one read port per half, shared by updates and fire. Updates of the next tile reach only banks 0 to 5 (rows 0 and 1 modulo 3), so fire pauses its reads of these banks while any such update is in flight (the half reads as not ready) and goes on with banks 6 to 8. Two margins keep this safe. The readiness is registered, and an update takes at least five cycles from its issue to the slice's read stage, more than the three cycles that a read issued behind the last ready cycle needs to leave. A row counts as fired two cycles after the clears of its words are written, and the dispatcher registers the count before its streams compare with it.
 
