@@ -217,13 +217,13 @@ Queues (``cmb_fifo``, flop words, reset count) with depths that matter:
      - queue
      - depth
    * - weight stager
-     - issue queue per PE, FC list queue per PE
+     - issue queue of events and tokens per PE (126 bits), FC list queue per PE
      - 16, 4
    * - dispatcher
      - fetch words (257 bits), PW group queues, DW stream words (256 bits)
      - 4, 8 each, 4 each
    * - fire
-     - lane sum queue, lane result queue, step records between read and merger, ring port queues, records
+     - lane sum queue, lane result queue, step information between read and merger (32 bits), ring port queues, records
      - 7, 12, 16, 2 each, 4
    * - DMA reads
      - read skid (beats), pointer records, event load ranges, event load jobs, weight and buffer writer outputs, dense row runs
