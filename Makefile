@@ -194,33 +194,74 @@ GATE_DIR     := $(BUILD)/gate
 GATE_NETLIST := $(BUILD)/synth/$(TOP).v
 CELL_MODELS   = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_DIR)/verilog/stdcell/empty.v
 
+# The same on the routed netlist of 2 PEs, with cases that the model writes for that size. Layout
+# writes the netlist flat, with its buffers and with tap, fill and decap cells, which empty.v
+# models. GATE_ROUTED_NETLIST can name another netlist of 2 PEs, such as that of synthesis in
+# the layout folder. The FC case has 8 neurons, because larger FC layers fail at 2 PEs in RTL.
+GATE_ROUTED_PES     := 2
+GATE_ROUTED_CASES   := pe2_conv pe2_pw pe2_dw_s1_carry pe2_fc pe2_merge
+GATE_ROUTED_DIR     := $(BUILD)/gate_routed
+GATE_ROUTED_NETLIST ?= $(call pnr_results,,$(BUILD)/pnr_pe$(GATE_ROUTED_PES))/6_final.v
+
 .PHONY: gate gate-netlist $(addprefix gate-,$(GATE_CASES))
+.PHONY: gate-routed gate-routed-netlist $(addprefix gate-routed-,$(GATE_ROUTED_CASES))
 
-gate-netlist:
-	@[ -f $(GATE_NETLIST) ] || { echo "FAIL gate: no netlist $(GATE_NETLIST), run make synth NUM_PE=$(NUM_PE)"; exit 1; }
-	@[ "$$(grep -c '^  cmb_pe ' $(GATE_NETLIST))" = $(NUM_PE) ] || { echo "FAIL gate: the netlist is not of $(NUM_PE) PEs"; exit 1; }
-	@[ -z "$$(find $$(cat $(RTL_F)) -newer $(GATE_NETLIST))" ] || { echo "FAIL gate: the RTL is newer than the netlist"; exit 1; }
+# $(call gate_netlist_check,NETLIST,PES,DIR,HINT)
+# A netlist of synthesis keeps cmb_pe as a module, and a flat one names every PE in its paths.
+# Every cell of the kit that the netlist uses must have a model, or the run would stop later
+# with a less plain message.
+define gate_netlist_check
+	@[ -f $(1) ] || { echo "FAIL gate: no netlist $(1), $(4)"; exit 1; }
+	@[ -z "$$(find $$(cat $(RTL_F)) -newer $(1))" ] || { echo "FAIL gate: the RTL is newer than the netlist $(1)"; exit 1; }
+	@kept=$$(grep -c '^  cmb_pe ' $(1)); \
+	placed=$$(grep -oE 'u_pe_array[/.]\\?g_pe\\?\[[0-9]+' $(1) | sed 's/.*\[//' | sort -u | wc -l); \
+	[ "$$kept" -gt 0 ] && pes=$$kept || pes=$$placed; \
+	[ "$$pes" = $(2) ] || { echo "FAIL gate: the netlist $(1) is not of $(2) PEs ($$pes found)"; exit 1; }
 	@[ -n "$(word 6,$(CELL_MODELS))" ] || { echo "FAIL gate: cell models missing"; exit 1; }
-
-define gate_case_rule
-gate-$(1): gate-netlist $(TOP_DIR)/cases/$(1)/case.txt
-	@mkdir -p $(GATE_DIR)
-	@rm -f $(GATE_DIR)/$(1).pass
-	@start=$$$$(date +%s); \
-	$(call gate_run,dv/tb/gate_tb.f,tb_top,$(SEED),$(GATE_NETLIST) $(CELL_MODELS) +CASE=$(TOP_DIR)/cases/$(1)) \
-		> $(GATE_DIR)/$(1).log 2>&1 || { tail -40 $(GATE_DIR)/$(1).log; echo "FAIL gate-$(1)"; exit 1; }; \
-	grep -q "^PASS $(1)$$$$" $(GATE_DIR)/$(1).log || { tail -40 $(GATE_DIR)/$(1).log; echo "FAIL gate-$(1): no PASS line"; exit 1; }; \
-	echo "gate $(1): PASS in $$$$(($$$$(date +%s) - start)) s"
-	@touch $(GATE_DIR)/$(1).pass
+	@mkdir -p $(3)
+	@sed -n 's/^module \([A-Za-z0-9_]*\).*/\1/p' $(CELL_MODELS) | sort -u > $(3)/models.txt; \
+	grep -oE '^ *[A-Za-z0-9_]+_ASAP7_75t_[A-Z]+ ' $(1) | tr -d ' ' | sort -u > $(3)/cells.txt; \
+	missing=$$(comm -23 $(3)/cells.txt $(3)/models.txt | paste -sd ' '); \
+	[ -z "$$missing" ] || { echo "FAIL gate: no model for the cells $$missing"; exit 1; }
 endef
 
-$(foreach case,$(GATE_CASES),$(eval $(call gate_case_rule,$(case))))
+# $(call gate_case_rule,RUN,CASE,NETLIST,DIR,PARAMETERS): the target RUN-CASE
+define gate_case_rule
+$(1)-$(2): $(1)-netlist $(TOP_DIR)/cases/$(2)/case.txt
+	@mkdir -p $(4)
+	@rm -f $(4)/$(2).pass
+	@start=$$$$(date +%s); \
+	$(call gate_run,dv/tb/gate_tb.f,tb_top,$(SEED),$(5)$(3) $(CELL_MODELS) +CASE=$(TOP_DIR)/cases/$(2)) \
+		> $(4)/$(2).log 2>&1 || { tail -40 $(4)/$(2).log; echo "FAIL $(1)-$(2)"; exit 1; }; \
+	grep -q "^PASS $(2)$$$$" $(4)/$(2).log || { tail -40 $(4)/$(2).log; echo "FAIL $(1)-$(2): no PASS line"; exit 1; }; \
+	echo "$(1) $(2): PASS in $$$$(($$$$(date +%s) - start)) s"
+	@touch $(4)/$(2).pass
+endef
+
+# $(call gate_summary,RUN,CASES,DIR): the count of passes and fails
+define gate_summary
+	@failed=0; for case in $(2); do [ -f $(3)/$$case.pass ] || { echo "FAIL $(1)-$$case"; failed=$$((failed + 1)); }; done; \
+	echo "$(1): $$(($(words $(2)) - failed)) passed, $$failed failed"; [ $$failed -eq 0 ]
+endef
+
+gate-netlist:
+	$(call gate_netlist_check,$(GATE_NETLIST),$(NUM_PE),$(GATE_DIR),run make synth NUM_PE=$(NUM_PE))
+
+gate-routed-netlist:
+	$(call gate_netlist_check,$(GATE_ROUTED_NETLIST),$(GATE_ROUTED_PES),$(GATE_ROUTED_DIR),run make pnr)
+
+$(foreach case,$(GATE_CASES),$(eval $(call gate_case_rule,gate,$(case),$(GATE_NETLIST),$(GATE_DIR),)))
+$(foreach case,$(GATE_ROUTED_CASES),$(eval $(call gate_case_rule,gate-routed,$(case),$(GATE_ROUTED_NETLIST),$(GATE_ROUTED_DIR),-GNUM_PE_P=$(GATE_ROUTED_PES) )))
 
 gate: gate-netlist
 	@rm -f $(foreach case,$(GATE_CASES),$(GATE_DIR)/$(case).pass)
 	-@$(MAKE) --no-print-directory -k $(addprefix gate-,$(GATE_CASES))
-	@failed=0; for case in $(GATE_CASES); do [ -f $(GATE_DIR)/$$case.pass ] || { echo "FAIL gate-$$case"; failed=$$((failed + 1)); }; done; \
-	echo "gate: $$(($(words $(GATE_CASES)) - failed)) passed, $$failed failed"; [ $$failed -eq 0 ]
+	$(call gate_summary,gate,$(GATE_CASES),$(GATE_DIR))
+
+gate-routed: gate-routed-netlist
+	@rm -f $(foreach case,$(GATE_ROUTED_CASES),$(GATE_ROUTED_DIR)/$(case).pass)
+	-@$(MAKE) --no-print-directory -k $(addprefix gate-routed-,$(GATE_ROUTED_CASES))
+	$(call gate_summary,gate-routed,$(GATE_ROUTED_CASES),$(GATE_ROUTED_DIR))
 
 # LAYOUT
 # Layout takes the reduced array by default, because the full one does not fit the build
