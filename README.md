@@ -78,6 +78,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 | `make coverage` | line and branch coverage of the design files in Verilator over every top-level case but the benchmark network's full frame and the carry release and pointer read-ahead cases (`TOP_CARRY_CASES`, `TOP_AHEAD`, left out for the test command's run time), and every unit testbench, with the thresholds of the results table per unit and in all, the exclusions of `dv/coverage/exclusions.txt`, known misses in `dv/coverage/known.txt` (none), and a functional coverage report whose empty bins are listed with their reasons from `dv/coverage/bins.txt`. Part of the test command. |
 | `make synth` | hierarchical synthesis of the whole design at the slow corner with area and slack per unit, the PE and the accumulator slice built once (`make synth NUM_PE=2` for the reduced array) |
 | `make gate` | one small case each of CONV, PW, depthwise, FC and MERGE on the netlist of the last `make synth`, with the kit's cell models and no timing, from X: the testbench sets no register, only `rst_n` brings the netlist to a known state, every control output must be known from the second clock edge of reset on, and each case must pass against the model as in RTL. Outside the test command. |
+| `make gate-routed` | the same on the routed netlist of `make pnr` at 2 PEs, with cases that the model writes for that size (`pe2_conv`, `pe2_pw`, `pe2_dw_s1_carry`, `pe2_fc` of 8 neurons and `pe2_merge`). The target fails when the netlist is missing, older than the RTL or not of 2 PEs, or when a cell in it has no model (tap, fill and decap cells are modelled as empty). `GATE_ROUTED_NETLIST` names another 2-PE netlist. Outside the test command. |
 | `make pnr` | layout with the stock flow on ASAP7 from `syn/pnr/config.mk` and `syn/cmb_top.sdc`, at 2 PEs by default (`PNR_NUM_PE`), through detailed route, with `syn/pnr_report.py` printing setup and hold slack at both corners, area, utilization, macros and router DRC count. Outside the test command; it has not run on this RTL (see Known issues). |
 | `make equiv` | the synthesized netlist proved equal to the RTL module by module, the DMA, fire, dispatcher, merge and stager submodule by submodule with their parents' stitching, outside the test command |
 | `make top-verilator` | builds the top-level testbench in Verilator (`top-verilator-all` runs every case there) |
@@ -110,6 +111,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 | formal proofs | every proof decided | 15 pass, 14 by induction or PDR; the event store port with its in-flight limit set to 4 bursts; the depthwise issue proof only bounded to 20 cycles (see Known issues) | `make formal` |
 | mutants killed | every row, at most two waived | 100 killed, 4 proved equivalent (reset values that are never read), none waived | `make mutants` |
 | gate-level cases on the 16-PE netlist from X (5,666,391 cells) | every case passes | not run on this RTL; on the netlist of the RTL before it 5 of 5 passed, as in RTL, in 505 s and at most 6.9 GB | `make gate` |
+| gate-level cases on the routed 2-PE netlist from X | every case passes | not run yet, because layout has not run on this RTL; on the 2-PE synthesis netlist of this RTL (1,058,599 cells) 5 of 5 passed, in 3 to 23 s each, 63 s in all and at most 1.9 GB | `make gate-routed`, on the synthesis netlist with `GATE_ROUTED_NETLIST=build/pnr_pe2/synth/cmb_top.v` |
 | layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not run on this RTL (see Known issues) | `make pnr` |
 | line and branch coverage of the design, 457 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.7 % lines (6,805 of 6,825), 99.1 % branches (2,826 of 2,852); per unit at least 99.0 % lines and 98.3 % branches (table below) | `make coverage` |
 
