@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was read by reviewers who had no part in it, with only the requirements and the plan in hand. They worked concrete cases through it and reported the faults they could show. A second reading later added the cases of the second table, and building the block found those of the third. Each row gives the failing case, its severity, the fix and the test or run that covers it. Make targets are named in the last column, and a row whose test does not exist yet says so.
+The plan was read by reviewers who had no part in it, with only the requirements and the plan in hand. They worked concrete cases through it and reported the faults they could show. A second reading later added the cases of the second table, and building the block found those of the third. Each row gives the failing case, its severity, the fix and the tests or runs that check the fix. The last column names their make targets, with a unit test's scenario in parentheses. A row that no run can see is marked review only, with the reason, and a row that no test checks yet says so.
 
 First review
 ------------
@@ -17,35 +17,35 @@ First review
    * - Forwarding from later stages only. Updates of one sum at distance 2 with a bubble between them (depthwise channels of one PE, or a 3x3 row boundary) read the array in the cycle the first is written and lose it.
      - high
      - The add stage takes the newest value from every update in flight, the word written in the previous cycle included.
-     - ``unit-acc`` (distances 1 to 5, with and without bubbles, within and across halves) and the accumulator checker. ``top-forwarding_dense``. ``formal-acc_slice`` and ``formal-acc_slice_full`` prove against a shadow copy of one word that no update is lost and that fire reads the last one.
+     - ``unit-acc`` (``distance``: distances 1 to 5, with and without bubbles, within and across halves) with the accumulator checker, ``top-forwarding_dense`` (one dense channel, so consecutive events update overlapping windows), and ``formal-acc_slice`` and ``formal-acc_slice_full``, which prove against a shadow copy of one word that no update is lost and that fire reads the last one.
    * - Four-byte events in DRAM. The 1x1 64-to-160 layer would write 320 bytes per position every 10.7 cycles on a 16-byte bus, capping utilization near 44 %, and depthwise would starve.
      - high
      - Event packets of a position and 32-channel block with a mask, about 1.5 bytes per event at half density. The loader expands them and the store packs them.
-     - ``unit-dma`` and ``unit-store`` at 0 %, 3 %, 50 % and 100 % density, ``unit-dma`` depthwise scatter rate. The utilization and cycle targets count the whole layer, DMA included: ``top-target_56x56`` (met), ``top-target_pw_64x160`` (met) and ``top-target_dw`` (missed, see the README's known issues).
+     - ``unit-dma`` (``density_row`` and ``density_chan`` at 0 %, 3 %, 50 % and 100 % density, ``dw_rate`` for the depthwise scatter) and ``unit-store`` (``density_0`` to ``density_100``). The utilization and cycle targets count the whole layer, DMA included: ``top-target_56x56``, ``top-target_pw_64x160``, ``top-target_dw`` and ``top-target_dw_s2`` meet theirs, and ``top-target_dw_c256`` misses (see the README's known issues).
    * - A 112-wide layer in two strips. The consumer of strip 1 read its neighbours' bands but not its own, so its edge columns were never loaded.
      - high
      - A consumer loads its own storage tiles whole and the facing band of each neighbour.
-     - ``unit-dma`` (halo case), ``top-multistrip_bands``.
+     - ``unit-dma`` (``halo``: three strips of 10 columns with bands of 2, each consumer loading its own storage tiles whole and the facing bands) and ``top-multistrip_bands`` (four strips of 10 columns with bands of 1).
    * - A fully connected layer where one PE still holds queued events when the dispatcher has sent the last one. A count that starts at issue reads zero and fire starts early.
      - high
      - The per-half count starts when an event enters any queue, an end-of-tile token passes through every queue, and fire waits for every token and a zero count.
-     - ``unit-dispatch`` (retires delayed past later tokens, an FC PE that still holds 20 queued events when the token is sent, PW groups), ``unit-acc-stream`` (unequal FC entry lists), ``top-fc_unequal``, the dispatcher and hazard checkers, and ``formal-hazard``, which proves that a half is fired only after every operation taken has retired and every token is back.
+     - ``unit-dispatch`` (``fc_slow_pe``: one PE still holds 20 queued operations when the token is sent, and in every scenario the array model lets writes lag behind later tokens), ``unit-acc-stream`` (FC entry lists that differ by far between PEs), ``top-fc_unequal`` (PE 7 drains long after the last event is dispatched), the dispatcher and hazard checkers, and ``formal-hazard``, which proves that a half is fired only after every operation taken has retired and every token is back.
    * - A 3x3 layer followed by a 1x1 layer. The second layer's parameters and weights, loaded early, overwrite those the first layer's last tiles still use.
      - high
      - Two weight sub-banks per PE with their own ports, alternated per layer. Parameters live in the sub-bank and are copied into fire's parameter RAM at each fire start.
-     - ``top-pf_chain_modes`` (3x3, 1x1 and 3x3 layers with alternating sub-banks, the second layer's first weight read checked to come before the first layer's last write response), ``top-pf_chain_same_sub`` (one sub-bank, so nothing is loaded early), ``unit-cmdproc`` (``prefetch``), the command processor checker (a read-ahead load never targets the running layer's sub-bank). ``top-zero_chain``, ``top-conv_then_pw`` and ``top-dw_between_pw_conv`` also run layers of different modes back to back.
+     - ``top-pf_chain_modes`` (3x3, 1x1 and 3x3 layers on alternating sub-banks, each later layer's weights read before the last write response of the layer ahead), ``top-pf_chain_same_sub`` (one sub-bank, so the weights are read only after it), ``unit-cmdproc`` (``prefetch``) and the command processor checker (``a_ahead_sub``: a read-ahead weight load never targets the running layer's sub-bank). ``top-conv_then_pw`` and ``top-dw_between_pw_conv`` also run layers of different modes back to back.
    * - Reset in mid-traffic with reads outstanding and a write burst half sent. The memory side then returns stale beats and takes new W beats as the old burst's.
      - high
      - The block's reset also resets the AXI interconnect and memory side, and the specification says so. Software that must stop the block alone uses abort.
-     - ``top-reset_mid_traffic`` (reads and then writes outstanding, access in the first cycle after reset), ``top-abort_mid_layer``.
+     - ``top-reset_mid_traffic`` (a reset with reads outstanding and one with writes outstanding, each followed by a register access in the first cycle after reset) and ``top-abort_mid_layer`` (the abort that software uses to stop the block alone, then a clean layer).
    * - Carry tiling with tile heights that break it (2x2 pooling with 3 rows, 5x5 with 3 rows, 3x3 with 4 rows).
      - medium
      - Carry needs one slice, a tile height that is a multiple of 3 and of the pooling stride and at least K-1, and no 3x3 pooling. The descriptor check refuses the rest.
-     - ``unit-cmdproc`` (each illegal carry geometry), ``top-desc_error_carry``.
+     - ``unit-cmdproc`` (``desc_errors``: ``tile_h`` not a multiple of 3, below K-1, odd under 2x2 pooling, carry with 3x3 pooling and with two slices) and ``top-desc_error_carry`` (``tile_h`` of 4).
    * - Merge of two channel-major streams with different band widths emits one coordinate twice.
      - medium
      - Merge needs equal storage order, strips, bands and slices and merges segment by segment in step. One set of storage fields in the merge descriptor describes both inputs, so differently stored inputs cannot be named, and the check refuses fields no list can have.
-     - ``top-desc_error_merge``, ``unit-merge`` (channel-major inputs, bands, narrow strips), ``top-merge_random_1`` to ``6``.
+     - ``top-desc_error_merge`` (bands of 3 on strips of 4 columns, refused before any data is read), ``unit-merge`` (``add_chan`` for channel-major inputs, ``add_narrow`` for strips narrower than two bands) and ``top-merge_random_1`` to ``6``, which draw both orders.
    * - Wide layers (960-channel depthwise, 1x1 to 1,280 channels, global pooling over 1,280 channels) overflow the 36-entry parameter RAM and a 1,024-entry pooling RAM.
      - medium
      - Output-channel slices of at most 36 channels per PE, global pooling sums in the event banks, and a descriptor check for every limit.
@@ -53,19 +53,19 @@ First review
    * - The pointer read for strip 0, row 0 reached 16 bytes before the table.
      - medium
      - Pad entries before the first strip and after the last.
-     - ``unit-dma`` (table after a DECERR region), ``top-multistrip_bands`` (DECERR on both sides of the table).
+     - ``unit-dma`` (``dr10``: a table at the start of a region whose 4 KB before it answer DECERR) and ``top-multistrip_bands`` (DECERR on the 16 bytes on either side of the table).
    * - 1x1 start-up cost was not counted (weights written three times, no prefetch).
      - medium
      - Multicast weight writes, weight sub-bank prefetch, descriptor and first-tile prefetch.
-     - ``unit-dma`` (multicast). The first input tile loads beside the weights, and dispatch starts before the parameters are in. The next layer's slot, descriptor, weights and parameters are read ahead (``top-pf_chain_modes``, ``top-pf_target_56x56_chain``). A layer's first input tile is not read ahead across commands, because a layer's input may be the previous command's output. ``top-target_pw_64x160`` measures 75.2 % against 75 % as a single layer, and ``top-pf_target_pw_64x160_chain`` 75.9 % after another layer.
+     - ``unit-dma`` (``multicast``). The next layer's slot, descriptor, weights and parameters are read ahead in ``top-pf_chain_modes`` and ``top-pf_target_56x56_chain``. A layer's first input tile is not read ahead across commands, because a layer's input may be the previous command's output. ``top-target_pw_64x160`` measures the 1x1 target as a single layer and ``top-pf_target_pw_64x160_chain`` after another layer (figures in the README).
    * - On-chip SRAM came to 642 KiB with a separate pooling RAM.
      - low
      - Global pooling uses the event banks.
-     - ``top-merge_gap_events`` and ``top-merge_gap_dense`` keep the pooling sums in the event banks. ``make synth`` maps the banks to 92 macros and reports 638.0 KiB of on-chip SRAM with the accumulator flops, outside CI.
+     - ``top-merge_gap_events`` and ``top-merge_gap_dense`` keep the pooling sums of 1,280 channels in the event banks. ``make synth`` reports the on-chip SRAM (figure in the README).
    * - Per-row pointer reads each hold an AXI read slot for a full latency.
      - low
      - Pointer entries ordered by strip, slice and row, read a strip at a time.
-     - ``unit-dma`` (pointer reads over several blocks).
+     - ``unit-dma`` (``slices``: the entries of 3 strips and 12 slices, more blocks than half the entry buffer holds, and ``pw_tile``: the load of a 3-row tile at a read latency of 250 cycles must end within 900 cycles).
 
 Second review
 -------------
@@ -81,27 +81,27 @@ Second review
    * - A 256-to-256 3x3 layer needs 1,024 weight words per PE against 512, and nothing reloads weights within a layer.
      - high
      - Weight blocks of a range of input channels stream through the two sub-banks for every work unit, and only events whose weights are resident are issued.
-     - ``top-st_conv_256``, ``top-st_pw_320_1280``, ``top-st_random_1`` to ``3``, ``top-st_one_block``, ``top-st_then_resident``, ``top-st_error_weights``, ``top-st_abort_mid_layer``, the ``top-desc_error_st_*`` refusals, ``unit-dispatch`` (``conv_blocks``, ``conv_blocks_int4``, ``pw_blocks``) and the block sequencing checker.
+     - ``top-st_conv_256`` (blocks of 56 channels), ``top-st_pw_320_1280``, ``top-st_random_1`` to ``3``, ``top-st_one_block``, ``top-st_then_resident``, ``top-st_error_weights``, ``top-st_abort_mid_layer``, the ``top-desc_error_st_*`` refusals, ``unit-dispatch`` (``conv_blocks``, ``conv_blocks_int4``, ``pw_blocks``) and the block sequencing checker.
    * - A queued event of tile t+2 can keep tile t from firing: it is counted for the half that must fire first, and waits for that fire.
      - high
      - An event that reaches a half still in use waits before any queue and is not counted.
-     - ``unit-dispatch`` (``carry_wait``), ``unit-dispatch-dw`` (a PE running two jobs ahead of the half being fired), ``top-dw_run_ahead_carry``, ``top-dw_run_ahead_halo`` and the dispatcher checker.
+     - ``unit-dispatch`` (``carry_wait``), ``unit-dispatch-dw`` (``run_ahead``: PE 0 must wait in job 2 for its half while another PE still issues events of job 1), ``top-dw_run_ahead_carry`` and ``top-dw_run_ahead_halo`` (PE 5 reaches tile 2 while tile 0 is fired) and the dispatcher checker.
    * - 2x2 pooling after a 1x1 layer with E above 1 deals the four positions of a window to different PEs.
      - high
      - Whole pooling windows are dealt to the groups, and 3x3 pooling in 1x1 mode requires E = 1.
-     - ``unit-dispatch`` (window dealing), ``top-pool_max2x2_pw_e3``, ``top-pool_avg2x2_pw_e3``, ``top-desc_error_pool3x3_pw_e3``.
+     - ``unit-dispatch`` (``pw_pool2``, ``pw_pool2_stride2``), ``top-pool_max2x2_pw_e3``, ``top-pool_avg2x2_pw_e3`` and ``top-desc_error_pool3x3_pw_e3``.
    * - Column strips can only narrow through stride-2 layers until a 5x5 layer's bands overlap.
      - medium
      - A consumer strip joins several storage strips of the list it reads (``in_join``).
-     - ``unit-dma``, ``top-join2``.
+     - ``unit-dma`` (``halo``, whose last load joins two storage strips) and ``top-join2``.
    * - Fully connected layers had one requantization scale for all neurons.
      - medium
      - Each neuron has its own parameter slot, in the same format as convolution.
-     - ``top-fc_scales`` (neuron scales ten times apart), ``unit-fire``.
+     - ``top-fc_scales`` (odd neurons have ten times the multiplier of even ones, so a slot read for the wrong neuron shows) and ``unit-fire`` (``fc scales``).
    * - Depthwise layers of 16 or 32 channels used only a quarter or half of the PEs.
      - medium
      - Channel c goes to PE ``c mod 16`` and lane ``(c div 16) mod 4``.
-     - ``top-dw_c16_s1``, ``top-dw_c32_s1_carry``.
+     - ``top-dw_c16_s1`` and ``top-dw_c32_s1_carry``.
 
 Found while building
 --------------------
@@ -117,35 +117,35 @@ Found while building
    * - Input strips of 2 columns with bands of 2. The right band of such a strip is empty, so the consumer of the next strip never loads its left halo column.
      - high
      - A list of more than one strip must have strips at least two bands wide, and the descriptor check refuses narrower ones.
-     - ``unit-cmdproc`` (narrow input and output strips), ``top-desc_error_strip``.
+     - ``unit-cmdproc`` (``desc_errors``: input and output strips narrower than two bands) and ``top-desc_error_strip``.
    * - An input list of one storage strip narrower than two bands, read by a depthwise layer of two strips. The columns that the second strip needs lie in the list's left band, which is never loaded as halo, so its sums leave their events out.
      - high
      - A list narrower than two bands must have one strip and be read by a layer of one strip. The descriptor check refuses any other use.
-     - ``top-dw_narrow_list_join``, ``top-dw_narrow_list_carry``.
+     - ``top-dw_narrow_list_join`` and ``top-dw_narrow_list_carry``, each refused by the descriptor check.
    * - An output row of one slice larger than the output ring. Fire hands a storage tile to the store only when its row is complete, and the store frees ring words only after a record, so the block hangs.
      - high
      - The ring must hold one output row of a slice plus a word per segment, and at most 8 banks. The descriptor check refuses a smaller ring.
-     - ``unit-cmdproc`` (ring shorter than an output row, ring of 16 banks).
+     - ``unit-cmdproc`` (``desc_errors``: ring shorter than an output row, ring of 16 banks).
    * - A fire parameter error while the store holds the work unit's ESTORE. The store waits for records that never come, the DMA never reaches idle and the flush never happens.
      - high
      - The command processor asserts stop on the DMA while an error drains, and a stopped store gives up a job that has taken no record.
-     - ``unit-cmdproc`` (fire error), ``top-param_error``.
+     - ``unit-cmdproc`` (``fire_error``: the flush comes only once the DMA is idle) and ``top-param_error``.
    * - 3x3 pooling with a tile width that is a multiple of 3. The extra column of the extended conv region runs into the next accumulator row group, at the column pitch ``ceil(tile_w / 3)``.
      - high
      - The accumulator column pitch under 3x3 pooling is ``ceil((tile_w + 1) / 3)``, also in the capacity check.
-     - ``unit-fire`` (3x3 pooling), ``top-pool_max3x3_conv``, ``top-pool_avg3x3_conv``.
+     - ``unit-fire`` (``max 3x3`` and ``avg 3x3`` on tiles of 6 columns), ``top-st_pool_max3x3`` (tiles of 6 columns) and the CONV layers with 3x3 pooling and tiles of 6 columns in ``top-random_setting_1`` to ``8``. ``top-pool_max3x3_conv`` and ``top-pool_avg3x3_conv`` have tiles of 4 columns, for which both pitches are equal, so they cannot show this fault.
    * - 3x3 pooling in a strip after the first. The extended column needs one input column more on the left than the convolution's halo, so the window at the strip edge missed a conv output.
      - high
      - The left halo under 3x3 pooling is ``pad + S``, the left band is always loaded, and the input band must be at least that wide.
-     - ``top-pool_max3x3_pw_strips``, ``top-pool_random_1`` to ``8``.
+     - ``top-pool_max3x3_pw_strips`` (the extended column of strip j lies in the right band of strip j - 1), and ``top-pool_max3x3_conv`` and ``top-st_pool_max3x3`` (CONV layers of several strips under 3x3 pooling).
    * - A layer whose last work unit writes nothing completed before fire's last done, so the next command started with fire still busy.
      - high
      - A layer completes after both its last store and its last fire.
-     - ``top-random_pw_2`` and the command processor checker.
+     - ``top-zero_chain`` (a first layer whose output is all zero), ``top-dw_counter_after_pool`` (the first layer's last conv strip is one column wide and gives no pooling window) and ``top-pool_avg2x2_signed`` (a last conv strip of one column under 2x2 pooling), with the command processor checker's ``a_layer_closed``, which fails a layer that completes while its fire job is open.
    * - A 2x2-pooled layer whose last conv strip has one column wrote a storage strip past the end of its pointer table.
      - high
      - Such a strip has no output, and the table is sized from the output strips after pooling.
-     - ``top-pool_avg2x2_signed``, ``top-pool_random_8``.
+     - ``top-pool_avg2x2_signed`` (17 conv columns in strips of 4) and ``top-pool_random_8`` (13 conv columns in strips of 6).
    * - After a PW layer, fire's PW gatherer stayed armed, and the next layer's bank count made its PEs look full.
      - medium
      - The gatherer disarms once the PW layer's descriptor is gone.
@@ -157,11 +157,11 @@ Found while building
    * - A later weight block's events entering a half whose previous block still has updates in flight. The half's count covers both blocks, so the first block's sub-bank cannot be known free and may be reloaded under a stager still reading it.
      - high
      - A later block's tile job is given only after the previous block has drained, and a sub-bank is reloaded only after its block's tile job is done and its half has drained.
-     - ``unit-dispatch`` (``conv_blocks``, ``pw_blocks``), the dispatcher and block sequencing checkers, ``top-st_conv_256``.
+     - ``unit-dispatch`` (``conv_blocks``, ``pw_blocks``), the dispatcher and block sequencing checkers (``a_give_after_drain``), and ``top-st_conv_256``.
    * - INT4 depthwise kernels of channels c and c + 1 share a word, but the two channels sit in different PEs.
      - medium
      - An INT4 depthwise word pairs filter groups g and g + 1 of a slice, so both channels of a word (c and c + 64) sit in the same PE.
-     - ``unit-dispatch-dw`` (``int4_two_slices``), ``top-int4_dw_s1``, ``top-int4_dw_s2``, ``top-int4_dw_random_1`` to ``4``, ``top-lsb_int4_dw``.
+     - ``unit-dispatch-dw`` (``int4_two_slices``), ``top-int4_dw_s1`` (five groups, so the high nibbles of the slice's last word are zero), ``top-int4_dw_s2``, ``top-int4_dw_random_1`` to ``4`` and ``top-lsb_int4_dw``.
    * - A read-ahead descriptor replaces the running one two cycles after the previous layer completes. A unit that reads descriptor or geometry fields after its last done would work on the next layer's fields.
      - high
      - Every unit that reads them after its job starts either keeps its own copy or is done before the layer completes, and each unit's checker asserts that the fields it reads are stable while it is busy.
@@ -177,7 +177,7 @@ Found while building
    * - A fault that changes one weight by one LSB went unseen, because the top cases scale requantization to each layer's spread.
      - medium
      - Cases of unit scale whose generator shows, with the model, that a one-LSB change of every weight changes an output.
-     - ``top-lsb_conv`` and the other ``lsb_`` cases in every mode, and the hand-chosen mutant m107, which flips the lowest bit of every weight word the stager reads.
+     - ``top-lsb_conv`` and the other ``lsb_`` cases in every mode, and the hand-chosen mutant m107 (``make mutants-spad``), which flips the lowest bit of every weight word the stager reads and is caught by ``top-lsb_conv``.
    * - A depthwise layer of two slices (960 channels) kept each slice's events in one shared bank region, so the streams of each slice read every word of the tile and dropped the other slice's events, and the layer read its input once per slice.
      - medium
      - Each slice has its own region of every per-PE bank half, ``floor(128 / S)`` words for S slices, with its own write pointer and overflow limit, and a slice's streams read only its region. The depthwise tiling rule takes the smaller region, which leaves a stride-1 layer of more than 1,152 channels without a tiling (see the README's known issues).
@@ -185,7 +185,7 @@ Found while building
    * - A word of dense input offered to its input buffer bank was withdrawn when a stop rose while the bank was busy, so the scratchpad saw a request vanish without a transfer.
      - medium
      - The ingest, the DMA's input buffer writer and the dense load's beat output keep an offered word until it is taken or the flush comes. Only what queues behind it is dropped. The checkers allow a fall only on flush or reset.
-     - ``top-dense_overflow_bank_wait`` (an input-buffer overflow raised while words wait for their bank), ``unit-ingest`` (stop case), ``unit-dma`` (``stop_held``, ``dense_stop_held``), the ingest, scratchpad and DMA checkers.
+     - ``top-dense_overflow_bank_wait`` (an input-buffer overflow raised while words wait for their bank), ``unit-ingest`` (a stop while words wait on the banks: both words offered at the stop are written and nothing after them), ``unit-dma`` (``stop_held``, ``dense_stop_held``), and the ingest, scratchpad and DMA checkers.
    * - A stopped depthwise tile's staged words were written into the per-PE banks after the loader's failed completion when the stop fell before the flush.
      - low
      - A stop drops the scatter's beat, pick and staged events at once, and the scatter takes nothing until its next start.
@@ -197,7 +197,7 @@ Found while building
    * - A residual add whose stores back up offered a third store while two were open, and the store engine took it in the cycle that the first one's done reached the command processor.
      - medium
      - The merge sequencer offers a store only while fewer than two are open, counting a done in the same cycle, as the layer sequencer does.
-     - ``top-merge_add_narrow_strip``, ``top-merge_random_1``, the command processor checker (``a_two_stores``, ``a_store_offer``).
+     - ``top-merge_add_narrow_strip`` (a last strip of one column, which fails ``a_two_stores`` without the fix) and the command processor checker (``a_two_stores``, ``a_store_offer``).
 
 Review of the reduced array's mapping and the depthwise weight image
 ---------------------------------------------------------------------
@@ -215,19 +215,19 @@ Mapping CONV and DW slices, filter groups and depthwise channels by the PE count
    * - "N, the number of PEs (16)" read at N = 2 gives an image of 16 PEs for a CONV layer, and "E * G above N (16)" accepts E = 2, G = 4, which copies image PE 1 to a PE that does not exist.
      - medium
      - Both places name N as 16, or 2 in the reduced array.
-     - ``top-pe2_conv`` and ``top-pe2_pw`` (2-PE cases written by the model).
+     - ``top-pe2_conv`` and ``top-pe2_pw`` (E = 1, G = 2) run images that the model writes for 2 PEs. No case at 2 PEs offers E x G above 2, so the refusal is not tested.
    * - INT4 depthwise: one sentence gave ``weight_words`` as ``slices * G9``, the INT4 paragraph as ``slices * ceil(G9 / 2)`` (9 against 5 at 576 channels).
      - medium
      - The ``slices * G9`` sentence is limited to INT8 images.
-     - ``top-int4_dw_s1``, ``top-int4_dw_random_1`` to ``4``, ``top-pe2_int4_dw_s1``.
+     - ``top-int4_dw_s1``, ``top-int4_dw_random_1`` to ``4`` and ``top-pe2_int4_dw_s1``.
    * - "Only the groups that exist" against "G9 words per slice" for a last slice of one group (640 channels: 10 or 18 words).
      - low
      - An INT8 image holds G9 words per slice, the empty groups of a last slice included.
-     - ``top-dw_c960_s1``, ``top-dw_c1200_s1``.
+     - ``top-dw_c1200_s1`` (a last slice of 48 channels, one group) and ``top-dw_c960_s1`` (a last slice of six groups).
    * - No check compares a depthwise layer's ``weight_words`` or ``param_words`` with the words its groups read (``weight_base`` 250 with one word: groups 1 to 8 read parameter words and words past 255).
      - medium
      - None yet. Listed in the README's known issues.
-     - None.
+     - No test. The descriptor check does not make this comparison (see the README's known issues).
    * - FC neurons keep the 16-PE mapping, so at N = 2 neuron 8 maps to PE 2, which does not exist.
      - medium
      - None yet. The reduced array runs FC layers of up to 8 neurons, and the README lists the limit.
@@ -235,11 +235,11 @@ Mapping CONV and DW slices, filter groups and depthwise channels by the PE count
    * - The depthwise tiling rule claimed stride-1 layers of more than two slices cannot be tiled, while a 3x3 input of 1,728 channels fits one tile.
      - low
      - The claim holds for strips that must be two bands wide, and the text says so.
-     - Specification text only.
+     - Review only, because the fix corrects a claim of the text, which no run can show.
    * - The 8-slice limit of CONV and DW layers has no stated reason.
      - low
      - The text names it as the most slices the block sequences, reachable only in the reduced array.
-     - No case yet.
+     - Review only, because the fix gives the text a reason, which no run can show. ``unit-dispatch-dw`` (``eight_slices``) runs a layer of 8 slices, and no test offers a CONV or DW layer of more.
 
 Review of the row-by-row release of accumulator halves
 -------------------------------------------------------
@@ -257,24 +257,24 @@ Releasing an accumulator half row by row under carry tiling, so that a tile's ca
    * - A sum that fire never reads is never cleared: under 2x2 pooling with an odd ``out_h`` the last conv row lies in no window, so the next tile of that half adds onto its stale sum.
      - high
      - The text clears the whole half when a fire ends, unread rows included. A 2x2 pooled tile with an odd row or column count keeps the whole release, and under the row release every word that updates can reach is read and cleared by fire.
-     - ``top-carry_pool_max2x2_odd_strips``, ``top-pe2_carry_pool_avg2x2_odd_strips``, ``top-carry_pool_max2x2_h6``, and the model test of the carry cases, which shows that leftover sums would change the odd case.
+     - ``top-carry_pool_max2x2_odd_strips``, ``top-pe2_carry_pool_avg2x2_odd_strips`` (conv height 23, the unread row 22 dense), ``top-carry_pool_max2x2_h6`` (a last tile of one conv row and no pooled row), and ``top-model-carry`` (part of ``make model``), which shows with the model that leftover sums would change the odd case's output.
    * - The count of fired rows can stop short of the rows a waiting event reaches (a last tile shorter than ``tile_h``, a tile of one row), so a literal reading waits for ever.
      - high
      - The text frees the whole half when its fire ends. The release clears the streams' sent bits whatever the count.
-     - ``top-carry_s1_h12_short``, ``top-carry_s1_h15_short``, ``top-pe2_carry_h15_short``, ``top-carry_one_tile``.
+     - ``top-carry_s1_h12_short`` and ``top-carry_s1_h15_short`` (last tiles of 4 and 3 rows), ``top-pe2_carry_h15_short`` and ``top-carry_s2_late_h6`` (a last tile of 1 row).
    * - "The next tile of that half" was undefined across layers. A later layer's first tile, with another ``tile_w`` or group layout, could enter rows of the previous layer's last tile that fire has not read.
      - medium
      - Row release applies only between work units of one layer, and an update of another layer waits for the whole fire. A layer's input is never read before the layer before it completes (section Prefetch), so the case cannot arise at the ports. The dispatcher's checker asserts that a layer starts with a fired-row count of zero.
-     - ``top-carry_layers_three`` (three carry layers of different shapes; its timeline shows the second layer's first load after the first layer's last fire), the dispatcher checker in every simulation.
+     - ``top-carry_layers_three`` (three carry layers of different shapes, whose timeline shows the second layer's first load after the first layer's last fire) and the dispatcher checker's ``a_layer_after_row_release`` in every simulation.
    * - An abort or error in the middle of a fire leaves unread rows of one tile and early sums of the next in a half.
      - medium
      - The flush clears every valid bit and the fired-row counts, as it cleared the halves before.
-     - ``top-ahead_abort_dw_strips`` and ``top-abort_mid_layer`` run a clean layer after an abort. Neither is shown to abort inside a fire under the row release.
+     - No test is shown to abort inside a fire under the row release. ``top-ahead_abort_dw_strips`` and ``top-abort_mid_layer`` abort a layer and then run a clean one.
    * - Section Input tile said carry updates reach the next tile "before that tile is loaded", which would keep the next load behind them.
      - medium
      - The text says "before that tile is fired".
-     - Specification text only.
+     - Review only, because the fix brings one word of the text in line with the design.
    * - The unit that waits (an event or each of its issues), the counting of hazard stalls with many streams waiting, and how soon a released event must enter were not given.
      - low
      - The text says that an event waits whole. The stall count and the delay to entry are left to the implementation.
-     - None. ``CNT_STALL_HAZARD`` is not compared with the model.
+     - No test. The stall count and the delay to entry are left to the implementation, and ``CNT_STALL_HAZARD`` is not compared with the model.
