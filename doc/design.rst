@@ -381,9 +381,9 @@ Synthesis reads the block's SDC and then the pre-layout one, and layout reads th
    * - output delay, minimum
      - -20
      - as above
-   * - source latency of the clock that the port delays are referred to
-     - 0
-     - the clock tree's insertion delay as seen from the ports
+   * - source latency of the virtual clock ``port_clk`` that the port delays are referred to
+     - 600 in layout, 0 in synthesis
+     - the clock tree's insertion delay, which the SoC's flops beyond the ports are taken to share
    * - driving cell of the data inputs
      - ``BUFx2_ASAP7_75t_R``
      - every data input is driven as if by this buffer of the kit
@@ -394,6 +394,6 @@ Synthesis reads the block's SDC and then the pre-layout one, and layout reads th
      - all paths
      - before placement the reset is one unbuffered net to every flop, so its paths say nothing about the logic. Layout buffers it and times it with the rest.
 
-The port delays are timed from the port clock's edge, and the flops behind the ports from the edge that the clock tree delivers. Both are meant to be the same edge, so the port clock carries the tree's insertion delay as its source latency, the figure in the table. At 0 the port delays name ``clk`` itself, and a port is timed from the root of the tree while the flop behind it is clocked after the insertion delay. Hold repair then fills the input paths with buffers (see the README's known issues on layout).
+The port delays are timed from the edge of ``port_clk``, a virtual clock of the same period, and the flops behind the ports from the edge that the clock tree delivers. Both are meant to be the same edge, so ``port_clk`` carries the tree's insertion delay as its source latency. In the 2-PE layout the tree reached the flops 550 to 915 ps after the root at WC and about 460 to 510 ps at BC, and 600 ps lies between. Had the ports been timed from the root, hold repair would fill the input paths with delay cells that then miss setup at WC, as the first layout run showed. Synthesis sets the latency to 0, because before the tree every flop takes the clock at the root.
 
 There is no multicycle path, maximum delay or other exception, so every register-to-register path is timed in one cycle.

@@ -218,17 +218,17 @@ module cmb_dispatch_dw
   end
 
   // COUNTS
+  // Every term is added, masked by its issue, so that synthesis builds each count as one sum of
+  // 16 rows. Adds under a condition became a chain of 16 adders behind the streams' issue.
   always_comb begin
     take          = '0;
     events_issued = '0;
     issue_macs    = '0;
     for (int p = 0; p < NUM_PE; p++) begin
-      if (event_issued[p]) begin
-        take[0]       = take[0] + TAKE_W'(halves[p][0]);
-        take[1]       = take[1] + TAKE_W'(halves[p][1]);
-        events_issued = events_issued + 5'd1;
-        issue_macs    = issue_macs + MACS_W'(macs[p]);
-      end
+      take[0]       = take[0] + TAKE_W'(event_issued[p] && halves[p][0]);
+      take[1]       = take[1] + TAKE_W'(event_issued[p] && halves[p][1]);
+      events_issued = events_issued + 5'(event_issued[p]);
+      issue_macs    = issue_macs + (event_issued[p] ? MACS_W'(macs[p]) : '0);
     end
   end
 
