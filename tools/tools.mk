@@ -12,6 +12,17 @@ SYNTH          ?= gatesyn
 SIM_BUILD_THREADS ?= 1
 sim_run         = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) --build-threads $(SIM_BUILD_THREADS) $(4)
 
+# $(call sim_batch,FILELIST,TOP,SEED,LANES,NAMES,OUT_DIR,LOG_DIR,ROW_TIMEOUT): one run for every
+# row of LANES, with the row's own options, one row at a time. Rows of equal options share one
+# build. Every row named in NAMES then has its log and its exit status (none after a time-out or
+# crash) in LOG_DIR as NAME.log and NAME.status. A failing row fails the batch, so the caller reads
+# the statuses and ignores the batch's exit.
+sim_batch       = rm -rf $(6) && \
+                  $(SIM) batch --plain -f $(1) --top $(2) --seed $(3) $(SIM_FLAGS) \
+                  --build-threads $(SIM_BUILD_THREADS) --lanes $(4) --out $(6) -j 1 \
+                  --timeout $(8) > $(6).log 2>&1; \
+                  tools/sim_rows.sh $(6) $(4) $(5) $(7)
+
 # $(call gate_run,FILELIST,TOP,SEED,EXTRA): a netlist with the kit's cell models, from X and
 # without the cells' timing, built with a thread per core, since it runs alone
 gate_run        = $(call sim_run,$(1),$(2),$(3),-nospecify -DCMB_GATE --build-threads $(shell nproc) $(4))
