@@ -333,24 +333,34 @@ $(TOP_DIR)/cases/%/case.txt: $(TOP_MODEL)
 	$(PYTHON) dv/model/gen_cases.py --out $(TOP_DIR)/cases $*
 
 # SIMULATION
-# A case passes only when the simulator exits 0 and the log has its PASS line.
+# Options of a run: 16 PEs from random state, the same four-state from X (x_<case>), or 2 PEs.
+top_options     = +CASE=$(TOP_DIR)/cases/$(1) $(call sim_random_state,$(SEED),cmb_top)
+top_x_options   = +CASE=$(TOP_DIR)/cases/$(1)
+top_pe2_options = -GNUM_PE_P=2 $(call top_options,$(1))
+
+# $(call top_checks,RUN,CASE): the checks of a run's log once the simulator has exited 0. The log
+# must have the case's PASS line, and a measured case must print its figure, which is kept beside
+# the logs, and fails when the figure misses its target.
+define top_checks
+@grep -q "^PASS $(2)$$" $(TOP_DIR)/$(1).log || { tail -40 $(TOP_DIR)/$(1).log; echo "FAIL top-$(1): no PASS line"; exit 1; }
+@grep "^UTILIZATION\|^ACT_READS\|^RATE\|^PREFETCH\|^COUNTERS" $(TOP_DIR)/$(1).log || true
+$(if $(filter $(1),$(TOP_MEASURED)),@grep "^UTILIZATION\|^ACT_READS\|^RATE" $(TOP_DIR)/$(1).log > $(TOP_DIR)/$(1).utilization \
+	|| { echo "FAIL top-$(1): no measured figure"; exit 1; })
+$(if $(filter $(1),$(TOP_MEASURED)),@! grep -q "^UTILIZATION .* misses \|^ACT_READS .* misses \|^RATE .* misses " $(TOP_DIR)/$(1).log \
+	|| { echo "FAIL top-$(1): target missed"; exit 1; })
+@touch $(TOP_DIR)/$(1).pass
+endef
+
+# A case passes only when the simulator exits 0 and the log passes top_checks.
 define top_case_rule
 top-$(1): $(TOP_DIR)/cases/$(1)/case.txt
 	@echo "top $(1)"
 	@rm -f $(TOP_DIR)/$(1).pass
-	@$(call sim_run,$(TOP_TB_F),tb_top,$(SEED),+CASE=$(TOP_DIR)/cases/$(1) $(call sim_random_state,$(SEED),cmb_top)) \
+	@$(call sim_run,$(TOP_TB_F),tb_top,$(SEED),$(call top_options,$(1))) \
 		> $(TOP_DIR)/$(1).log 2>&1 || { tail -40 $(TOP_DIR)/$(1).log; echo "FAIL top-$(1)"; exit 1; }
-	@grep -q "^PASS $(1)$$$$" $(TOP_DIR)/$(1).log || { tail -40 $(TOP_DIR)/$(1).log; echo "FAIL top-$(1): no PASS line"; exit 1; }
-	@grep "^UTILIZATION\|^ACT_READS\|^RATE\|^PREFETCH\|^COUNTERS" $(TOP_DIR)/$(1).log || true
-	$(if $(filter $(1),$(TOP_MEASURED)),@grep "^UTILIZATION\|^ACT_READS\|^RATE" $(TOP_DIR)/$(1).log > $(TOP_DIR)/$(1).utilization \
-		|| { echo "FAIL top-$(1): no measured figure"; exit 1; })
-	$(if $(filter $(1),$(TOP_MEASURED)),@! grep -q "^UTILIZATION .* misses \|^ACT_READS .* misses \|^RATE .* misses " $(TOP_DIR)/$(1).log \
-		|| { echo "FAIL top-$(1): target missed"; exit 1; })
-	@touch $(TOP_DIR)/$(1).pass
+	$$(call top_checks,$(1),$(1))
 endef
 
-# The measured cases must print their figure, which is kept beside the logs, and fail when the
-# figure misses its target.
 $(foreach case,$(TOP_CASES),$(eval $(call top_case_rule,$(case))))
 
 # Without the random start state every register begins at X, and only rst_n may make it known.
@@ -358,20 +368,55 @@ define top_x_case_rule
 top-x_$(1): $(TOP_DIR)/cases/$(1)/case.txt
 	@echo "top x_$(1)"
 	@rm -f $(TOP_DIR)/x_$(1).pass
-	@$(call sim_run,$(TOP_TB_F),tb_top,$(SEED),+CASE=$(TOP_DIR)/cases/$(1)) \
+	@$(call sim_run,$(TOP_TB_F),tb_top,$(SEED),$(call top_x_options,$(1))) \
 		> $(TOP_DIR)/x_$(1).log 2>&1 || { tail -40 $(TOP_DIR)/x_$(1).log; echo "FAIL top-x_$(1)"; exit 1; }
-	@grep -q "^PASS $(1)$$$$" $(TOP_DIR)/x_$(1).log || { tail -40 $(TOP_DIR)/x_$(1).log; echo "FAIL top-x_$(1): no PASS line"; exit 1; }
-	@touch $(TOP_DIR)/x_$(1).pass
+	$$(call top_checks,x_$(1),$(1))
 endef
 
 $(foreach case,$(TOP_X_CASES),$(eval $(call top_x_case_rule,$(case))))
 
-# Every case, in parallel and the measured ones first, which are among the longest, then one
-# summary line. top-regress leaves out the known failures and the long cases.
+# Every case runs as a row of a simulator batch, which builds the testbench once for each set of
+# options in it, and top-row-<case> then applies the checks of the single run to the row's log and
+# exit status. A batch runs its rows one at a time, so it takes one job of make like a single run.
+# The cases are dealt round the batches in turn, the measured ones first, which are among the
+# longest. A row that runs past TOP_ROW_TIMEOUT seconds fails its case. One summary line follows.
+# top-regress leaves out the known failures and the long cases.
+TOP_BATCH_ROWS  ?= 12
+TOP_ROW_TIMEOUT ?= 3600
+TOP_BATCH_DIR   := $(TOP_DIR)/batch
+
+top_row_options = $(if $(filter x_%,$(1)),$(call top_x_options,$(1:x_%=%)),$(if $(filter pe2_%,$(1)),$(call top_pe2_options,$(1)),$(call top_options,$(1))))
+top_order       = $(filter $(TOP_MEASURED),$(1)) $(filter-out $(TOP_MEASURED),$(1))
+
+top-batch-%:
+	@$(call sim_batch,$(TOP_TB_F),tb_top,$(SEED),$(TOP_BATCH_DIR)/$*.lanes,$(TOP_BATCH_DIR)/$*.names,$(TOP_BATCH_DIR)/$*,$(TOP_DIR),$(TOP_ROW_TIMEOUT))
+
+top-row-%:
+	@test "$$(cat $(TOP_DIR)/$*.status 2>/dev/null)" = 0 || { tail -40 $(TOP_DIR)/$*.log; echo "FAIL top-$*"; exit 1; }
+	$(call top_checks,$*,$(*:x_%=%))
+
+.PHONY: top-case-files
+top-case-files: $(TOP_CASE_FILES)
+	@:
+
+# $(call top_summary,CASES) in the recipe of target $@, whose batches are named after it
 define top_summary
-	@mkdir -p $(TOP_DIR)
-	@rm -f $(foreach case,$(1),$(TOP_DIR)/$(case).pass)
-	-@$(MAKE) --no-print-directory -k $(call sub_jobs,$(TOP_JOBS)) $(addprefix top-,$(filter $(TOP_MEASURED),$(1)) $(filter-out $(TOP_MEASURED),$(1)))
+	@mkdir -p $(TOP_BATCH_DIR)
+	@rm -rf $(foreach case,$(1),$(TOP_DIR)/$(case).pass $(TOP_DIR)/$(case).status $(TOP_DIR)/$(case).log) \
+		$(TOP_BATCH_DIR)/$@-*
+	-@$(MAKE) --no-print-directory -k $(call sub_jobs,$(TOP_JOBS)) top-case-files \
+		TOP_CASE_FILES="$(sort $(foreach case,$(1),$(TOP_DIR)/cases/$(case:x_%=%)/case.txt))"
+	@printf '%s\n' $(call top_order,$(1)) > $(TOP_BATCH_DIR)/$@.names
+	@printf '%s\n' $(foreach case,$(call top_order,$(1)),'$(call top_row_options,$(case))') > $(TOP_BATCH_DIR)/$@.lanes
+	@batches=$$(( ($(words $(1)) + $(TOP_BATCH_ROWS) - 1) / $(TOP_BATCH_ROWS) )); \
+	for kind in names lanes; do \
+		awk -v batches=$$batches -v prefix=$(TOP_BATCH_DIR)/$@- -v kind=$$kind \
+			'{ print > (prefix sprintf("%03d", (NR - 1) % batches) "." kind) }' $(TOP_BATCH_DIR)/$@.$$kind; \
+	done; \
+	echo "top: $(words $(1)) cases in $$batches batches, logs in $(TOP_BATCH_DIR)"
+	-@$(MAKE) --no-print-directory -k $(call sub_jobs,$(TOP_JOBS)) \
+		$$(cd $(TOP_BATCH_DIR) && ls $@-*.names | sed 's/^/top-batch-/; s/\.names$$//')
+	-@$(MAKE) --no-print-directory -k $(call sub_jobs,$(TOP_JOBS)) $(addprefix top-row-,$(1))
 	@passed=0; failed=0; failing=""; \
 	for case in $(1); do \
 		if [ -f $(TOP_DIR)/$$case.pass ]; then passed=$$((passed + 1)); \
@@ -428,11 +473,9 @@ $(TOP_DIR)/cases/pe2_%/case.txt: $(TOP_MODEL) dv/model/gen_cases_pe2.py
 top-pe2_%: $(TOP_DIR)/cases/pe2_%/case.txt
 	@echo "top pe2_$*"
 	@rm -f $(TOP_DIR)/pe2_$*.pass
-	@$(call sim_run,$(TOP_TB_F),tb_top,$(SEED),-GNUM_PE_P=2 +CASE=$(TOP_DIR)/cases/pe2_$* \
-		$(call sim_random_state,$(SEED),cmb_top)) > $(TOP_DIR)/pe2_$*.log 2>&1 \
+	@$(call sim_run,$(TOP_TB_F),tb_top,$(SEED),$(call top_pe2_options,pe2_$*)) > $(TOP_DIR)/pe2_$*.log 2>&1 \
 		|| { tail -40 $(TOP_DIR)/pe2_$*.log; echo "FAIL top-pe2_$*"; exit 1; }
-	@grep -q "^PASS pe2_$*$$" $(TOP_DIR)/pe2_$*.log || { tail -40 $(TOP_DIR)/pe2_$*.log; echo "FAIL top-pe2_$*: no PASS line"; exit 1; }
-	@touch $(TOP_DIR)/pe2_$*.pass
+	$(call top_checks,pe2_$*,pe2_$*)
 
 .PHONY: top-pe2
 top-pe2:
