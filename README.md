@@ -105,10 +105,10 @@ make -j "$(nproc)" lint elab test mutants coverage
 | DRAM activation reads over input event bytes plus halo, 56x56 3x3 layer | at most 1.1 | 1.007 | `make top-target_56x56` |
 | the same, 56x56 1x1 layer | at most 1.1 | 1.018 | `make top-target_pw_64x160` |
 | the same, 3x3 layer of three column strips with halo bands | at most 1.1 | 1.063 | `make top-target_reads_strips` |
-| dispatcher with hazard logic plus fire compaction, share of logic area at 16 PEs | at most 15 % | 3.14 % (dispatcher 2.68 %, fire compaction 0.46 %) | `make synth` |
+| dispatcher with hazard logic plus fire compaction, share of logic area at 16 PEs | at most 15 % | 3.24 % (dispatcher 2.78 %, fire compaction 0.46 %) | `make synth` |
 | on-chip SRAM: 92 macros (512 KiB) and 1,032,192 accumulator flops (126 KiB) | 640 KiB | 638.0 KiB | `make synth` |
-| logic area without macros at 16 PEs | | 833,276 um2 (PE array 635,772 um2), macros 176,121 um2 | `make synth` |
-| worst setup slack at 384 MHz, slow corner, synthesis's layout estimate for the whole design | no negative slack | -35 ps (missed after four attempts) | `make synth` |
+| logic area without macros at 16 PEs | | 840,030 um2 (PE array 640,885 um2), macros 176,121 um2 | `make synth` |
+| worst setup slack at 384 MHz, slow corner, synthesis's layout estimate for the whole design | no negative slack | -35 ps (missed after five attempts) | `make synth` |
 | formal proofs | every proof decided | 15 pass, 14 by induction or PDR; the event store port with its in-flight limit set to 4 bursts; the depthwise issue proof only bounded to 20 cycles (see Known issues) | `make formal` |
 | mutants killed | every row, at most two waived | 100 killed, 4 proved equivalent (reset values that are never read), none waived | `make mutants` |
 | gate-level cases on the 16-PE netlist from X (5,666,391 cells) | every case passes | not run on this RTL; on the netlist of the RTL before it 5 of 5 passed, as in RTL, in 505 s and at most 6.9 GB | `make gate` |
@@ -135,26 +135,26 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 | scratchpad | 100 % (92) | 100 % (34) |
 | stager | 100 % (169) | 100 % (65) |
 
-`make synth` synthesizes the 16-PE design hierarchically: every unit keeps its ports, the PE (16 places) and the accumulator slice (576 places) are built once, and the submodules of the DMA, fire, the dispatcher, the merge unit and the stager's per-PE part keep their ports too, so that equivalence can prove them one by one. The reset is cut from the timing before placement, because layout buffers and times it. On the final RTL the run took 9 minutes, with 3.5 GB at the peak of synthesis. Slack per unit with synthesis's area-based wire loads and with cells only, and the path behind the first:
+`make synth` synthesizes the 16-PE design hierarchically: every unit keeps its ports, the PE (16 places) and the accumulator slice (576 places) are built once, and the submodules of the DMA, fire, the dispatcher (the depthwise streams included), the merge unit and the stager's per-PE part keep their ports too, so that equivalence can prove them one by one. The reset is cut from the timing before placement, because layout buffers and times it. On the final RTL the run took 14 minutes beside other jobs, with 3.2 GB at the peak of synthesis. Slack per unit with synthesis's area-based wire loads and with cells only, and the path behind the first:
 
 | unit | slack (ps) | cells only (ps) | worst path with wire loads, start and end |
 |---|---|---|---|
-| command processor | 31 | 661 | `u_cmdproc/desc_q[5]` to `u_cmdproc/u_seq.bottom_q[16]` |
-| DMA | -267 | -473 | `u_dma/u_rd/u_skid.read_ptr_q` to `u_dma/u_store/u_wr/region_left_q[7]` |
-| scratchpad | 371 | -554 | `u_wstage/g_pe[6].u_pe/u_queue.read_ptr_q[3]` to a weight macro's address pin |
-| dispatcher | 85 | -1,329 | `u_cmdproc/flush_wstage_q` to `u_dispatch/u_hazard/pending_q[23]` |
-| stager | 252 | -585 | `u_wstage/g_pe[0].u_pe/u_queue.read_ptr_q[3]` to `u_wstage/g_pe[0].u_pe/out_slot_q[18]` |
+| command processor | 56 | 668 | `u_cmdproc/desc_q[5]` to `u_cmdproc/u_seq.bottom_q[16]` |
+| DMA | -267 | -659 | `u_dma/u_rd/u_skid.read_ptr_q` to `u_dma/u_store/u_wr/region_left_q[7]` |
+| scratchpad | 322 | -696 | `u_wstage/g_pe[12].u_pe/u_queue.read_ptr_q[0]` to a weight macro's address pin |
+| dispatcher | 139 | -1,059 | `u_dispatch/u_fetch.u_words.read_ptr_q[0]` to `u_dispatch/u_seq/filters_left_q[12]` |
+| stager | 257 | -716 | `u_wstage/g_pe[10].u_pe/u_queue.read_ptr_q[0]` to `u_wstage/g_pe[10].u_pe/out_slot_q[0]` |
 | PE array | 353 | 668 | `u_slice/add_product_q[0]` to `u_slice/add_base_q[30]` of an accumulator slice |
-| fire | -411 | -338 | `u_fire/u_sweep/col_q[1]` to `u_fire/u_info.u_ram.mem[12][13]` |
-| ingest | 310 | 539 | `u_ingest/pixel_log2_q[2]` to `u_ingest/lane_keep_q[12]` |
+| fire | -410 | -385 | `u_cmdproc/flush_fire_q` to `u_fire/u_setup/lane_chan_first[111]` |
+| ingest | 310 | 800 | `u_ingest/pixel_log2_q[2]` to `u_ingest/lane_keep_q[12]` |
 | merge | -149 | 329 | `u_merge/u_stream_b/head_select_q[1]` to `u_merge/u_stream_a/cur_q[3]` |
-| top level | 113 | 687 | `u_dma/u_rd/u_skid.read_ptr_q` to `prdata[0]` |
+| top level | 111 | 687 | `u_dma/u_rd/u_skid.read_ptr_q` to `prdata[0]` |
 | whole design, layout estimate | -35 | | |
 
 ## Known issues
 
-- The clock of 384 MHz is missed at 16 PEs after four attempts with changes of microarchitecture (`make synth`): the layout estimate is -35 ps (-99 before the first attempt, -67 after the first, -46 after the second and the third, -34 after the fourth), and three units are short with area-based wire loads, fire at -411 ps, the DMA at -267 ps and the merge at -149 ps (worst paths in the synthesis table above). The third and fourth attempts split the event unpacker's 32-bit rank count into two 16-bit stages and registered its beat before the packets are classified, gave the merge stream one-hot copies of its slot and the rescaler 17x5 partial products, built the requantizer's products from 16x4 parts, registered the accumulator's sums at each fire lane's input, copied the layer flags into every lane and put the bias add and the max-pool compare in separate stages, gave every PE and the hazard unit a registered flush copy of their own, and gave the scatter a stage that reads its region's state ahead. The paths named after the second attempt are gone. Since the fourth attempt the row release of accumulator halves added a path in fire: the read issue now waits on the step's bank, which the sweep forms from its column count through adders, and the issue fans out to the step records. A registered flag of the step's row class would remove it. The pointer reader's segment length took a register stage, so the DMA's worst path now runs from the read port's skid buffer into the store's region count. The merge's is the select of one stream's head into the other's. In the "cells only" column the dispatcher (-1,329 ps), stager (-585 ps), scratchpad (-554 ps), DMA (-473 ps) and fire (-338 ps) are short, most of them on paths that start at a flush copy or a queue pointer that reaches many ends. Layout has not run on this RTL, so no routed slack exists.
-- Equivalence has not been run on the netlist of this RTL. On the netlist of the RTL before it, `make equiv` proved the top and 45 of the 46 kept modules equal to the RTL (table in `tools/README.rst`), and `cmb_dispatch_dw` stayed undecided at a budget of 7,200 s (9,510 s of processor time, 7.1 GB). Since then the depthwise stream's first three stages (event select, positions and word index) form a proof module of their own, `cmb_dispatch_dw_place`, and each stream has its own copy of the layer's values, which moved the path that had made a border around the stream cost about 400 ps. In a trial on this border at 16 PEs the dispatcher's slack with wire loads went from 117 to 158 ps and the whole design's estimate stayed at -34 ps, for 4 % more dispatcher area; `cmb_dispatch_dw_place` proved equivalent in 1 s, and `cmb_dispatch_dw` was still undecided after 728 s with 5 points open, a budget far below the 7,200 s of the earlier run. A second border, around the whole stream, has not been tried. Since then most units changed (the DMA's unpacker, pointer reader, weight loader, burst former, dense load, input buffer writer and scatter, fire's lanes and requantizer, the merge stream and rescaler, the PE array, the dispatcher's hazard unit and depthwise streams, the command processor's descriptor check and merge sequencer, and the ingest), so those proofs no longer speak for the netlist. Every register that the reset probe of the equivalence flow listed as shown at a port without a reset is read only under a valid bit or state that has a reset. `tools/README.rst` gives the qualifier of each, and a known-value assertion in the unit's checker fails a four-state run in which such a read sees a power-up value. The ten four-state top-level cases of `make top` run with these assertions on.
+- The clock of 384 MHz is missed at 16 PEs after five attempts with changes of microarchitecture (`make synth`): the layout estimate is -35 ps (-99 before the first attempt, -67 after the first, -46 after the second and the third, -34 after the fourth, -35 after the fifth), and three units are short with area-based wire loads, fire at -410 ps, the DMA at -267 ps and the merge at -149 ps (worst paths in the synthesis table above). The third and fourth attempts split the event unpacker's 32-bit rank count into two 16-bit stages and registered its beat before the packets are classified, gave the merge stream one-hot copies of its slot and the rescaler 17x5 partial products, built the requantizer's products from 16x4 parts, registered the accumulator's sums at each fire lane's input, copied the layer flags into every lane and put the bias add and the max-pool compare in separate stages, gave every PE and the hazard unit a registered flush copy of their own, and gave the scatter a stage that reads its region's state ahead. The fifth took fire's read issue off the sweep's position arithmetic (the sweep now counts the step's row modulo 3 in a register of its own, which removed the -411 ps path that the row release had added) and built the depthwise dispatcher's counts over the PEs as sums of masked terms (the dispatcher went from 85 to 139 ps). None of the three paths that remain is a logic-depth problem. Fire's and every "cells only" miss (dispatcher -1,059 ps, stager -716, scratchpad -696, DMA -659, fire -385) start at a flush register of the command processor (`flush_fire_q`, `flush_wstage_q`), whose net reaches thousands of flops across kept module borders, which synthesis does not buffer. The DMA's runs from the read port's skid pointer, which drives a large load, through gates of high fanout into the store's region count, and the merge's is the select of one stream's head into the other's, short with cells only (329 ps). The whole design's estimate is set by paths of a few gates across the borders of kept modules (the read port's error into the store's stop in the DMA, -35 ps). Layout buffers such nets, and the 2-PE layout (below) is timed after it did.
+- Equivalence has not been run on the netlist of this RTL. On the netlist of the RTL before it, `make equiv` proved the top and 45 of the 46 kept modules equal to the RTL (table in `tools/README.rst`), and `cmb_dispatch_dw` stayed undecided at a budget of 7,200 s (9,510 s of processor time, 7.1 GB). Since then the depthwise stream's first three stages (event select, positions and word index) form a proof module of their own, `cmb_dispatch_dw_place`, and each stream has its own copy of the layer's values, which moved the path that had made a border around the stream cost about 400 ps. In a trial on this border at 16 PEs the dispatcher's slack with wire loads went from 117 to 158 ps and the whole design's estimate stayed at -34 ps, for 4 % more dispatcher area; `cmb_dispatch_dw_place` proved equivalent in 1 s, and `cmb_dispatch_dw` was still undecided after 728 s with 5 points open, a budget far below the 7,200 s of the earlier run. A second border, around the whole stream, has not been tried. Since then most units changed (the DMA's unpacker, pointer reader, weight loader, burst former, dense load, input buffer writer and scatter, fire's lanes and requantizer, the merge stream and rescaler, the PE array, the dispatcher's hazard unit and depthwise streams, the command processor's descriptor check and merge sequencer, and the ingest), so those proofs no longer speak for the netlist. Every register that the reset probe of the equivalence flow listed as shown at a port without a reset is read only under a valid bit or state that has a reset. the design notes (`doc/design.rst`, section Reset and flush) give the qualifier of each, and a known-value assertion in the unit's checker fails a four-state run in which such a read sees a power-up value. The ten four-state top-level cases of `make top` run with these assertions on.
 - The depthwise cycle target at 256 channels is missed after four attempts, by 2 % (`top-target_dw_c256`, 14,370 against 14,088 cycles, listed in `TOP_KNOWN`). The target cases print a per-tile timeline (`TIMELINE` lines in the case log). The third attempt cut the depthwise weight image to the groups that exist and kept the pointer entries read ahead across storage strips. The fourth released an accumulator half row by row under carry tiling, so that a tile's spill events enter rows 0 and 1 of the next tile's half once fire has read and cleared them (their wait fell from about 350 to about 80 cycles per tile at 64 channels), and made the pointer reader's two entry halves a ring, so that the next tile's entries, or the next strip's first ones, are read while the current tile's events still arrive (no load after the first waits for a pointer read, and each entry is read once). Those two changes met the targets at 64 channels (13,065) and at stride 2 (13,387). At 256 channels the tiles after the first take 611 cycles against a bound of 695 on average, bound by the read channel, but the first tile takes 2,739 cycles: the command fetch, the weight and parameter images and the first tile's 1,048 beats share the read channel before the first fire. The first tile of the second strip waits about 250 cycles for its first event beat: its load can start only when the tile two before it frees its input buffer, and the tile between them has no events to keep the read channel busy.
 - A slice of the accumulator has one read port per half, so fire pauses its reads of banks 0 to 5 (rows 0 and 1 modulo 3) while spill updates are in flight into the half that it reads, and only rows 0 and 1 are taken early. Tiles of 3 rows, as in `top-target_dw`, never pause, but fire of a taller tile waits for the spill updates at its rows 3, 4, 6, 7 and on. An event that reaches row 2 or below of a half under fire, which the sequencer's order of tile jobs never issues, waits for the whole release. A 2x2 pooled tile with an odd row or column count keeps the whole release, because fire never reads its last conv row or column, and CONV layers under carry tiling keep it too, since only the depthwise streams enter a half under fire.
 - The pointer reader's entry ring has three weaknesses found by reading it, none seen to fail a case. A read-ahead of entries not yet issued when a layer's last load completes can still go out after it, so an error on it would be reported late. When a load runs on into a strip's last chunk no half is left free for the next strip, whose first load then waits for its own entry read (seen in `top-time_dw_c960`). Entries kept across commands are dropped when a command fetch is taken with no load in flight, so keeping them safe relies on every command's slot being fetched through the DMA before its first load.
