@@ -89,9 +89,9 @@ make -j "$(nproc)" lint elab test mutants coverage
 | figure | target | measured | make target |
 |---|---|---|---|
 | multiplier utilization, 56x56 64-to-64 3x3 stride 1, 50 % sparsity | at least 80 % | 92.6 % | `make top-target_56x56` |
-| the same layer run after another layer, with its weights read ahead, from its own counters | at least 80 % | 93.4 % | `make top-pf_target_56x56_chain` |
-| multiplier utilization, 56x56 64-to-160 1x1, E = 3, G = 5, 50 % sparsity | at least 75 % | 75.2 % | `make top-target_pw_64x160` |
-| the same layer run after another layer, with its weights read ahead | at least 75 % | 75.9 % | `make top-pf_target_pw_64x160_chain` |
+| the same layer run after another layer, with its weights read ahead, from its own counters | at least 80 % | 93.3 % | `make top-pf_target_56x56_chain` |
+| multiplier utilization, 56x56 64-to-160 1x1, E = 3, G = 5, 50 % sparsity | at least 75 % | 75.1 % | `make top-target_pw_64x160` |
+| the same layer run after another layer, with its weights read ahead | at least 75 % | 75.8 % | `make top-pf_target_pw_64x160_chain` |
 | depthwise 3x3 56x56, 64 channels, stride 1: layer cycles against the sum of 1.2 x events / 16 + 300 per tile | at most 13,231 | 13,065, worst tile 636 against 703 | `make top-target_dw` |
 | the same at stride 2, tiles by the depthwise tiling rule | at most 13,624 | 13,387, worst tile 853 against 715 | `make top-target_dw_s2` |
 | the same with 16 channels | at most 7,568 | 6,100 | `make top-target_dw_c16` |
@@ -100,10 +100,10 @@ make -j "$(nproc)" lint elab test mutants coverage
 | benchmark scene network, one 640x480 frame (`doc/network.rst`): sustained multiplier utilization from the first command fetch to the last write response | at least 65 % | 65.1 % | `make top-target_network` |
 | the same network, frame time | at most 1,600,000 cycles | 1,181,455 | `make top-target_network` |
 | dense ingest, cycles in which RREADY is held low while a dense tile's beats are offered, worst tile load | at most 16 | 0 in every tile load | `make top-target_ingest` |
-| merge, input events per cycle per stream, 56x56x64 residual add of two 50 % dense lists | at least 1.0 | 1.267 and 1.266 | `make top-target_merge` |
-| global average pooling of the benchmark network (192 channels, 20x15), input events per cycle | at least 1.0, the merge's figure | 2.27 (28,802 events in 12,663 cycles) | `make top-target_network` |
+| merge, input events per cycle per stream, 56x56x64 residual add of two 50 % dense lists | at least 1.0 | 1.255 and 1.254 | `make top-target_merge` |
+| global average pooling of the benchmark network (192 channels, 20x15), input events per cycle | at least 1.0, the merge's figure | 2.26 (28,802 events in 12,717 cycles) | `make top-target_network` |
 | DRAM activation reads over input event bytes plus halo, 56x56 3x3 layer | at most 1.1 | 1.007 | `make top-target_56x56` |
-| the same, 56x56 1x1 layer | at most 1.1 | 1.018 | `make top-target_pw_64x160` |
+| the same, 56x56 1x1 layer | at most 1.1 | 1.016 | `make top-target_pw_64x160` |
 | the same, 3x3 layer of three column strips with halo bands | at most 1.1 | 1.063 | `make top-target_reads_strips` |
 | dispatcher with hazard logic plus fire compaction, share of logic area at 16 PEs | at most 15 % | 3.24 % (dispatcher 2.78 %, fire compaction 0.46 %) | `make synth` |
 | on-chip SRAM: 92 macros (512 KiB) and 1,032,192 accumulator flops (126 KiB) | 640 KiB | 638.0 KiB | `make synth` |
@@ -111,7 +111,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 | worst setup slack at 384 MHz, slow corner, synthesis's layout estimate for the whole design | no negative slack | -35 ps (missed after five attempts) | `make synth` |
 | formal proofs | every proof decided | 15 pass, 14 by induction or PDR; the event store port with its in-flight limit set to 4 bursts; the depthwise issue proof only bounded to 20 cycles (see Known issues) | `make formal` |
 | mutants killed | every row, at most two waived | 100 killed, 4 proved equivalent (reset values that are never read), none waived | `make mutants` |
-| gate-level cases on the 16-PE netlist from X (5,666,391 cells) | every case passes | not run on this RTL; on the netlist of the RTL before it 5 of 5 passed, as in RTL, in 505 s and at most 6.9 GB | `make gate` |
+| gate-level cases on the 16-PE netlist from X (5,830,627 cells) | every case passes | 5 of 5 passed, as in RTL, in 393 s and at most 7.0 GB | `make gate` |
 | gate-level cases on the routed 2-PE netlist from X | every case passes | not run yet, because layout has not run on this RTL; on the 2-PE synthesis netlist of this RTL (1,058,599 cells) 5 of 5 passed, in 3 to 23 s each, 63 s in all and at most 1.9 GB | `make gate-routed`, on the synthesis netlist with `GATE_ROUTED_NETLIST=build/pnr_pe2/synth/cmb_top.v` |
 | layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not run on this RTL (see Known issues) | `make pnr` |
 | line and branch coverage of the design, 457 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.7 % lines (6,805 of 6,825), 99.1 % branches (2,826 of 2,852); per unit at least 99.0 % lines and 98.3 % branches (table below) | `make coverage` |
@@ -181,7 +181,6 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - If a stop is released without a flush while a stopped job's reads are outstanding, the DMA does not return to idle. The command processor always flushes before it releases the stop, so no top-level case can reach it.
 - The test command took 68.8 minutes on 8 cores from a clean clone (phases: tests 37.4 min, then mutants 13.1 and coverage runs 31.2 beside each other), above the 60 minutes that we aim for and within CI's limit of 120. The 70 carry release and pointer read-ahead runs added to `make top` account for most of the growth from 57.6 minutes, although they are left out of coverage. That clean-clone run failed on one coverage exclusion whose line had moved by one. With the exclusion on the state machine's default again, the report passes on the same run's data. The machine was busy for nearly all of the run (519 minutes of processor time in 68.8 minutes on 8 cores), so only less work shortens it.
 - The seven longest measured cases (`target_56x56`, `pf_target_56x56_chain`, `target_pw_64x160`, `pf_target_pw_64x160_chain`, `target_reads_strips`, `target_ingest` and `target_merge`, 36,000 to 108,000 cycles each) have since joined the benchmark network in `TOP_LONG`, so they run in neither `make top` nor `make coverage`, and `make top-long` runs them. With them these checks leave the test command: the 3x3 and 1x1 utilization targets alone and after another layer, the read ratios of the 3x3 and 1x1 layers and of three strips, the ingest's RREADY limit, the merge's input rate, and the comparison of those seven cases' output lists, pointer tables, registers and counters with the model, in the simulator and in the coverage build. The depthwise targets, `time_dw_c960` and the read ratios of the read-ahead cases stay in `make top`. The longest cases now start first in the simulator and in coverage (`TOP_FIRST` of `dv/tests/top.mk`), so that neither phase ends on one long case. The coverage runs still start only when the tests end, because they read the case folders that the tests write, and since the machine is already busy while the tests run, an earlier start would gain little. The ring cases that draw the coverage crosses (`random_setting_1` to `8` above all) are the longest cases of both the simulator and the coverage build, and they stay in both. With these changes the test command takes XX.X minutes from a clean clone (to be measured). Whether one of the seven cases was the only run to reach a line, branch or bin of coverage has not been checked, because no per-run coverage data of the last run was kept, so the next clean-clone run's report will show it.
-- `make gate` has not been run on the netlist of this RTL, so no gate-level figure speaks for it.
 - The reduced array (2 PEs) runs FC layers of up to 8 neurons only. `top-pe2_fc_20`, an FC layer of 20 neurons at 2 PEs, differs from the model in 26 bytes of its output list and is listed in `TOP_KNOWN`. The specification's neuron mapping names 16 PEs and banks of 64 neurons, fire counts FC steps of 64 neurons, and the model keeps the 16-PE bank rule, so the mapping at 2 PEs is still to be decided. CONV and DW layers follow the PE count, and PW layers are refused past E x G of 2 there.
 - The carry cases (`carry_*` and `pe2_carry_*`) place dense input rows so that updates reach a half while the tile before it is fired, and they check the output list, pointer table and counters only. Whether an update did meet a fire shows only in the TIMELINE lines that each depthwise case prints, which nothing judges, and the two CONV carry cases print none. A release that is wrong only in a timing these shapes do not reach would pass them. Layers back to back never overlap there (`top-carry_layers_three` shows the second layer's first load taken after the first layer's last fire), because a layer's input is read only once the command before it has completed, so the rule that an update of another layer waits for the whole fire cannot be reached from the ports.
 - `make pnr` has not run on this RTL. It ran to the end once at 2 PEs on the RTL before the row release of accumulator halves and the pointer entry ring, flat, in 51 minutes and 15.6 GB at the peak (detailed route), with nothing else on the machine but single simulations. Every one of its 1,340,962 nets was routed with no router DRC violation (36 macros, core 536,690 um2 at 50.1 % utilization). Timing missed at both corners: setup at WC -101.9 ps (total -1,594 ps), hold at WC -34.2 ps (total -115.8 ps) and at BC -6.4 ps (total -54.8 ps), setup at BC +866 ps. The setup paths run from the APB inputs into the register file through some 50 hold buffers, which the hold repair put in because the input ports' minimum delay (60 ps) is timed against a clock that reaches the flops 460 to 850 ps after the root. The WC hold paths run from the scratchpad macros' read data into the PE ports' read registers, whose clock arrives up to 385 ps later, and the flow repairs hold only before detailed route. The next run needs port delays referred to the clock's insertion delay and a larger hold margin. The routed netlist has not been simulated or proved.
