@@ -394,6 +394,6 @@ Synthesis reads the block's SDC and then the pre-layout one, and layout reads th
      - all paths
      - before placement the reset is one unbuffered net to every flop, so its paths say nothing about the logic. Layout buffers it and times it with the rest.
 
-The port delays are timed from the edge of ``port_clk``, a virtual clock of the same period, and the flops behind the ports from the edge that the clock tree delivers. Both are meant to be the same edge, so ``port_clk`` carries the tree's insertion delay as its source latency. In the 2-PE layout the tree reached the flops 550 to 915 ps after the root at WC and about 460 to 510 ps at BC, and 600 ps lies between. Had the ports been timed from the root, hold repair would fill the input paths with delay cells that then miss setup at WC, as the first layout run showed. Synthesis sets the latency to 0, because before the tree every flop takes the clock at the root.
+The port delays are timed from the edge of ``port_clk``, a virtual clock of the same period, and the flops behind the ports from the edge that the clock tree delivers. Both are meant to be the same edge, so ``port_clk`` carries the tree's insertion delay as its source latency. In the first 2-PE layout the tree reached the flops 550 to 915 ps after the root at WC and about 460 to 510 ps at BC, and 600 ps lies between. Had the ports been timed from the root, hold repair would fill the input paths with delay cells that then miss setup at WC, as that run showed. In the layout of the final RTL the reported paths take the clock 589 to 671 ps after the root at WC but only 369 to 402 ps at BC. One latency serves both corners, so at BC the outputs are timed against an edge some 200 ps later than the one that launches them, and their hold checks fail there (README, section Known issues). A latency per corner would time them against the edge that the tree delivers at that corner. Synthesis sets the latency to 0, because before the tree every flop takes the clock at the root.
 
 There is no multicycle path, maximum delay or other exception, so every register-to-register path is timed in one cycle.
