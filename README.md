@@ -80,7 +80,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 | `make synth` | hierarchical synthesis of the whole design at the slow corner with area and slack per unit, the PE and the accumulator slice built once (`make synth NUM_PE=2` for the reduced array) |
 | `make gate` | one small case each of CONV, PW, depthwise, FC and MERGE on the netlist of the last `make synth`, with the kit's cell models and no timing, from X: the testbench sets no register, only `rst_n` brings the netlist to a known state, every control output must be known from the second clock edge of reset on, and each case must pass against the model as in RTL. Outside the test command. |
 | `make gate-routed` | the same on the routed netlist of `make pnr` at 2 PEs, with cases that the model writes for that size (`pe2_conv`, `pe2_pw`, `pe2_dw_s1_carry`, `pe2_fc` of 8 neurons and `pe2_merge`). The target fails when the netlist is missing, older than the RTL or not of 2 PEs, or when a cell in it has no model (tap, fill and decap cells are modelled as empty). `GATE_ROUTED_NETLIST` names another 2-PE netlist. Outside the test command. |
-| `make pnr` | layout with the stock flow on ASAP7 from `syn/pnr/config.mk` and `syn/cmb_top.sdc`, at 2 PEs by default (`PNR_NUM_PE`), through detailed route, with `syn/pnr_report.py` printing setup and hold slack at both corners, area, utilization, macros and router DRC count. Outside the test command; it has not run on this RTL (see Known issues). |
+| `make pnr` | layout with the stock flow on ASAP7 from `syn/pnr/config.mk` and `syn/cmb_top.sdc`, at 2 PEs by default (`PNR_NUM_PE`), through detailed route, with `syn/pnr_report.py` printing setup and hold slack at both corners, area, utilization, macros and router DRC count. Outside the test command. |
 | `make equiv` | the synthesized netlist proved equal to the RTL module by module, the DMA, fire, dispatcher, merge and stager submodule by submodule with their parents' stitching, outside the test command |
 | `make top-verilator` | builds the top-level testbench in Verilator (`top-verilator-all` runs every case there) |
 
@@ -112,8 +112,8 @@ make -j "$(nproc)" lint elab test mutants coverage
 | formal proofs | every proof decided | 15 pass, 14 by induction or PDR; the event store port with its in-flight limit set to 4 bursts; the depthwise issue proof only bounded to 20 cycles (see Known issues) | `make formal` |
 | mutants killed | every row, at most two waived | 100 killed, 4 proved equivalent (reset values that are never read), none waived | `make mutants` |
 | gate-level cases on the 16-PE netlist from X (5,830,627 cells) | every case passes | 5 of 5 passed, as in RTL, in 393 s and at most 7.0 GB | `make gate` |
-| gate-level cases on the routed 2-PE netlist from X | every case passes | not run yet, because layout has not run on this RTL; on the 2-PE synthesis netlist of the RTL before its last two changes (1,058,599 cells) 5 of 5 passed, in 3 to 23 s each, 63 s in all and at most 1.9 GB | `make gate-routed`, on the synthesis netlist with `GATE_ROUTED_NETLIST=build/pnr_pe2/synth/cmb_top.v` |
-| layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | not run on this RTL; on the RTL before it, setup at WC -101.9 ps, hold at WC -34.2 ps and at BC -6.4 ps, every net routed, no DRC violation (see Known issues) | `make pnr` |
+| gate-level cases on the routed 2-PE netlist from X (3,568,409 instances, 2,109,253 of them fill cells) | every case passes | 5 of 5 passed, as in RTL, in 5 to 47 s each and 2.0 minutes in all | `make gate-routed` |
+| layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every one of 1,421,488 nets routed, no router DRC violation; setup at WC +137.4 ps and at BC +792.5 ps, hold at WC +82.5 ps; hold at BC -72.1 ps (total -11,354.9 ps), at output ports only (missed after two attempts, see Known issues); core 605,670 um2 at 45.1 % utilization, standard cells 182,308 um2, 36 macros of 90,780 um2 | `make pnr` |
 | line and branch coverage of the design, 457 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.7 % lines (6,805 of 6,825), 99.1 % branches (2,826 of 2,852); per unit at least 99.0 % lines and 98.3 % branches (table below) | `make coverage` |
 
 Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them. The layer passes when its cycles are at most the sum of the per-tile limits. The depthwise tiles follow the specification's depthwise tiling rule, which sizes a tile for a fully nonzero input. The activation read ratio is defined in the specification's section DRAM activation reads. The read bytes are counted by the testbench's memory, and the bound comes from the reference model. The network's layer table was fixed before its first run and has not been changed since.
@@ -151,9 +151,19 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 | top level | 111 | 687 | `u_dma/u_rd/u_skid.read_ptr_q` to `prdata[0]` |
 | whole design, layout estimate | -35 | | |
 
+## Release status
+
+This block is not release 1.0. A release has every feature of the requirements, no known data corruption or hang and no negative slack, and these known issues below stand in the way:
+
+- the clock of 384 MHz is missed at 16 PEs by synthesis's layout estimate (-35 ps),
+- the 2-PE layout misses hold at BC at its output ports (-72.1 ps),
+- the reduced array's FC layers above 8 neurons differ from the model,
+- the descriptor check lets a depthwise layer read parameter words as kernels when its `weight_words` is too small,
+- the routed netlist is not proved equal to the RTL, and the scatter's proof in `make equiv` is undecided.
+
 ## Known issues
 
-- The clock of 384 MHz is missed at 16 PEs after five attempts with changes of microarchitecture (`make synth`): the layout estimate is -35 ps (-99 before the first attempt, -67 after the first, -46 after the second and the third, -34 after the fourth, -35 after the fifth), and three units are short with area-based wire loads, fire at -410 ps, the DMA at -267 ps and the merge at -149 ps (worst paths in the synthesis table above). The third and fourth attempts split the event unpacker's 32-bit rank count into two 16-bit stages and registered its beat before the packets are classified, gave the merge stream one-hot copies of its slot and the rescaler 17x5 partial products, built the requantizer's products from 16x4 parts, registered the accumulator's sums at each fire lane's input, copied the layer flags into every lane and put the bias add and the max-pool compare in separate stages, gave every PE and the hazard unit a registered flush copy of their own, and gave the scatter a stage that reads its region's state ahead. The fifth took fire's read issue off the sweep's position arithmetic (the sweep now counts the step's row modulo 3 in a register of its own, which removed the -411 ps path that the row release had added) and built the depthwise dispatcher's counts over the PEs as sums of masked terms (the dispatcher went from 85 to 139 ps). None of the three paths that remain is a logic-depth problem. Fire's and every "cells only" miss (dispatcher -1,059 ps, stager -716, scratchpad -696, DMA -659, fire -385) start at a flush register of the command processor (`flush_fire_q`, `flush_wstage_q`), whose net reaches thousands of flops across kept module borders, which synthesis does not buffer. The DMA's runs from the read port's skid pointer, which drives a large load, through gates of high fanout into the store's region count, and the merge's is the select of one stream's head into the other's, short with cells only (329 ps). The whole design's estimate is set by paths of a few gates across the borders of kept modules (the read port's error into the store's stop in the DMA, -35 ps). Layout buffers such nets, and in the 2-PE layout of the earlier RTL the worst setup paths ran from the APB inputs, not through them.
+- The clock of 384 MHz is missed at 16 PEs after five attempts with changes of microarchitecture (`make synth`): the layout estimate is -35 ps (-99 before the first attempt, -67 after the first, -46 after the second and the third, -34 after the fourth, -35 after the fifth), and three units are short with area-based wire loads, fire at -410 ps, the DMA at -267 ps and the merge at -149 ps (worst paths in the synthesis table above). The third and fourth attempts split the event unpacker's 32-bit rank count into two 16-bit stages and registered its beat before the packets are classified, gave the merge stream one-hot copies of its slot and the rescaler 17x5 partial products, built the requantizer's products from 16x4 parts, registered the accumulator's sums at each fire lane's input, copied the layer flags into every lane and put the bias add and the max-pool compare in separate stages, gave every PE and the hazard unit a registered flush copy of their own, and gave the scatter a stage that reads its region's state ahead. The fifth took fire's read issue off the sweep's position arithmetic (the sweep now counts the step's row modulo 3 in a register of its own, which removed the -411 ps path that the row release had added) and built the depthwise dispatcher's counts over the PEs as sums of masked terms (the dispatcher went from 85 to 139 ps). None of the three paths that remain is a logic-depth problem. Fire's and every "cells only" miss (dispatcher -1,059 ps, stager -716, scratchpad -696, DMA -659, fire -385) start at a flush register of the command processor (`flush_fire_q`, `flush_wstage_q`), whose net reaches thousands of flops across kept module borders, which synthesis does not buffer. The DMA's runs from the read port's skid pointer, which drives a large load, through gates of high fanout into the store's region count, and the merge's is the select of one stream's head into the other's, short with cells only (329 ps). The whole design's estimate is set by paths of a few gates across the borders of kept modules (the read port's error into the store's stop in the DMA, -35 ps). Layout buffers such nets, and in the 2-PE layout of the final RTL setup is met at WC by 137 ps, with the worst path from the APB address into the ring head register, but that layout has 2 of the 16 PEs, so it does not show the full array's figure.
 - `make equiv` on the netlist of this RTL (table in `tools/README.rst`) proved the top and 47 of the 48 kept modules equal to the RTL, `cmb_dispatch_dw` included, at a budget of 2,400 s a job. The depthwise streams are now proof modules of their own (`cmb_dispatch_dw_stream`, 6 s), so the depthwise dispatcher around them is proved in 4 s. The border costs no slack since the dispatcher's counts over the PEs became sums of masked terms (dispatcher 139 ps with wire loads, against 85 ps without the border before that change). `cmb_dma_scatter` stayed undecided: compared after the reset the budget ran out, and in mode replace on a trial netlist in which its module's text was the same the checker stopped after 2,269 s with no relation between the registers found (it had proved an earlier scatter in 5,410 s on a budget of 7,200 s). It is listed as a failed check of `make equiv`, which therefore fails. Every register that the reset probe of the equivalence flow listed as shown at a port without a reset is read only under a valid bit or state that has a reset. the design notes (`doc/design.rst`, section Reset and flush) give the qualifier of each, and a known-value assertion in the unit's checker fails a four-state run in which such a read sees a power-up value. The ten four-state top-level cases of `make top` run with these assertions on.
 - The depthwise cycle target at 256 channels is missed after four attempts, by 2 % (`top-target_dw_c256`, 14,370 against 14,088 cycles, listed in `TOP_KNOWN`). The target cases print a per-tile timeline (`TIMELINE` lines in the case log). The third attempt cut the depthwise weight image to the groups that exist and kept the pointer entries read ahead across storage strips. The fourth released an accumulator half row by row under carry tiling, so that a tile's spill events enter rows 0 and 1 of the next tile's half once fire has read and cleared them (their wait fell from about 350 to about 80 cycles per tile at 64 channels), and made the pointer reader's two entry halves a ring, so that the next tile's entries, or the next strip's first ones, are read while the current tile's events still arrive (no load after the first waits for a pointer read, and each entry is read once). Those two changes met the targets at 64 channels (13,065) and at stride 2 (13,387). At 256 channels the tiles after the first take 611 cycles against a bound of 695 on average, bound by the read channel, but the first tile takes 2,739 cycles: the command fetch, the weight and parameter images and the first tile's 1,048 beats share the read channel before the first fire. The first tile of the second strip waits about 250 cycles for its first event beat: its load can start only when the tile two before it frees its input buffer, and the tile between them has no events to keep the read channel busy.
 - A slice of the accumulator has one read port per half, so fire pauses its reads of banks 0 to 5 (rows 0 and 1 modulo 3) while spill updates are in flight into the half that it reads, and only rows 0 and 1 are taken early. Tiles of 3 rows, as in `top-target_dw`, never pause, but fire of a taller tile waits for the spill updates at its rows 3, 4, 6, 7 and on. An event that reaches row 2 or below of a half under fire, which the sequencer's order of tile jobs never issues, waits for the whole release. A 2x2 pooled tile with an odd row or column count keeps the whole release, because fire never reads its last conv row or column, and CONV layers under carry tiling keep it too, since only the depthwise streams enter a half under fire.
@@ -183,4 +193,5 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 - The seven longest measured cases (`target_56x56`, `pf_target_56x56_chain`, `target_pw_64x160`, `pf_target_pw_64x160_chain`, `target_reads_strips`, `target_ingest` and `target_merge`, 36,000 to 108,000 cycles each) have since joined the benchmark network in `TOP_LONG`, so they run in neither `make top` nor `make coverage`, and `make top-long` runs them. With them these checks leave the test command: the 3x3 and 1x1 utilization targets alone and after another layer, the read ratios of the 3x3 and 1x1 layers and of three strips, the ingest's RREADY limit, the merge's input rate, and the comparison of those seven cases' output lists, pointer tables, registers and counters with the model, in the simulator and in the coverage build. The depthwise targets, `time_dw_c960` and the read ratios of the read-ahead cases stay in `make top`. The longest cases now start first in the simulator and in coverage (`TOP_FIRST` of `dv/tests/top.mk`), so that neither phase ends on one long case. The coverage runs still start only when the tests end, because they read the case folders that the tests write, and since the machine is already busy while the tests run, an earlier start would gain little. The ring cases that draw the coverage crosses (`random_setting_1` to `8` above all) are the longest cases of both the simulator and the coverage build, and they stay in both. With these changes the test command takes XX.X minutes from a clean clone (to be measured). Whether one of the seven cases was the only run to reach a line, branch or bin of coverage has not been checked, because no per-run coverage data of the last run was kept, so the next clean-clone run's report will show it.
 - The reduced array (2 PEs) runs FC layers of up to 8 neurons only. `top-pe2_fc_20`, an FC layer of 20 neurons at 2 PEs, differs from the model in 26 bytes of its output list and is listed in `TOP_KNOWN`. The specification's neuron mapping names 16 PEs and banks of 64 neurons, fire counts FC steps of 64 neurons, and the model keeps the 16-PE bank rule, so the mapping at 2 PEs is still to be decided. CONV and DW layers follow the PE count, and PW layers are refused past E x G of 2 there.
 - The carry cases (`carry_*` and `pe2_carry_*`) place dense input rows so that updates reach a half while the tile before it is fired, and they check the output list, pointer table and counters only. Whether an update did meet a fire shows only in the TIMELINE lines that each depthwise case prints, which nothing judges, and the two CONV carry cases print none. A release that is wrong only in a timing these shapes do not reach would pass them. Layers back to back never overlap there (`top-carry_layers_three` shows the second layer's first load taken after the first layer's last fire), because a layer's input is read only once the command before it has completed, so the rule that an update of another layer waits for the whole fire cannot be reached from the ports.
-- `make pnr` has not run on this RTL. It ran to the end once at 2 PEs on the RTL before the row release of accumulator halves and the pointer entry ring, flat, in 51 minutes and 15.6 GB at the peak (detailed route), with nothing else on the machine but single simulations. Every one of its 1,340,962 nets was routed with no router DRC violation (36 macros, core 536,690 um2 at 50.1 % utilization). Timing missed at both corners: setup at WC -101.9 ps (total -1,594 ps), hold at WC -34.2 ps (total -115.8 ps) and at BC -6.4 ps (total -54.8 ps), setup at BC +866 ps. The setup paths run from the APB inputs into the register file through some 50 hold buffers, which the hold repair put in because the input ports' minimum delay (60 ps) is timed against a clock that reaches the flops 460 to 850 ps after the root. The WC hold paths run from the scratchpad macros' read data into the PE ports' read registers, whose clock arrives up to 385 ps later, and the flow repairs hold only before detailed route. For the second run the ports are now timed against a virtual clock that carries the tree's insertion delay as its source latency (600 ps, between the insertion delays of that run's two corners), the hold margin of the last repair is 40 ps to cover what detailed route took, and the core's utilization is 40 % to leave room for delay cells (`syn/cmb_top.sdc`, `syn/pnr/config.mk`). That run has not been made: it needs the machine alone for about an hour, as the test command's timed run does, and both did not fit into this landing. The routed netlist has not been simulated or proved.
+- Layout at 2 PEs misses hold at BC after two attempts (`make pnr`). The second attempt, on the final RTL, ran flat through detailed route, the 2-PE synthesis included, in 13.4 minutes and 15.2 GB at the peak (detailed route), with nothing else on the machine. Every one of its 1,421,488 nets was routed with no router DRC violation, setup is met at both corners (WC +137.4 ps, from `paddr` into the ring head register, and BC +792.5 ps), and hold is met at WC (+82.5 ps) and at BC between registers and macros (+26.8 ps). Hold at BC misses at the output ports only (worst -72.1 ps on `m_axi_wdata`, total -11,354.9 ps). The ports are timed against the virtual clock `port_clk`, whose source latency of 600 ps stands for the clock tree's insertion delay, and one latency serves both corners. The tree reaches the flops 589 to 671 ps after the root at WC but 369 to 402 ps at BC (on the reported paths), so at BC an output launched at about 370 ps is checked against an edge at 600 ps and shows as too early. The miss is therefore one of the constraints' model of the external edge, not of the logic, but it stands as measured. A latency per corner, in an SDC per corner, is not yet tried. The first attempt, on the RTL before the row release of accumulator halves and the pointer entry ring, timed the ports from the clock root and missed setup at WC by 101.9 ps and hold by 34.2 ps at WC and 6.4 ps at BC, which the virtual clock's latency, a hold margin of 40 ps in the last repair and a core utilization of 40 % set in `syn/cmb_top.sdc` and `syn/pnr/config.mk` repaired.
+- The routed 2-PE netlist has not been proved equal to the RTL. It runs the five gate-level cases of `make gate-routed` as in RTL, and the 16-PE netlist of synthesis is proved module by module (`make equiv`), but the routed netlist is flat (3,568,409 instances) and no proof of it, whole or by unit, has been run. The 2-PE synthesis netlist that layout starts from has not been proved either, because `make equiv` proves the units with the parameters of 16 PEs.
