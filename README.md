@@ -62,7 +62,7 @@ The test command is
 make -j "$(nproc)" lint elab test mutants coverage
 ```
 
-`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. The command runs under one pool of job slots, one per core: the Verilator builds of coverage start at once beside the simulator, the mutants and the coverage runs start when the tests end and share the slots, and `.ci/run` prints the begin, end and wall time of each phase. A run of `.ci/run` with an empty HOME on an otherwise quiet 8-core machine, from a clean clone of the final RTL, took 68.8 minutes (4,116 s): lint, elab, the unit tests, the model, the proofs and the 394 top-level runs (27 of them at 2 PEs) 37.4 minutes (the coverage builds, 25 minutes, ran beside them), then the 104 mutants in 13 minutes and the 457 coverage runs and report in 31 minutes, side by side. That run stopped on one fault of the tables, since mended and checked alone: a coverage exclusion pointed one line above the state machine default that it names (the report, run again on the same data with the exclusion on the default, passes). No later run of the whole command has been made. Since that run, the seven longest measured cases have left the command for `make top-long` (see Known issues).
+`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. The tools and their versions, and which tool runs each step, are listed in `tools/README.rst`. The command runs under one pool of job slots, one per core: the Verilator builds of coverage start at once beside the simulator, the mutants and the coverage runs start when the tests end and share the slots, and `.ci/run` prints the begin, end and wall time of each phase. A run of `.ci/run` with an empty HOME on an otherwise quiet 8-core machine, from a clean clone of the final RTL, passed in 27.1 minutes (1,623 s, 209 minutes of processor time): lint, elab, the unit tests, the model, the proofs and the 387 top-level runs (27 of them at 2 PEs) 14.0 minutes (the coverage builds, 12.6 minutes, ran beside them), then the 104 mutants in 8.3 minutes and the 450 coverage runs and report in 13.1 minutes, side by side.
 
 | target | what it runs |
 |---|---|
@@ -114,7 +114,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 | gate-level cases on the 16-PE netlist from X (5,830,627 cells) | every case passes | 5 of 5 passed, as in RTL, in 393 s and at most 7.0 GB | `make gate` |
 | gate-level cases on the routed 2-PE netlist from X (3,568,409 instances, 2,109,253 of them fill cells) | every case passes | 5 of 5 passed, as in RTL, in 5 to 47 s each and 2.0 minutes in all | `make gate-routed` |
 | layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every one of 1,421,488 nets routed, no router DRC violation; setup at WC +137.4 ps and at BC +792.5 ps, hold at WC +82.5 ps; hold at BC -72.1 ps (total -11,354.9 ps), at output ports only (missed after two attempts, see Known issues); core 605,670 um2 at 45.1 % utilization, standard cells 182,308 um2, 36 macros of 90,780 um2 | `make pnr` |
-| line and branch coverage of the design, 457 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.7 % lines (6,805 of 6,825), 99.1 % branches (2,826 of 2,852); per unit at least 99.0 % lines and 98.3 % branches (table below) | `make coverage` |
+| line and branch coverage of the design, 450 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.7 % lines (6,821 of 6,841), 99.1 % branches (2,830 of 2,856); per unit at least 99.0 % lines and 98.3 % branches (table below) | `make coverage` |
 
 Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them. The layer passes when its cycles are at most the sum of the per-tile limits. The depthwise tiles follow the specification's depthwise tiling rule, which sizes a tile for a fully nonzero input. The activation read ratio is defined in the specification's section DRAM activation reads. The read bytes are counted by the testbench's memory, and the bound comes from the reference model. The network's layer table was fixed before its first run and has not been changed since.
 
@@ -125,9 +125,9 @@ Line and branch coverage per unit from `make coverage` (design files only, 12 ex
 | unit | lines | branches |
 |---|---|---|
 | command processor | 99.3 % (1,408 of 1,418) | 98.4 % (683 of 694) |
-| dispatcher | 99.0 % (756 of 764) | 98.3 % (357 of 363) |
+| dispatcher | 99.0 % (755 of 763) | 98.3 % (355 of 361) |
 | DMA with the store | 99.9 % (2,270 of 2,272) | 99.1 % (873 of 881) |
-| fire | 100 % (1,155) | 100 % (451) |
+| fire | 100 % (1,172) | 100 % (457) |
 | ingest | 100 % (151) | 100 % (71) |
 | merge | 100 % (585) | 99.5 % (206 of 207) |
 | PE array and accumulators | 100 % (160) | 100 % (58) |
@@ -189,8 +189,7 @@ This block is not release 1.0. A release has every feature of the requirements, 
 - The top-level testbench takes the array size from its parameter and does not check it against the size a case was written for, so a 2-PE case run on the 16-PE top (or the reverse) fails against the model rather than with a plain message.
 - The command processor checker counts open DMA jobs from take to done in three assertions (`a_two_stores`, `a_two_event_loads`, `a_one_dma_job_per_kind`). The merge sequencer's third store showed that a job can be taken in the cycle that a done arrives. Only the store offer has been made to count that done, and whether another sequencer can trip the other two the same way has not been checked.
 - If a stop is released without a flush while a stopped job's reads are outstanding, the DMA does not return to idle. The command processor always flushes before it releases the stop, so no top-level case can reach it.
-- The test command took 68.8 minutes on 8 cores from a clean clone (phases: tests 37.4 min, then mutants 13.1 and coverage runs 31.2 beside each other), above the 60 minutes that we aim for and within CI's limit of 120. The 70 carry release and pointer read-ahead runs added to `make top` account for most of the growth from 57.6 minutes, although they are left out of coverage. That clean-clone run failed on one coverage exclusion whose line had moved by one. With the exclusion on the state machine's default again, the report passes on the same run's data. The machine was busy for nearly all of the run (519 minutes of processor time in 68.8 minutes on 8 cores), so only less work shortens it.
-- The seven longest measured cases (`target_56x56`, `pf_target_56x56_chain`, `target_pw_64x160`, `pf_target_pw_64x160_chain`, `target_reads_strips`, `target_ingest` and `target_merge`, 36,000 to 108,000 cycles each) have since joined the benchmark network in `TOP_LONG`, so they run in neither `make top` nor `make coverage`, and `make top-long` runs them. With them these checks leave the test command: the 3x3 and 1x1 utilization targets alone and after another layer, the read ratios of the 3x3 and 1x1 layers and of three strips, the ingest's RREADY limit, the merge's input rate, and the comparison of those seven cases' output lists, pointer tables, registers and counters with the model, in the simulator and in the coverage build. The depthwise targets, `time_dw_c960` and the read ratios of the read-ahead cases stay in `make top`. The longest cases now start first in the simulator and in coverage (`TOP_FIRST` of `dv/tests/top.mk`), so that neither phase ends on one long case. The coverage runs still start only when the tests end, because they read the case folders that the tests write, and since the machine is already busy while the tests run, an earlier start would gain little. The ring cases that draw the coverage crosses (`random_setting_1` to `8` above all) are the longest cases of both the simulator and the coverage build, and they stay in both. With these changes the test command takes XX.X minutes from a clean clone (to be measured). Whether one of the seven cases was the only run to reach a line, branch or bin of coverage has not been checked, because no per-run coverage data of the last run was kept, so the next clean-clone run's report will show it.
+- The seven longest measured cases (`target_56x56`, `pf_target_56x56_chain`, `target_pw_64x160`, `pf_target_pw_64x160_chain`, `target_reads_strips`, `target_ingest` and `target_merge`, 36,000 to 108,000 cycles each) have since joined the benchmark network in `TOP_LONG`, so they run in neither `make top` nor `make coverage`, and `make top-long` runs them. With them these checks leave the test command: the 3x3 and 1x1 utilization targets alone and after another layer, the read ratios of the 3x3 and 1x1 layers and of three strips, the ingest's RREADY limit, the merge's input rate, and the comparison of those seven cases' output lists, pointer tables, registers and counters with the model, in the simulator and in the coverage build. The depthwise targets, `time_dw_c960` and the read ratios of the read-ahead cases stay in `make top`. The longest cases now start first in the simulator and in coverage (`TOP_FIRST` of `dv/tests/top.mk`), so that neither phase ends on one long case. The coverage runs still start only when the tests end, because they read the case folders that the tests write, and since the machine is already busy while the tests run, an earlier start would gain little. The ring cases that draw the coverage crosses (`random_setting_1` to `8` above all) are the longest cases of both the simulator and the coverage build, and they stay in both. The test command's last clean-clone run, with these changes, took 27.1 minutes (Building and testing). Its coverage report missed 20 lines and 26 branches, as many as the run before the seven cases left it, so no point of the thresholds was lost, but the missed points of the two runs were compared in count only.
 - The reduced array (2 PEs) runs FC layers of up to 8 neurons only. `top-pe2_fc_20`, an FC layer of 20 neurons at 2 PEs, differs from the model in 26 bytes of its output list and is listed in `TOP_KNOWN`. The specification's neuron mapping names 16 PEs and banks of 64 neurons, fire counts FC steps of 64 neurons, and the model keeps the 16-PE bank rule, so the mapping at 2 PEs is still to be decided. CONV and DW layers follow the PE count, and PW layers are refused past E x G of 2 there.
 - The carry cases (`carry_*` and `pe2_carry_*`) place dense input rows so that updates reach a half while the tile before it is fired, and they check the output list, pointer table and counters only. Whether an update did meet a fire shows only in the TIMELINE lines that each depthwise case prints, which nothing judges, and the two CONV carry cases print none. A release that is wrong only in a timing these shapes do not reach would pass them. Layers back to back never overlap there (`top-carry_layers_three` shows the second layer's first load taken after the first layer's last fire), because a layer's input is read only once the command before it has completed, so the rule that an update of another layer waits for the whole fire cannot be reached from the ports.
 - Layout at 2 PEs misses hold at BC after two attempts (`make pnr`). The second attempt, on the final RTL, ran flat through detailed route, the 2-PE synthesis included, in 13.4 minutes and 15.2 GB at the peak (detailed route), with nothing else on the machine. Every one of its 1,421,488 nets was routed with no router DRC violation, setup is met at both corners (WC +137.4 ps, from `paddr` into the ring head register, and BC +792.5 ps), and hold is met at WC (+82.5 ps) and at BC between registers and macros (+26.8 ps). Hold at BC misses at the output ports only (worst -72.1 ps on `m_axi_wdata`, total -11,354.9 ps). The ports are timed against the virtual clock `port_clk`, whose source latency of 600 ps stands for the clock tree's insertion delay, and one latency serves both corners. The tree reaches the flops 589 to 671 ps after the root at WC but 369 to 402 ps at BC (on the reported paths), so at BC an output launched at about 370 ps is checked against an edge at 600 ps and shows as too early. The miss is therefore one of the constraints' model of the external edge, not of the logic, but it stands as measured. A latency per corner, in an SDC per corner, is not yet tried. The first attempt, on the RTL before the row release of accumulator halves and the pointer entry ring, timed the ports from the clock root and missed setup at WC by 101.9 ps and hold by 34.2 ps at WC and 6.4 ps at BC, which the virtual clock's latency, a hold margin of 40 ps in the last repair and a core utilization of 40 % set in `syn/cmb_top.sdc` and `syn/pnr/config.mk` repaired.
