@@ -758,7 +758,7 @@ Every weight-bank word is 36 bytes, and byte b of a word lies in bits ``8 b + 7`
 
 Here s is the slice, g the filter group, G9 the number of groups in a full slice (9, or fewer for a layer with fewer channels: ``ceil(out_c / 4N)`` capped at 9), P the number of 3x3 passes (1 for K = 3, 4 for K = 5, 9 for K = 7) and PX the passes per kernel row (1, 2 or 3). Kernel positions at or beyond K, and filters at or beyond ``out_c``, hold zero.
 
-An INT8 DW image holds G9 words per slice, the empty groups of a last slice included, so its ``weight_words`` is ``slices * G9``. A layer of more than one slice has G9 of 9, so in every DW layer word ``s * G9 + g`` is the same as word ``9 s + g``. A layer of fewer than 9 groups therefore reads no words of groups that do not exist.
+An INT8 DW image holds G9 words per slice, the empty groups of a last slice included, so its ``weight_words`` is ``slices * G9``. A layer of more than one slice has G9 of 9, so in every DW layer word ``s * G9 + g`` is the same as word ``9 s + g``. A layer of fewer than 9 groups therefore reads no words of groups that do not exist. The descriptor check refuses a DW layer whose ``weight_words`` is below ``slices * G9`` (``slices * ceil(G9 / 2)`` with INT4 weights) or whose ``param_words`` is below ``slices * G9`` with ``ERR_DESC_WEIGHTS``, because its streams would read parameter words, or words past its image, as kernels.
 
 INT4 weights pack two channels in a word. In CONV and PW mode, ``c div 2`` takes the place of c in the index of the table and ``ceil(in_c / 2)`` the place of ``in_c``. The word holds channel c in nibbles ``36 (c mod 2) + 9 l + m``, nibble n in bits ``4 n + 3`` to ``4 n``, as two's complement -8 to 7.
 
@@ -790,16 +790,16 @@ Block b's image starts ``b * ceil(36 * weight_words * P / 16) * 16`` bytes after
 Fully connected layers
 ~~~~~~~~~~~~~~~~~~~~~~
 
-An FC layer reads an input vector of ``fc_inputs`` indices. A spatial input event (y, x, c) has index ``(y * in_w + x) * in_c + c``. Output neuron n lives in PE ``(n div 4) mod 16``, lane ``n mod 4``, bank ``(n div 64) mod 9`` and word ``n div 576``, so up to 16,128 neurons fit. Each PE's words hold pointer words from ``fc_ptr_base`` and entry words after ``fc_entry_base``. Pointer word k holds the pointers of inputs ``8 k`` to ``8 k + 7``, pointer i in bits ``36 i + 35`` to ``36 i``: the first entry word (bits 8:0, counted from ``fc_entry_base``) and the number of entry words (bits 17:9). With INT8 weights an entry word holds 18 entries of 16 bits in two rows of 9, entry k of row r in bits ``16 (9 r + k) + 15`` to ``16 (9 r + k)``, and entry k of a row feeds multiplier k. An entry is the INT8 weight (bits 7:0), the lane (9:8), the word (14:10) and a valid bit (15). Its bank is its position k in the row. Two entries of one word never name the same lane and bank. Each neuron has its own parameter word slot: word ``9 a + b`` of the parameter image holds lanes 0 to 3 of bank b and word a.
+An FC layer reads an input vector of ``fc_inputs`` indices. A spatial input event (y, x, c) has index ``(y * in_w + x) * in_c + c``. Output neuron n lives in PE ``(n div 4) mod N``, lane ``n mod 4``, bank ``(n div 4N) mod 9`` and word ``n div 36N``, where N is the number of PEs (16, or 2 in the reduced array). Up to ``28 * 36N`` neurons fit (16,128 with 16 PEs, 2,016 in the reduced array), and fire reads the 4N neurons of one bank and word in each step. Each PE's words hold pointer words from ``fc_ptr_base`` and entry words after ``fc_entry_base``. Pointer word k holds the pointers of inputs ``8 k`` to ``8 k + 7``, pointer i in bits ``36 i + 35`` to ``36 i``: the first entry word (bits 8:0, counted from ``fc_entry_base``) and the number of entry words (bits 17:9). With INT8 weights an entry word holds 18 entries of 16 bits in two rows of 9, entry k of row r in bits ``16 (9 r + k) + 15`` to ``16 (9 r + k)``, and entry k of a row feeds multiplier k. An entry is the INT8 weight (bits 7:0), the lane (9:8), the word (14:10) and a valid bit (15). Its bank is its position k in the row. Two entries of one word never name the same lane and bank. Each neuron has its own parameter word slot: word ``9 a + b`` of the parameter image holds lanes 0 to 3 of bank b and word a.
 
-With INT4 weights an entry word holds 27 entries of 10 bits in three rows of 9. Entry k of row r lies in bits ``10 (9 r + k) + 9`` to ``10 (9 r + k)``, and bits 287 to 270 are zero. An entry is the INT4 weight (bits 3:0, two's complement), the lane (bits 5:4) and the word (bits 9:6). A zero weight marks an empty entry, as there is no valid bit. Entry k of a row feeds multiplier k of the entry's lane, and its bank is k, as with INT8. Entries of one word never name the same lane and bank. Pointer words are the same as with INT8. Because the word field has 4 bits, an INT4 FC layer holds at most 16 x 576 = 9,216 neurons. ``CNT_MACS`` counts each nonzero entry once, as it counts each valid INT8 entry.
+With INT4 weights an entry word holds 27 entries of 10 bits in three rows of 9. Entry k of row r lies in bits ``10 (9 r + k) + 9`` to ``10 (9 r + k)``, and bits 287 to 270 are zero. An entry is the INT4 weight (bits 3:0, two's complement), the lane (bits 5:4) and the word (bits 9:6). A zero weight marks an empty entry, as there is no valid bit. Entry k of a row feeds multiplier k of the entry's lane, and its bank is k, as with INT8. Entries of one word never name the same lane and bank. Pointer words are the same as with INT8. Because the word field has 4 bits, an INT4 FC layer holds at most ``16 * 36N`` neurons (9,216 with 16 PEs, 1,152 in the reduced array). ``CNT_MACS`` counts each nonzero entry once, as it counts each valid INT8 entry.
 
 An FC layer is one work unit in half 0. Its input tile is the whole input list: every input row from 0 to ``in_h - 1`` and storage strips 0 to ``in_join - 1``, which must cover the whole width. Frame row 0 and frame column 0 are input row 0 and column 0, and no halo band is loaded. The dispatcher maps an event at frame (y, x) with channel c to index ``(y * in_w + x) * in_c + c`` and drops it when the index is ``fc_inputs`` or above. Fire then emits the layer's single storage tile (row 0, strip 0, slice 0), in which neuron n is an event of channel n at column 0, so the output list has one row, one strip and one slice.
 
 The descriptor of an FC layer must have ``out_w`` and ``out_h`` of 1, and ``tile_w``, ``tile_h``, ``groups_e``, ``groups_g`` and ``pe_filters`` are not read. Its checks differ from the other modes as follows.
 
 - ``ERR_DESC_MODE``: stride 2, pooling, carry tiling or dense input.
-- ``ERR_DESC_SHAPE``: ``out_w`` or ``out_h`` other than 1, ``in_w``, ``in_h``, ``in_c``, ``out_c`` or ``fc_inputs`` of zero, or ``out_c`` above 9,216 with INT4 weights.
+- ``ERR_DESC_SHAPE``: ``out_w`` or ``out_h`` other than 1, ``in_w``, ``in_h``, ``in_c``, ``out_c`` or ``fc_inputs`` of zero, or ``out_c`` above ``28 * 36N`` with INT8 weights or above ``16 * 36N`` with INT4 weights. With 16 PEs both limits lie above the 4,096 of every mode, so they refuse a layer only in the reduced array.
 - ``ERR_DESC_TILE``: ``in_h`` above 32 or ``in_w`` above 128.
 - ``ERR_DESC_STRIP``: ``in_strip_w`` of zero, ``ceil(in_w / in_strip_w)`` other than ``in_join``, or a list of more than one strip narrower than two bands.
 - ``ERR_DESC_WEIGHTS``: pointer words past word 255 (``fc_ptr_base + ceil(fc_inputs / 8)`` above 256).
@@ -975,7 +975,7 @@ For an AXI error the channel is the AXI ID of the failing burst and the address 
      - a mode, kernel size, stride, padding, pooling or activation value not listed, stride 2, pooling, carry tiling or dense input with FC, dense input with DW, streamed weights with DW or FC, a nonzero reserved field, or ``relu6_code`` of zero or above 127 under ReLU6
    * - 0x11
      - ``ERR_DESC_SHAPE``
-     - ``out_h`` or ``out_w`` not equal to ``floor((in + 2 pad - K) / S) + 1``, a size of zero, ``in_c`` or ``out_c`` above 4096, in CONV or DW mode ``out_c`` above 288N (8 slices, the most that the block sequences, which only the reduced array can exceed), in DW mode ``out_c`` other than ``in_c``, or in FC mode with INT4 weights ``out_c`` above 9,216
+     - ``out_h`` or ``out_w`` not equal to ``floor((in + 2 pad - K) / S) + 1``, a size of zero, ``in_c`` or ``out_c`` above 4096, in CONV or DW mode ``out_c`` above 288N (8 slices, the most that the block sequences, which only the reduced array can exceed), in DW mode ``out_c`` other than ``in_c``, or in FC mode ``out_c`` above ``28 * 36N`` (INT8) or ``16 * 36N`` (INT4)
    * - 0x12
      - ``ERR_DESC_ACC``
      - a tile over the accumulator capacity of section Accumulator capacity
@@ -990,7 +990,7 @@ For an AXI error the channel is the AXI ID of the failing burst and the address 
      - ``tile_w * S`` not equal to ``in_join * in_strip_w``, ``in_band`` below a halo the layer needs, an input list narrower than two bands (``in_strip_w < 2 in_band``) that has more than one strip or is read by a layer of more than one strip, or an output list of more than one strip narrower than two bands (``tile_w`` divided by the pooling stride below ``2 out_band``)
    * - 0x16
      - ``ERR_DESC_WEIGHTS``
-     - weights or parameters past word 255 of the sub-bank, overlapping each other, or weight blocks that break a rule of section Streamed weights
+     - weights or parameters past word 255 of the sub-bank, overlapping each other, in DW mode fewer weight or parameter words than the layer reads (section Weights and parameters), or weight blocks that break a rule of section Streamed weights
    * - 0x17
      - ``ERR_DESC_BUFFER``
      - input buffers or output ring outside banks 0 to 27, overlapping each other, a DW ring that overlaps banks 0 to N - 1 (DW does not read the input buffer fields), a ring of more than 8 banks, or a ring of fewer than ``ceil(W C / 8) + 3`` words, where W is the output strip width and C the channels of one slice. With channel-major output the ring must also hold ``C * (ceil(wL / 8) + ceil(wB / 8) + ceil(wR / 8))`` words, where wL, wB and wR are the column counts of the output strip's left band, body and right band
