@@ -25,7 +25,13 @@ module cmb_fire #(
   localparam int NUM_BLOCKS = (NUM_PE > MULTS) ? NUM_PE : MULTS;
   localparam int CHAN_W = EV_CHAN_W + 1;
   localparam int SLOT_W = $clog2(MAX_GROUPS);
-  localparam int STEP_W = 7;
+  // An FC step reads the 4 NUM_PE neurons of one bank and word, and a layer has at most the 4096
+  // channels of any mode or the 28 words of 36 NUM_PE neurons, whichever is fewer. Filter groups
+  // and PW banks are never more than 9.
+  localparam int FC_NEURONS = (ACC_DEPTH * CH_PER_PE * NUM_PE < MAX_CHANNELS)
+      ? ACC_DEPTH * CH_PER_PE * NUM_PE : MAX_CHANNELS;
+  localparam int FC_STEPS = (FC_NEURONS + GROUP_CHANS - 1) / GROUP_CHANS;
+  localparam int STEP_W = $clog2(((FC_STEPS > MAX_GROUPS) ? FC_STEPS : MAX_GROUPS) + 1);
   localparam int QUEUE_DEPTH = 7;  // covers the read credit loop
   localparam int RESULT_DEPTH = 12;  // covers the requantizer and collector latency
   localparam int QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -106,7 +112,8 @@ module cmb_fire #(
   logic [RING_W-1:0] row_words_q;
 
   cmb_fire_setup #(
-      .NUM_PE(NUM_PE)
+      .NUM_PE(NUM_PE),
+      .STEP_W(STEP_W)
   ) u_setup (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -325,7 +332,8 @@ module cmb_fire #(
   logic                 info_in_ready;
 
   cmb_fire_sweep #(
-      .NUM_PE(NUM_PE)
+      .NUM_PE(NUM_PE),
+      .STEP_W(STEP_W)
   ) u_sweep (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -573,7 +581,8 @@ module cmb_fire #(
     cmb_fire_lane #(
         .QUEUE_DEPTH (QUEUE_DEPTH),
         .RESULT_DEPTH(RESULT_DEPTH),
-        .SPREAD      (NUM_PE)
+        .SPREAD      (NUM_PE),
+        .STEP_W      (STEP_W)
     ) u_lane (
         .clk          (clk),
         .rst_n        (rst_n),

@@ -3,9 +3,9 @@ module cmb_fire_lane #(
     parameter  int QUEUE_DEPTH  = 4,
     parameter  int RESULT_DEPTH = 8,
     parameter  int SPREAD       = cmb_pkg::NUM_PE,              // channels between lanes in DW mode
+    parameter  int STEP_W       = 7,                            // holds the FC steps of a layer
     localparam int CHAN_W       = cmb_pkg::EV_CHAN_W + 1,
     localparam int SLOT_W       = $clog2(cmb_pkg::MAX_GROUPS),
-    localparam int STEP_W       = 7,
     localparam int QCOUNT_W     = $clog2(QUEUE_DEPTH + 1)
 ) (
     input logic                    clk,

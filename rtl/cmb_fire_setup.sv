@@ -1,8 +1,8 @@
 // Fire job set-up: copies of the layer fields, slice channels, parameter words and the row geometry of a job.
 module cmb_fire_setup #(
     parameter  int NUM_PE = cmb_pkg::NUM_PE,
+    parameter  int STEP_W = 7,  // holds the FC steps of a layer at NUM_PE
     localparam int CHAN_W = cmb_pkg::EV_CHAN_W + 1,
-    localparam int STEP_W = 7,
     localparam int RING_W = cmb_pkg::EVT_AW + 3
 ) (
     input logic                   clk,
@@ -88,7 +88,7 @@ module cmb_fire_setup #(
   logic      [       7:0] tile_w;
   logic      [       3:0] layer_groups;
   logic      [      10:0] slice_chans;  // G F in PW layers
-  logic      [       6:0] fc_steps;  // ceil(out_c / 64)
+  logic      [STEP_W-1:0] fc_steps;  // ceil(out_c / 4 NUM_PE)
   logic      [       6:0] pe_groups;  // E G
   logic                   pool_taken;
   cmb_pool_e              pool_next;
@@ -155,7 +155,7 @@ module cmb_fire_setup #(
       layer_groups <= geom.groups;
       slice_chans     <= (desc.ctrl.mode == MODE_PW) ? 11'(desc.groups_g) * 11'(desc.pe_filters)
                                                      : 11'(SLICE_CHANS);
-      fc_steps <= 7'((17'(desc.out_c) + 17'd63) >> 6);
+      fc_steps <= STEP_W'((17'(desc.out_c) + 17'(GROUP_CHANS - 1)) >> $clog2(GROUP_CHANS));
       pe_groups <= 7'(desc.groups_e) * 7'(desc.groups_g);
     end
   end

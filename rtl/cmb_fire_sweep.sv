@@ -1,8 +1,8 @@
 // Accumulator read sweep of a fire job, with pooling windows and the step records of the merger.
 module cmb_fire_sweep #(
     parameter  int NUM_PE = cmb_pkg::NUM_PE,
-    localparam int SLOT_W = $clog2(cmb_pkg::MAX_GROUPS),
-    localparam int STEP_W = 7
+    parameter  int STEP_W = 7,  // holds the FC steps of a layer at NUM_PE
+    localparam int SLOT_W = $clog2(cmb_pkg::MAX_GROUPS)
 ) (
     input logic clk,
     input logic rst_n,

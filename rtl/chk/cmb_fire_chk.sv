@@ -2,7 +2,8 @@
 module cmb_fire_chk #(
     parameter int NUM_PE = cmb_pkg::NUM_PE,
     parameter int FLIGHT_W = 8,
-    parameter int INFO_W = 8
+    parameter int INFO_W = 8,
+    parameter int STEP_W = 7
 ) (
     input logic                                                                 clk,
     input logic                                                                 rst_n,
@@ -28,7 +29,7 @@ module cmb_fire_chk #(
     input logic              [                    1:0][                    7:0] fired_rows,
     input logic              [                    7:0]                          job_rows,
     input logic              [                    7:0]                          job_cols,
-    input logic              [                    6:0]                          job_steps,
+    input logic              [                 STEP_W-1:0]                      job_steps,
     input logic                                                                 ring_valid0,
     input logic                                                                 ring_ready0,
     input logic              [cmb_pkg::EVT_BANK_W-1:0]                          ring_bank0,
@@ -361,7 +362,8 @@ endmodule
 bind cmb_fire cmb_fire_chk #(
     .NUM_PE  (NUM_PE),
     .FLIGHT_W(FLIGHT_W),
-    .INFO_W  (INFO_W)
+    .INFO_W  (INFO_W),
+    .STEP_W  (STEP_W)
 ) u_cmb_fire_chk (
     .clk            (clk),
     .rst_n          (rst_n),

@@ -3,6 +3,7 @@ module cmb_fire_lane_chk #(
     parameter  int RESULT_DEPTH = 8,
     parameter  int ENTRY_W      = 8,
     parameter  int TAG_W        = 4,
+    parameter  int STEP_W       = 7,
     localparam int RCOUNT_W     = $clog2(RESULT_DEPTH + 1)
 ) (
     input logic                clk,
@@ -17,8 +18,8 @@ module cmb_fire_lane_chk #(
     input logic                prm_rvalid,
     input logic                loading_q,
     input logic                load_stream,
-    input logic [         6:0] request_count_q,
-    input logic [         6:0] pop_count_q,
+    input logic [  STEP_W-1:0] request_count_q,
+    input logic [  STEP_W-1:0] pop_count_q,
 
     // queue words and pipelines without reset
     input logic                                                pool_max_q,
@@ -59,7 +60,7 @@ module cmb_fire_lane_chk #(
   // A streamed parameter word may only replace the slot of a step that has left the queue.
   a_stream_window :
   assert property (@(posedge clk) (rst_n && !flush && loading_q && load_stream)
-    |-> ((request_count_q - pop_count_q) <= 7'(cmb_pkg::MAX_GROUPS)));
+    |-> ((request_count_q - pop_count_q) <= STEP_W'(cmb_pkg::MAX_GROUPS)));
 
   // QUEUE WORDS
   // The queues and pipelines of the lane hold data without reset, each under a valid bit that
@@ -94,5 +95,6 @@ endmodule
 bind cmb_fire_lane cmb_fire_lane_chk #(
     .RESULT_DEPTH(RESULT_DEPTH),
     .ENTRY_W     (ENTRY_W),
-    .TAG_W       (TAG_W)
+    .TAG_W       (TAG_W),
+    .STEP_W      (STEP_W)
 ) u_cmb_fire_lane_chk (.*);

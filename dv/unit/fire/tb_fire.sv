@@ -897,22 +897,25 @@ module tb_fire #(
         segment = seg_of(jj, out_cols, int'(desc.out_band));
         window_positions(j, row0 + i, col0 + jj, ys, xs);
         if (desc.ctrl.mode == MODE_FC) begin
+          // Neuron n lives in PE (n div 4) mod N, lane n mod 4, bank (n div 4N) mod 9 and word
+          // n div 36N, and its parameters in word 9 a + b for bank b and word a, which is step
+          // n div 4N (section Fully connected layers).
           for (int n = 0; n < int'(desc.out_c); n++) begin
             int banks[$];
             int words[$];
-            banks.push_back((n / 64) % 9);
-            words.push_back(n / 576);
+            banks.push_back((n / GROUP_CHANS) % ACC_BANKS);
+            words.push_back(n / SLICE_CHANS);
             total += emit_out(
                 j,
                 row,
                 segment,
                 jj,
                 n,
-                (n / 4) % 16,
-                n % 4,
+                (n / LANES) % NUM_PE,
+                n % LANES,
                 banks,
                 words,
-                int'(desc.param_base) + n / 64
+                (int'(desc.param_base) + n / GROUP_CHANS) % WGT_DEPTH
             );
           end
         end else if (desc.ctrl.mode == MODE_PW) begin
@@ -1697,9 +1700,13 @@ module tb_fire #(
     add_pw("pw avg 3x3 eventless", ACT_NONE, 20, 1, 5, 4, 0, 2, 6, 3, 7, POOL_3X3, 1'b1, SUMS_ZERO);
   endfunction
 
+  // The largest FC layer has the 4096 channels of any mode, or 28 words of 36 N neurons when that
+  // is fewer (2016 in the reduced array).
+  localparam int FC_MAX = (ACC_DEPTH * SLICE_CHANS < 4096) ? ACC_DEPTH * SLICE_CHANS : 4096;
+
   function automatic void plan_fc();
     add_fc("fc scales", ACT_NONE, 1000, 0, PARAM_SCALES, SUMS_WIDE);
-    add_fc("fc relu 4096", ACT_RELU, 4096, 2, PARAM_RANDOM, SUMS_WIDE);
+    add_fc($sformatf("fc relu %0d", FC_MAX), ACT_RELU, FC_MAX, 2, PARAM_RANDOM, SUMS_WIDE);
     add_fc("fc five", ACT_NONE, 5, 1, PARAM_SCALES, SUMS_SMALL);
     add_fc("fc eventless", ACT_RELU6, 130, 3, PARAM_UNIT, SUMS_ZERO);
   endfunction
@@ -2046,8 +2053,8 @@ module tb_fire #(
     if (NUM_PE == 16) begin
       if (only == "" || only == "pw") plan_pw();
       if (only == "" || only == "pw_pool") plan_pw_pool();
-      if (only == "" || only == "fc") plan_fc();
     end
+    if (only == "" || only == "fc") plan_fc();
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
