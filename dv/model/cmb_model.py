@@ -106,7 +106,8 @@ SLICE_CH = 576
 MULTIPLIERS = 576
 WORD_BYTES = 36
 SUB_BANK_WORDS = 256
-FC_INT4_NEURONS = 16 * SLICE_CH
+FC_NEURONS = ACC_DEPTH * SLICE_CH       # an INT8 FC layer's words 0 to 27
+FC_INT4_NEURONS = 16 * SLICE_CH         # the 4-bit word field of an INT4 entry
 EVENT_BANKS = 28
 BANK_WORDS = 256
 MAX_SLICES = 8  # CONV and DW slices, one event bank region each in DW mode
@@ -120,8 +121,9 @@ BLOCK = 32
 def use_pes(count):
     """Array size for the functions below, 16 or the reduced array's 2. Call it before a generator
     module is imported, because those copy the constants."""
-    global NUM_PE, GROUP_CH, SLICE_CH
+    global NUM_PE, GROUP_CH, SLICE_CH, FC_NEURONS, FC_INT4_NEURONS
     NUM_PE, GROUP_CH, SLICE_CH = count, LANES * count, LANES * MULTS * count
+    FC_NEURONS, FC_INT4_NEURONS = ACC_DEPTH * SLICE_CH, 16 * SLICE_CH
 
 
 AVG_RECIPROCAL = [0, 65536, 32768, 21845, 16384, 13107, 10923, 9362, 8192, 7282]
@@ -844,8 +846,7 @@ class LayerDesc:
         if self.in_c > 4096 or self.out_c > 4096:
             return False
         if self.mode == MODE_FC:
-            # The word field of an INT4 entry has 4 bits.
-            if self.int4 and self.out_c > FC_INT4_NEURONS:
+            if self.out_c > (FC_INT4_NEURONS if self.int4 else FC_NEURONS):
                 return False
             sizes = (self.in_w, self.in_h, self.in_c, self.out_c, self.fc_inputs)
             return min(sizes) > 0 and self.out_w == 1 and self.out_h == 1
@@ -1203,7 +1204,8 @@ def decode_conv_weights(desc, image):
 
 # FULLY CONNECTED IMAGE
 def fc_neuron_place(n):
-    return (n // 4) % NUM_PE, n % 4, (n // 64) % 9, n // SLICE_CH
+    """PE, lane, bank and word of output neuron n."""
+    return (n // LANES) % NUM_PE, n % LANES, (n // GROUP_CH) % MULTS, n // SLICE_CH
 
 
 FC_INT8_ENTRY = (16, 2)    # entry bits and rows of an entry word
@@ -1217,6 +1219,8 @@ def fc_entry(desc, weight, lane, word):
         if word >= 16:
             raise ValueError(f"INT4 FC neuron in word {word}")
         return (weight & 0xF) | lane << 4 | word << 6
+    if word >= ACC_DEPTH:
+        raise ValueError(f"FC neuron in word {word}")
     return (weight & 0xFF) | lane << 8 | word << 10 | 1 << 15
 
 

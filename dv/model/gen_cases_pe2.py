@@ -86,7 +86,7 @@ def case_pe2_fc(case):
 
 
 def case_pe2_fc_20(case):
-    # Neurons past the first eight, whose bank and fire step at 2 PEs the specification leaves open.
+    # Neurons 8 to 19 lie in banks 1 and 2 of word 0, so fire takes three steps.
     fc_case(case, 20)
 
 

@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import contextlib
 import os
 import sys
 import unittest
@@ -10,6 +11,20 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import cmb_model as m  # noqa: E402
 import gen_cases  # noqa: E402
+
+
+@contextlib.contextmanager
+def reduced_array(pes=2):
+    """The model's functions at another array size. Generator modules keep the constants they copied."""
+    m.use_pes(pes)
+    try:
+        yield
+    finally:
+        m.use_pes(16)
+
+
+def fc_neuron(pes, pe, lane, bank, word):
+    return 36 * pes * word + 4 * pes * bank + 4 * pe + lane
 
 
 def random_int8(rng, shape, density=1.0):
@@ -459,7 +474,7 @@ def decode_fc_weights(desc, image, inputs):
                     if (lane, bank) in seen:
                         raise ValueError("two entries of one word name one lane and bank")
                     seen.add((lane, bank))
-                    weights[576 * address + 64 * bank + 4 * pe + lane, i] = signed_byte(entry & 0xFF)
+                    weights[fc_neuron(m.NUM_PE, pe, lane, bank, address), i] = signed_byte(entry & 0xFF)
     return weights
 
 
@@ -601,6 +616,72 @@ class LayerModesTest(unittest.TestCase):
             self.assertEqual((word >> (72 * lane)) & 0xFFFFFFFF, int(bias[n]) & 0xFFFFFFFF)
             self.assertEqual((word >> (72 * lane + 32)) & 0xFFFFFFFF, int(mult[n]))
             self.assertEqual((word >> (72 * lane + 64)) & 0x3F, int(shift[n]))
+
+    def test_fc_reduced_array(self):
+        rng = np.random.default_rng(31)
+        with reduced_array():
+            for out_c, density in ((8, 0.5), (20, 0.5), (72, 0.3), (73, 0.3), (150, 0.3), (700, 0.1), (2016, 0.02)):
+                in_h, in_w, in_c = 2, int(rng.integers(1, 6)), int(rng.integers(1, 5))
+                fc_inputs = in_h * in_w * in_c
+                weights = gen_cases.sparse_weights(rng, (out_c, fc_inputs), density)
+                desc = gen_cases.fc_desc(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c)
+                zeros = np.zeros(out_c, dtype=np.int64)
+                layer = m.Layer(desc, weights, zeros, zeros + 1, zeros)
+                codes = random_int8(rng, (in_h, in_w, in_c), 0.6)
+                with self.subTest(out_c=out_c):
+                    self.assertEqual(desc.check(), m.ERR_NONE)
+                    image, words = layer.weight_image()
+                    self.assertEqual(len(image), 2 * words * m.WORD_BYTES)
+                    decoded = decode_fc_weights(desc, image, fc_inputs)
+                    np.testing.assert_array_equal(decoded, weights)
+                    np.testing.assert_array_equal(layer.sums(codes).reshape(-1),
+                                                  onnx_matmul(codes.reshape(-1), decoded))
+
+    def test_fc_reduced_array_places(self):
+        with reduced_array():
+            # n = 72 w + 8 b + 4 p + l
+            for n, place in ((0, (0, 0, 0, 0)), (7, (1, 3, 0, 0)), (8, (0, 0, 1, 0)), (19, (0, 3, 2, 0)),
+                             (71, (1, 3, 8, 0)), (72, (0, 0, 0, 1)), (150, (1, 2, 0, 2)), (2015, (1, 3, 8, 27))):
+                self.assertEqual(m.fc_neuron_place(n), place)
+                self.assertEqual(fc_neuron(2, *place), n)
+            desc = gen_cases.fc_desc(in_w=1, in_h=1, in_c=4, out_c=150)
+            bias = np.arange(150) * 7 - 500
+            mult = np.arange(150) + 3
+            shift = np.arange(150) % 50
+            image, words = m.param_image(desc, bias, mult, shift)
+            self.assertEqual(words, 27)
+            for pe in range(2):
+                for word in range(words):
+                    a, b = divmod(word, 9)
+                    value = int.from_bytes(image[(pe * words + word) * m.WORD_BYTES:
+                                                 (pe * words + word + 1) * m.WORD_BYTES], "little")
+                    for lane in range(4):
+                        n = fc_neuron(2, pe, lane, b, a)
+                        expected = (int(bias[n]), int(mult[n]), int(shift[n])) if n < 150 else (0, 1, 0)
+                        self.assertEqual(((value >> (72 * lane)) & 0xFFFFFFFF, (value >> (72 * lane + 32)) & 0xFFFFFFFF,
+                                          (value >> (72 * lane + 64)) & 0xFF),
+                                         (expected[0] & 0xFFFFFFFF, expected[1], expected[2]))
+
+    def test_fc_neuron_limits(self):
+        def refusal(out_c, int4):
+            desc = gen_cases.fc_desc(in_w=4, in_h=1, in_c=2, out_c=out_c)
+            desc.int4 = int4
+            desc.weight_words, desc.param_base, desc.param_words = 2, 2, 9 * -(-out_c // (36 * m.NUM_PE))
+            return desc.check()
+
+        with reduced_array():
+            self.assertEqual(refusal(2016, 0), m.ERR_NONE)
+            self.assertEqual(refusal(2017, 0), m.ERR_DESC_SHAPE)
+            self.assertEqual(refusal(1152, 1), m.ERR_NONE)
+            self.assertEqual(refusal(1153, 1), m.ERR_DESC_SHAPE)
+            weights = np.zeros((2017, 1), dtype=np.int64)
+            weights[2016, 0] = 1
+            with self.assertRaises(ValueError):
+                m.fc_weight_image(gen_cases.fc_desc(in_w=1, in_h=1, in_c=1, out_c=2017), weights)
+        # With 16 PEs both limits lie above the 4,096 that every mode allows.
+        self.assertEqual(refusal(4096, 0), m.ERR_NONE)
+        self.assertEqual(refusal(4096, 1), m.ERR_NONE)
+        self.assertEqual(refusal(4097, 0), m.ERR_DESC_SHAPE)
 
     def test_issue_counts(self):
         rng = np.random.default_rng(13)

@@ -9,7 +9,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import cmb_model as m  # noqa: E402
 import gen_cases  # noqa: E402
-from test_model import onnx_matmul, random_int8  # noqa: E402
+from test_model import fc_neuron, onnx_matmul, random_int8, reduced_array  # noqa: E402
 
 
 def signed_nibble(value):
@@ -76,7 +76,7 @@ def decode_fc_int4(desc, image, inputs):
                     if (lane, bank) in seen:
                         raise ValueError("two entries of one word name one lane and bank")
                     seen.add((lane, bank))
-                    neuron = 576 * address + 64 * bank + 4 * pe + lane
+                    neuron = fc_neuron(m.NUM_PE, pe, lane, bank, address)
                     if weights[neuron, i]:
                         raise ValueError(f"neuron {neuron} has two entries for input {i}")
                     weights[neuron, i] = value
@@ -190,6 +190,22 @@ class FullyConnectedInt4Test(unittest.TestCase):
                 image, words = m.fc_weight_image(desc, weights)
                 self.assertEqual(len(image), m.NUM_PE * words * m.WORD_BYTES)
                 np.testing.assert_array_equal(decode_fc_int4(desc, image, inputs), weights)
+
+    def test_round_trip_reduced_array(self):
+        rng = np.random.default_rng(46)
+        with reduced_array():
+            for out_c, inputs, density in ((20, 6, 0.5), (100, 12, 0.3), (577, 7, 0.2), (1152, 4, 0.1)):
+                desc = fc_layer_desc(out_c, inputs)
+                weights = int4_kernels(rng, (out_c, inputs), density)
+                with self.subTest(out_c=out_c):
+                    self.assertEqual(desc.check(), m.ERR_NONE)
+                    image, words = m.fc_weight_image(desc, weights)
+                    self.assertEqual(len(image), 2 * words * m.WORD_BYTES)
+                    np.testing.assert_array_equal(decode_fc_int4(desc, image, inputs), weights)
+            weights = np.zeros((1153, 1), dtype=np.int64)
+            weights[1152, 0] = 1
+            with self.assertRaises(ValueError):
+                m.fc_weight_image(fc_layer_desc(1153, 1), weights)
 
     def test_fewer_bytes_than_int8(self):
         rng = np.random.default_rng(45)
