@@ -166,7 +166,7 @@ A PE registers its 36 products, rotates them onto the 9 accumulator banks (every
 Fire
 ~~~~
 
-A fire job goes through set-up (two cycles), a wait for its half to be ready, the parameter load into the lanes' RAMs, the read sweep and a drain. FC parameters stream in while the sweep runs. An FC step reads the 4N neurons of one bank and word (N the number of PEs), so a layer of ``out_c`` neurons takes ``ceil(out_c / 4N)`` steps, at most 64 with 16 PEs and 252 in the reduced array, and the step counters are sized for N. The sweep reads one bank and word of every PE per cycle, and a read is issued only when every lane queue can take it beside the reads in flight, because the accumulator port has no backpressure. Sums arrive three cycles after the read issue. Each fire lane (``cmb_fire_lane``) registers the sums, adds the bias, applies max pooling and the activation test, and requantizes in an eight-stage pipeline (``cmb_fire_requant``). PW steps are gathered PE by PE (``cmb_fire_gather``). The merger (``cmb_fire_merge``, four stages) compacts the nonzero outputs in channel order into ring word pairs, and channel-major rows go through the chunk collector (``cmb_fire_chunk``) instead. The ring (``cmb_fire_ring``) writes even words on one port and odd words on the other, counts the words used, and sends a storage tile record once both ports have written its row.
+Fire (``cmb_fire``) holds the job's control, set-up (``cmb_fire_setup``), read sweep (``cmb_fire_sweep``), read credits, releases and lanes, and its result path (``cmb_fire_result``) holds the step information queue, the PW gather, the channel order, the merger, the chunk collector and the ring. A fire job goes through set-up (two cycles), a wait for its half to be ready, the parameter load into the lanes' RAMs, the read sweep and a drain. FC parameters stream in while the sweep runs. An FC step reads the 4N neurons of one bank and word (N the number of PEs), so a layer of ``out_c`` neurons takes ``ceil(out_c / 4N)`` steps, at most 64 with 16 PEs and 252 in the reduced array, and the step counters are sized for N. The sweep reads one bank and word of every PE per cycle, and a read is issued only when every lane queue can take it beside the reads in flight, because the accumulator port has no backpressure. Sums arrive three cycles after the read issue, and a 16-deep queue holds the channel, column and segment ends of each CONV, DW, FC or channel-major step until the merger or the chunk collector takes its results (the gather forms those of row-major PW steps). Each fire lane (``cmb_fire_lane``) registers the sums, adds the bias, applies max pooling and the activation test, and requantizes in an eight-stage pipeline (``cmb_fire_requant``). PW steps are gathered PE by PE (``cmb_fire_gather``). The merger (``cmb_fire_merge``, four stages) compacts the nonzero outputs in channel order into ring word pairs, and channel-major rows go through the chunk collector (``cmb_fire_chunk``) instead. The ring (``cmb_fire_ring``) writes even words on one port and odd words on the other, counts the words used, and sends a storage tile record once both ports have written its row.
 
 Dense ingest and merge unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~

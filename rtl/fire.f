@@ -15,4 +15,5 @@ rtl/cmb_fire_gather.sv
 rtl/cmb_fire_chunk.sv
 rtl/cmb_fire_merge.sv
 rtl/cmb_fire_ring.sv
+rtl/cmb_fire_result.sv
 rtl/cmb_fire.sv

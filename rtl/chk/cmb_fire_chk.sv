@@ -2,8 +2,9 @@
 module cmb_fire_chk #(
     parameter int NUM_PE = cmb_pkg::NUM_PE,
     parameter int FLIGHT_W = 8,
-    parameter int INFO_W = 8,
-    parameter int STEP_W = 7
+    parameter int STEP_W = 7,
+    // the fields of a step information word, as fire's result path queues them
+    localparam int INFO_W = cmb_pkg::EV_CHAN_W + cmb_pkg::EV_COL_W + 13
 ) (
     input logic                                                                 clk,
     input logic                                                                 rst_n,
@@ -362,7 +363,6 @@ endmodule
 bind cmb_fire cmb_fire_chk #(
     .NUM_PE  (NUM_PE),
     .FLIGHT_W(FLIGHT_W),
-    .INFO_W  (INFO_W),
     .STEP_W  (STEP_W)
 ) u_cmb_fire_chk (
     .clk            (clk),
@@ -403,32 +403,48 @@ bind cmb_fire cmb_fire_chk #(
     .seg_record     (seg.rec),
     .free_valid     (seg.free_valid),
     .free_words     (seg.free_words),
-    .pair_valid     (pair_valid),
-    .pair_ready     (pair_ready),
-    .pair_words     (pair_words),
-    .pair_data      (pair_data),
-    .pair_row_end   (pair_row_end),
+    .pair_valid     (u_result.pair_valid),
+    .pair_ready     (u_result.pair_ready),
+    .pair_words     (u_result.pair_words),
+    .pair_data      (u_result.pair_data),
+    .pair_row_end   (u_result.pair_row_end),
     .sum_tag_valid  (flight_valid_q[ACC_LATENCY-1]),
     .sum_tag        (flight_tag_q[ACC_LATENCY-1]),
-    .info_valid     (info_valid),
-    .info_pop       (info_pop),
+    .info_valid     (u_result.info_valid),
+    .info_pop       (u_result.info_pop),
     .info_data      ({
-      info_chan,
-      info_col,
-      info_seg,
-      info_seg_end,
-      info_row_end,
-      info_last,
-      info_slot,
-      info_chunk,
-      info_chunk_end
+      u_result.info_chan,
+      u_result.info_col,
+      u_result.info_seg,
+      u_result.info_seg_end,
+      u_result.info_row_end,
+      u_result.info_last,
+      u_result.info_slot,
+      u_result.info_chunk,
+      u_result.info_chunk_end
     }),
-    .merge_valid    ({u_merge.s4_valid_q, u_merge.s3_valid_q, u_merge.s2_valid_q, u_merge.s1_valid_q}),
+    .merge_valid    ({
+      u_result.u_merge.s4_valid_q,
+      u_result.u_merge.s3_valid_q,
+      u_result.u_merge.s2_valid_q,
+      u_result.u_merge.s1_valid_q
+    }),
     .merge_parity   ({
-      ^u_merge.s4_q,
-      ^u_merge.s3_q,
-      ^{u_merge.s2_info_q, u_merge.s2_values_q, u_merge.s2_local_q, u_merge.s2_offset_q, u_merge.s2_total_q},
-      ^{u_merge.s1_info_q, u_merge.s1_values_q, u_merge.s1_local_q, u_merge.s1_count_q}
+      ^u_result.u_merge.s4_q,
+      ^u_result.u_merge.s3_q,
+      ^{
+        u_result.u_merge.s2_info_q,
+        u_result.u_merge.s2_values_q,
+        u_result.u_merge.s2_local_q,
+        u_result.u_merge.s2_offset_q,
+        u_result.u_merge.s2_total_q
+      },
+      ^{
+        u_result.u_merge.s1_info_q,
+        u_result.u_merge.s1_values_q,
+        u_result.u_merge.s1_local_q,
+        u_result.u_merge.s1_count_q
+      }
     }),
     .step_valid     (step_valid),
     .step_conv      (!pw && !fc),
