@@ -932,6 +932,10 @@ class LayerDesc:
             return False
         if self.mode == MODE_FC and self.fc_ptr_base + ceil_div(self.fc_inputs, 8) > SUB_BANK_WORDS:
             return False
+        if self.mode == MODE_DW:
+            kernel_words = ceil_div(self.full_groups, 2) if self.int4 else self.full_groups
+            if self.weight_words < self.slices * kernel_words or self.param_words < self.slices * self.full_groups:
+                return False
         if self.blocks:
             width = self.block_channels
             if width == 0 or self.int4 and width % 2:

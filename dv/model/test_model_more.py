@@ -393,6 +393,47 @@ class DepthwiseRegionTest(unittest.TestCase):
         self.assertEqual(layer.max_tile_events(codes), 24)
 
 
+class DepthwiseWordsTest(unittest.TestCase):
+    def check(self, channels, int4=0, **changes):
+        desc = gen_cases_dw.dw_desc(in_w=12, in_h=6, channels=channels, tile_w=6, tile_h=3)
+        desc.int4 = int4
+        groups = min(9, -(-channels // (4 * m.NUM_PE)))
+        slices = -(-channels // (36 * m.NUM_PE))
+        desc.weight_words = slices * (-(-groups // 2) if int4 else groups)
+        desc.param_base = 128
+        desc.param_words = slices * groups
+        for name, value in changes.items():
+            setattr(desc, name, value)
+        return desc.check()
+
+    def test_sixteen_pes(self):
+        for channels, int4, weight_words, param_words in ((32, 0, 1, 1), (32, 1, 1, 1), (576, 0, 9, 9),
+                                                          (576, 1, 5, 9), (960, 0, 18, 18), (960, 1, 10, 18)):
+            with self.subTest(channels=channels, int4=int4):
+                self.assertEqual(self.check(channels, int4), m.ERR_NONE)
+                self.assertEqual(self.check(channels, int4, weight_words=weight_words + 3), m.ERR_NONE)
+                self.assertEqual(self.check(channels, int4, weight_words=weight_words - 1), m.ERR_DESC_WEIGHTS)
+                self.assertEqual(self.check(channels, int4, param_words=param_words - 1), m.ERR_DESC_WEIGHTS)
+        # In the order of the error table: the strip check ahead, the buffer check after.
+        self.assertEqual(self.check(576, weight_words=1, in_strip_w=5), m.ERR_DESC_STRIP)
+        self.assertEqual(self.check(576, weight_words=1, ring_bank=0), m.ERR_DESC_WEIGHTS)
+        self.assertEqual(self.check(576, ring_bank=0), m.ERR_DESC_BUFFER)
+
+    def test_reduced_array(self):
+        m.use_pes(2)
+        try:
+            # 100 channels are slices of 72 and 28, and each slice takes all nine words.
+            self.assertEqual(self.check(100), m.ERR_NONE)
+            self.assertEqual(self.check(100, weight_words=17), m.ERR_DESC_WEIGHTS)
+            self.assertEqual(self.check(100, param_words=17), m.ERR_DESC_WEIGHTS)
+            self.assertEqual(self.check(100, int4=1), m.ERR_NONE)
+            self.assertEqual(self.check(100, int4=1, weight_words=9), m.ERR_DESC_WEIGHTS)
+            self.assertEqual(self.check(12, int4=1, weight_words=1, param_words=2), m.ERR_NONE)
+            self.assertEqual(self.check(12, param_words=1), m.ERR_DESC_WEIGHTS)
+        finally:
+            m.use_pes(16)
+
+
 class MergeTileTest(unittest.TestCase):
     def test_storage_tile_events(self):
         # One row of one strip and one slice is a storage tile. Row 0 holds 250 events in three tiles, and row 1
