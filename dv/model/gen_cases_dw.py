@@ -2,9 +2,10 @@ import numpy as np
 
 import gen_cases_more as more
 from cmb_model import (
-    ACT_NONE, ACT_RELU, ACT_RELU6, ERR_DESC_STRIP, ERR_IBUF_OVERFLOW, ERR_NONE, EVENTS_PER_WORD, ID_VALUE, IRQ_CMD,
-    MAX_TILE_COLS, MAX_TILE_ROWS, MODE_CONV, MODE_DW, MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_3X3,
-    POOL_NONE, REG_CNT_LAYERS, REG_ID, REG_RING_TAIL, REG_STATUS, SLICE_CH, ceil_div, depthwise_sums, dw_weight_words,
+    ACT_NONE, ACT_RELU, ACT_RELU6, ERR_DESC_STRIP, ERR_DESC_WEIGHTS, ERR_IBUF_OVERFLOW, ERR_NONE, EVENTS_PER_WORD,
+    ID_VALUE, IRQ_CMD, MAX_TILE_COLS, MAX_TILE_ROWS, MODE_CONV, MODE_DW, MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER,
+    POOL_2X2, POOL_3X3, POOL_NONE, REG_CNT_LAYERS, REG_ID, REG_RING_TAIL, REG_STATUS, SLICE_CH, ceil_div,
+    depthwise_sums, dw_weight_words,
 )
 
 DW_HALF_WORDS = 128
@@ -420,6 +421,60 @@ def run_refused(case, layer):
     case.wait_idle("idle")
 
 
+def refusals_then_clean(case, refused, clean):
+    """Each (layer, cause) of refused fails its descriptor check in turn, the ring halting and being cleared each
+    time, and then the clean layer runs."""
+    case.program()
+    for layer, _ in refused:
+        case.push(OP_LAYER, layer)
+    case.push(OP_LAYER, clean)
+    case.push(OP_INTERRUPT)
+    case.script.append("mark")
+    case.go()
+    for index, (layer, cause) in enumerate(refused):
+        label = f"refused{index + 1}"
+        case.wait_irq(label)
+        if base.outcome_of(case, layer).error != cause:
+            raise ValueError(f"{case.name}: {label} is refused with {base.outcome_of(case, layer).error:#x}")
+        more.expect_chip_error(case, label)
+        case.script.append("axi_idle")
+        case.script.append("no_data_traffic")
+        case.clear()
+    case.wait_irq("after_clear")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(clean, "clean")
+    case.counters("clean", base.outcome_of(case, clean))
+
+
+def short_words_layer(case, channels, int4=0, *, weight_cut=0, param_cut=0, **settings):
+    """A legal DW layer whose descriptor then names weight_cut fewer weight words or param_cut fewer parameter
+    words than the layer reads. Parameters go first and the weights at word 128, so that the shortened image
+    lies well inside the sub-bank."""
+    desc = dw_desc(channels=channels, **settings)
+    desc.int4 = int4
+    weights = case.rng.integers(-8, 8, size=(channels, 3, 3)) if int4 else None
+    layer = dw_layer(case, desc, weights=weights)
+    desc.param_base, desc.weight_base = 0, 128
+    if desc.weight_words != dw_weight_words(desc) or desc.check() != ERR_NONE:
+        raise ValueError(f"{case.name}: the moved descriptor fails check {desc.check():#x}")
+    desc.weight_words -= weight_cut
+    desc.param_words -= param_cut
+    case.put(layer.address, desc.pack())
+    return layer
+
+
+def case_desc_error_dw_words(case):
+    # 576 channels are one slice of nine groups: one weight word of nine, eight parameter words of nine, and
+    # four INT4 weight words of five.
+    shape = dict(in_w=6, in_h=6, tile_w=6, tile_h=3)
+    refused = [(short_words_layer(case, 576, weight_cut=8, **shape), ERR_DESC_WEIGHTS),
+               (short_words_layer(case, 576, param_cut=1, **shape), ERR_DESC_WEIGHTS),
+               (short_words_layer(case, 576, 1, weight_cut=1, **shape), ERR_DESC_WEIGHTS)]
+    clean = dw_layer(case, dw_desc(channels=576, act=ACT_RELU6, relu6_code=90, **shape))
+    refusals_then_clean(case, refused, clean)
+
+
 # ERRORS, RESET AND SEQUENCES
 def error_and_clear(case, layer):
     base.error_then_interrupt(case, layer)
@@ -762,6 +817,7 @@ CASES = {
     "dw_desc_error_dense": (633, case_dw_desc_error_dense),
     "dw_desc_error_channels": (634, case_dw_desc_error_channels),
     "dw_param_error": (635, case_dw_param_error),
+    "desc_error_dw_words": (646, case_desc_error_dw_words),
     "dw_out_overflow": (636, case_dw_out_overflow),
     "dw_dma_read_error": (627, case_dw_dma_read_error),
     "dw_dma_write_error": (628, case_dw_dma_write_error),

@@ -15,7 +15,11 @@ import gen_cases_carry as carry  # noqa: E402
 import gen_cases_dw as dw  # noqa: E402
 import gen_cases_int4 as int4  # noqa: E402
 import gen_cases_more as more  # noqa: E402
-from cmb_model import ACT_NONE, ACT_RELU6, NUM_PE, POOL_2X2, POOL_3X3, SLICE_CH, depthwise_sums  # noqa: E402
+import numpy as np  # noqa: E402
+from cmb_model import (  # noqa: E402
+    ACT_NONE, ACT_RELU, ACT_RELU6, ERR_DESC_GROUPS, ERR_DESC_SHAPE, ERR_DESC_WEIGHTS, ERR_NONE, NUM_PE, POOL_2X2,
+    POOL_3X3, SLICE_CH, depthwise_sums, fc_neuron_place, param_words,
+)
 
 PES = 2
 
@@ -90,6 +94,113 @@ def case_pe2_fc_20(case):
     fc_case(case, 20)
 
 
+def fc_words_and_banks(case, weights):
+    """Words that hold neurons with weights, after checking that every full word has them in all nine banks."""
+    places = {fc_neuron_place(int(n))[2:] for n in np.nonzero(weights.any(axis=1))[0]}
+    words = max(word for _, word in places) + 1
+    full = weights.shape[0] // SLICE_CH
+    if any((bank, word) not in places for bank in range(9) for word in range(full)):
+        raise ValueError(f"{case.name}: a bank of a full word holds no weights")
+    return words
+
+
+def case_pe2_fc_150(case):
+    # Words 0 and 1 hold 72 neurons each and word 2 the last six, so fire takes 19 steps of 8 neurons.
+    in_w, in_h, in_c, out_c = 5, 3, 4, 150
+    weights = base.sparse_weights(case.rng, (out_c, in_w * in_h * in_c), 0.25)
+    if fc_words_and_banks(case, weights) != 3:
+        raise ValueError(f"{case.name}: the weights must reach word 2")
+    layer = case.fc(in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, weights=weights, density=0.4, act=ACT_RELU)
+    base.single_layer(case, layer)
+
+
+def case_pe2_int4_fc(case):
+    # Word 1 holds neurons 72 to 99 in banks 0 to 3.
+    in_w, in_h, in_c, out_c = 5, 3, 4, 100
+    weights = int4.int4_values(case.rng, (out_c, in_w * in_h * in_c), 0.3)
+    if fc_words_and_banks(case, weights) != 2:
+        raise ValueError(f"{case.name}: the weights must reach word 1")
+    layer = int4.int4_fc_layer(case, weights=weights, in_w=in_w, in_h=in_h, in_c=in_c, out_c=out_c, density=0.4,
+                               act=ACT_RELU6, relu6_code=100)
+    more.single(case, layer)
+
+
+def case_pe2_fc_2016(case):
+    """The most neurons that fit, whose 252 parameter words and 4 weight words fill the sub-bank. Each of the
+    three inputs has one entry word per PE, which names lanes 0 and 1 of every bank of one word: input 0 word 27,
+    input 1 word 0 and input 2 word 13. The other neurons fire their bias alone."""
+    out_c = 2016
+    weights = np.zeros((out_c, 3), dtype=np.int64)
+    for index, word in enumerate((27, 0, 13)):
+        for bank in range(9):
+            for pe in range(NUM_PE):
+                for lane in (0, 1):
+                    weights[SLICE_CH * word + 4 * NUM_PE * bank + 4 * pe + lane, index] = \
+                        int(case.rng.integers(1, 128)) * (1 if (bank + lane) % 2 else -1)
+    inputs = case.rng.integers(1, 128, size=(1, 3, 1)) * np.array([1, -1, 1]).reshape(1, 3, 1)
+    bias, mult, shift = base.fc_params(case.rng, weights, inputs, 3)
+    idle = ~weights.any(axis=1)
+    bias[idle] = case.rng.integers(-3, 4, size=int(idle.sum()))
+    layer = case.fc(in_w=3, in_h=1, in_c=1, out_c=out_c, weights=weights, inputs=inputs, params=(bias, mult, shift),
+                    act=ACT_NONE)
+    desc = layer.desc
+    if (desc.weight_words, desc.param_words, desc.param_base + desc.param_words) != (4, 252, 256):
+        raise ValueError(f"{case.name}: the layer must fill the sub-bank")
+    base.single_layer(case, layer)
+
+
+def refused_fc(case, out_c, int4_weights):
+    """An FC layer placed with 40 neurons whose descriptor then names out_c, one neuron more than the checks
+    allow. Lanes 2 and 3 hold no weights, so each input takes one entry word per PE and the parameters of out_c - 1
+    neurons still fit."""
+    shape = dict(in_w=3, in_h=1, in_c=1, out_c=40)
+    if int4_weights:
+        weights = int4.int4_values(case.rng, (40, 3), 0.6)
+        weights[np.arange(40) % 4 >= 2] = 0
+        weights[0, 0], weights[1, 1] = -8, 7
+        layer = int4.int4_fc_layer(case, weights=weights, density=1.0, **shape)
+    else:
+        weights = base.sparse_weights(case.rng, (40, 3), 0.6)
+        weights[np.arange(40) % 4 >= 2] = 0
+        layer = case.fc(weights=weights, density=1.0, **shape)
+    desc = layer.desc
+    desc.out_c = out_c - 1
+    desc.param_words = param_words(desc)
+    if desc.check() != ERR_NONE:
+        raise ValueError(f"{case.name}: {out_c - 1} neurons fail check {desc.check():#x}")
+    desc.out_c = out_c
+    case.put(layer.address, desc.pack())
+    return layer
+
+
+def case_pe2_desc_error_fc_shape(case):
+    # 2,016 neurons fit with INT8 weights and 1,152 with INT4 weights.
+    refused = [(refused_fc(case, 2017, False), ERR_DESC_SHAPE), (refused_fc(case, 1153, True), ERR_DESC_SHAPE)]
+    weights = base.sparse_weights(case.rng, (90, 24), 0.3)
+    clean = case.fc(in_w=4, in_h=2, in_c=3, out_c=90, weights=weights, density=0.5, act=ACT_RELU)
+    dw.refusals_then_clean(case, refused, clean)
+
+
+def case_pe2_desc_error_groups(case):
+    # E x G of 3 and of 4 pass every check but the last, because 2 PEs hold at most two filter groups.
+    shape = dict(in_w=7, in_h=8, in_c=16, out_c=24, tile_w=7, tile_h=4)
+    refused = [(case.pw(groups_e=3, groups_g=1, pe_filters=8, check=False, **shape), ERR_DESC_GROUPS),
+               (case.pw(groups_e=2, groups_g=2, pe_filters=6, check=False, **shape), ERR_DESC_GROUPS)]
+    clean = case.pw(groups_e=2, groups_g=1, pe_filters=12, act=ACT_NONE, **shape)
+    dw.refusals_then_clean(case, refused, clean)
+
+
+def case_pe2_desc_error_dw_words(case):
+    # Slices of 72 and 28 channels both take nine words at 2 PEs, so the layer reads 18 weight and 18 parameter
+    # words (10 weight words with INT4), although the second slice has only four groups.
+    shape = dict(in_w=4, in_h=4, tile_w=4, tile_h=1, in_slices=2, out_band=1)
+    refused = [(dw.short_words_layer(case, 100, weight_cut=1, **shape), ERR_DESC_WEIGHTS),
+               (dw.short_words_layer(case, 100, param_cut=1, **shape), ERR_DESC_WEIGHTS),
+               (dw.short_words_layer(case, 100, 1, weight_cut=1, **shape), ERR_DESC_WEIGHTS)]
+    clean = dw.dw_layer(case, dw.dw_desc(channels=100, **shape), density=0.5)
+    dw.refusals_then_clean(case, refused, clean)
+
+
 def case_pe2_merge(case):
     more.case_merge_add_relu(case)
 
@@ -107,6 +218,12 @@ CASES = {
     "pe2_fc": (2013, case_pe2_fc),
     "pe2_fc_20": (2015, case_pe2_fc_20),
     "pe2_merge": (2014, case_pe2_merge),
+    "pe2_fc_150": (2016, case_pe2_fc_150),
+    "pe2_int4_fc": (2017, case_pe2_int4_fc),
+    "pe2_fc_2016": (2018, case_pe2_fc_2016),
+    "pe2_desc_error_fc_shape": (2019, case_pe2_desc_error_fc_shape),
+    "pe2_desc_error_groups": (2020, case_pe2_desc_error_groups),
+    "pe2_desc_error_dw_words": (2021, case_pe2_desc_error_dw_words),
 }
 CASES.update(ahead.PE2_CASES)
 CASES.update(carry.reduced_cases())

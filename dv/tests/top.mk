@@ -112,6 +112,7 @@ TOP_CASES := \
 	desc_error_pw_acc \
 	desc_error_fc_int4 \
 	desc_error_fc_pointers \
+	desc_error_dw_words \
 	target_pw_64x160 \
 	pool_max2x2_conv \
 	pool_avg2x2_conv \
@@ -474,7 +475,8 @@ top-verilator-all: $(VERILATOR_TOP) $(foreach case,$(TOP_CASES),$(TOP_DIR)/cases
 # Cases that the model writes for 2 PEs, run on the testbench built at that size. They stay out of
 # TOP_CASES, whose other users build 16 PEs.
 TOP_PE2_CASES := pe2_dw_s1_carry pe2_dw_s2_carry pe2_dw_halo_strips pe2_dw_slices pe2_dw_pool_max2x2 \
-		pe2_dw_pool_avg3x3 pe2_int4_dw_s1 pe2_conv pe2_pw pe2_fc pe2_merge pe2_fc_20
+		pe2_dw_pool_avg3x3 pe2_int4_dw_s1 pe2_conv pe2_pw pe2_fc pe2_merge pe2_fc_20 pe2_fc_150 \
+		pe2_int4_fc pe2_fc_2016 pe2_desc_error_fc_shape pe2_desc_error_groups pe2_desc_error_dw_words
 TOP_PE2_CASES += $(TOP_AHEAD_PE2)
 TOP_PE2_CASES += $(TOP_CARRY_PE2_CASES)
 TOP_KNOWN     += pe2_fc_20
