@@ -119,7 +119,10 @@ COV_RANDOM = +verilator+rand+reset+$(if $(filter 1,$(1)),0,2) +verilator+seed+$(
 # that fail in the testbench are left out too, and so are the carry release and pointer read-ahead cases,
 # which were written for the order and timing of updates and reads rather than for lines, and whose 53 runs
 # would take the test command past its hour.
-COV_TOP_SKIP    := $(TOP_LONG) $(TOP_FAILING) $(TOP_CARRY_CASES) $(TOP_AHEAD)
+# The 3x3 and 1x1 utilization targets run in top-regress for their figures. Coverage leaves them out for
+# their run time, because shorter cases run the same shapes.
+COVERAGE_LEAVE_OUT := target_56x56 target_pw_64x160
+COV_TOP_SKIP    := $(TOP_LONG) $(COVERAGE_LEAVE_OUT) $(TOP_FAILING) $(TOP_CARRY_CASES) $(TOP_AHEAD)
 
 # The longest cases start first.
 COV_TOP_ORDER   := $(filter-out $(COV_TOP_SKIP),$(filter $(TOP_CASES),$(TOP_FIRST)) $(filter-out $(TOP_FIRST),$(TOP_CASES)))

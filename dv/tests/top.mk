@@ -25,16 +25,18 @@ TOP_X_CASES  := conv3x3_s1_p1_relu pw_e3_g5 dw_c32_s1_carry random_fc_1 merge_ga
 
 # Cases left out of top-regress and coverage for their run time alone, run by top-long and each by its
 # own target for the README. The benchmark network's full frame takes about 12 minutes in the simulator,
-# and the seven other cases are the longest of the measured targets, at 36,000 to 108,000 cycles each.
-TOP_LONG     := target_network pf_target_56x56_chain target_56x56 target_merge target_reads_strips \
-		pf_target_pw_64x160_chain target_pw_64x160 target_ingest
+# and the five other cases are among the longest measured targets. The 3x3 and 1x1 utilization targets
+# (target_56x56, target_pw_64x160) are about as long but stay in top-regress, so that the test command
+# fails when either figure misses.
+TOP_LONG     := target_network pf_target_56x56_chain target_merge target_reads_strips \
+		pf_target_pw_64x160_chain target_ingest
 
-# The longest cases of the last runs, longest first. They start ahead of the others in the simulator
-# and in coverage, so that a phase does not end on one long case.
-TOP_FIRST    := target_network $(addprefix random_setting_,1 2 3 4 5 6 7 8) pf_target_56x56_chain \
-		target_56x56 st_conv_256 int4_dw_random_1 target_merge int4_dw_random_3 network_smoke \
+# The longest cases of the last runs, longest first, after the two utilization targets. They start ahead
+# of the others in the simulator and in coverage, so that a phase does not end on one long case.
+TOP_FIRST    := target_56x56 target_pw_64x160 target_network $(addprefix random_setting_,1 2 3 4 5 6 7 8) \
+		pf_target_56x56_chain st_conv_256 int4_dw_random_1 target_merge int4_dw_random_3 network_smoke \
 		target_reads_strips int4_dw_random_4 ahead_conv_halo_strips st_abort_mid_layer \
-		pf_target_pw_64x160_chain st_param_error target_pw_64x160 target_ingest ahead_chain_conv \
+		pf_target_pw_64x160_chain st_param_error target_ingest ahead_chain_conv \
 		dw_random_8 int4_dw_random_2 dw_random_again ho_dw_int4 dw_random_2 ahead_chain_skip \
 		reset_compute time_dw_c960 x_pw_reset_mid_traffic
 
