@@ -30,7 +30,8 @@ module cmb_cmdproc_check
   localparam logic [11:0] SLICE_CH = 12'(CH_PER_PE * NUM_PE);
   localparam int GROUP_CHANS = LANES * NUM_PE;
   localparam logic [16:0] SLICED_CH_LIMIT = 17'(8 * CH_PER_PE * NUM_PE);  // CONV and DW, one region per slice
-  localparam logic [15:0] FC4_NEURONS = 16'((1 << 4) * CH_PER_PE * cmb_pkg::NUM_PE);  // 4-bit entry word
+  localparam logic [15:0] FC_NEURONS = 16'(ACC_DEPTH * CH_PER_PE * NUM_PE);
+  localparam logic [15:0] FC4_NEURONS = 16'((1 << 4) * CH_PER_PE * NUM_PE);  // 4-bit entry word
 
   typedef enum logic [2:0] {
     CK_IDLE,
@@ -135,7 +136,7 @@ module cmb_cmdproc_check
                     || (desc.out_c == '0) || (desc.in_c > CH_LIMIT) || (desc.out_c > CH_LIMIT)
                     || (!is_fc && ((desc.out_w == '0) || (desc.out_h == '0)
                                    || (desc.tile_w == '0) || (desc.tile_h == '0)))
-                    || (is_fc && ((desc.fc_inputs == '0)
+                    || (is_fc && ((desc.fc_inputs == '0) || (desc.out_c > FC_NEURONS)
                                   || (desc.ctrl.int4 && (desc.out_c > FC4_NEURONS))))
                     || (is_dw && (desc.out_c != desc.in_c))
                     || ((is_conv || is_dw) && (17'(desc.out_c) > SLICED_CH_LIMIT));
@@ -315,6 +316,8 @@ module cmb_cmdproc_check
   logic        [ 4:0] segment_words_q;  // channel-major ring words per channel of a row
   logic        [12:0] slice_ch_q;  // channels of one output slice
   logic        [20:0] row_events_q;  // events of a full output row of one slice
+  logic        [ 6:0] dw_weight_need_q;  // slices x G9, or slices x ceil(G9 / 2) with INT4
+  logic        [ 6:0] dw_param_need_q;  // slices x G9
 
   // Output strip segments. A strip narrower than two bands has its columns in the left band
   // first, then in the right band.
@@ -347,24 +350,26 @@ module cmb_cmdproc_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      group_words_q   <= '0;
-      join_cols_q     <= '0;
-      positions_q     <= '0;
-      ext_positions_q <= '0;
-      slices_q        <= 8'd1;
-      out_c_rest_q    <= '0;
-      expect_h_q      <= '0;
-      expect_w_q      <= '0;
-      frame_rows_q    <= '0;
-      frame_cols_q    <= '0;
-      weight_end_q    <= '0;
-      param_end_q     <= '0;
-      ibuf_end_q      <= '0;
-      ring_end_q      <= '0;
-      pw_capacity_q   <= '0;
-      fc_ptr_end_q    <= '0;
-      segment_words_q <= '0;
-      slice_ch_q      <= '0;
+      group_words_q    <= '0;
+      join_cols_q      <= '0;
+      positions_q      <= '0;
+      ext_positions_q  <= '0;
+      slices_q         <= 8'd1;
+      out_c_rest_q     <= '0;
+      expect_h_q       <= '0;
+      expect_w_q       <= '0;
+      frame_rows_q     <= '0;
+      frame_cols_q     <= '0;
+      weight_end_q     <= '0;
+      param_end_q      <= '0;
+      ibuf_end_q       <= '0;
+      ring_end_q       <= '0;
+      pw_capacity_q    <= '0;
+      fc_ptr_end_q     <= '0;
+      segment_words_q  <= '0;
+      slice_ch_q       <= '0;
+      dw_weight_need_q <= '0;
+      dw_param_need_q  <= '0;
     end else if (state_q == CK_PRODUCT) begin
       group_words_q <= rows3_q * tile_w3_q;
       join_cols_q <= 16'(desc.in_join * desc.in_strip_w);
@@ -389,6 +394,12 @@ module cmb_cmdproc_check
       pw_capacity_q <= 8'(groups_e * 5'(ACC_DEPTH));
       fc_ptr_end_q  <= 10'(desc.fc_ptr_base) + 10'(fc_ptr_words_q);
       segment_words_q <= 5'(left_w != '0) + 5'((body_w + 8'd7) >> 3) + 5'(right_w != '0);
+      dw_param_need_q <= 7'(slices_table_q) * 7'(groups_q);
+      if (desc.ctrl.int4) begin
+        dw_weight_need_q <= 7'(slices_table_q) * ((7'(groups_q) + 7'd1) >> 1);
+      end else begin
+        dw_weight_need_q <= 7'(slices_table_q) * 7'(groups_q);
+      end
       if (is_fc) begin
         slice_ch_q <= 13'(desc.out_c);
       end else if (is_pw && (desc.out_c > 16'(pw_slice_ch_q))) begin
@@ -436,6 +447,7 @@ module cmb_cmdproc_check
   logic in_split_narrow;  // narrow list read by a layer of several strips
   logic out_strip_narrow;
   logic weights_overlap;
+  logic dw_words_short;
   logic blocks_bad;
   logic weights_bad;
   logic buffers_overlap;
@@ -510,9 +522,13 @@ module cmb_cmdproc_check
   assign blocks_bad = streamed
                       && (blocks_bad_q || (block_span_q < 20'(desc.in_c))
                           || (block_span_q - 20'(desc.block_channels) >= 20'(desc.in_c)));
+  // A short depthwise image would have the streams read parameter words, or words past the
+  // image, as kernels.
+  assign dw_words_short = is_dw && ((desc.weight_words < 16'(dw_weight_need_q))
+                                    || (desc.param_words < 16'(dw_param_need_q)));
   assign weights_bad = (weight_end_q > WGT_LIMIT) || (param_end_q > WGT_LIMIT) || weights_overlap
                        || (is_fc && (fc_ptr_over_q || (fc_ptr_end_q > 10'(WGT_DEPTH))))
-                       || blocks_bad;
+                       || blocks_bad || dw_words_short;
 
   assign buffers_overlap = (9'(desc.ibuf_bank) < ring_end_q) && (9'(desc.ring_bank) < ibuf_end_q);
   // Fire hands a storage tile to the store only when its whole row is in the ring, so the ring
