@@ -481,7 +481,6 @@ TOP_PE2_CASES := pe2_dw_s1_carry pe2_dw_s2_carry pe2_dw_halo_strips pe2_dw_slice
 		pe2_int4_fc pe2_fc_2016 pe2_desc_error_fc_shape pe2_desc_error_groups pe2_desc_error_dw_words
 TOP_PE2_CASES += $(TOP_AHEAD_PE2)
 TOP_PE2_CASES += $(TOP_CARRY_PE2_CASES)
-TOP_KNOWN     += pe2_fc_20
 
 .PRECIOUS: $(TOP_DIR)/cases/pe2_%/case.txt
 $(TOP_DIR)/cases/pe2_%/case.txt: $(TOP_MODEL) dv/model/gen_cases_pe2.py
