@@ -1,5 +1,4 @@
-// Result path of fire: the step information queue, the PW gather, the channel order, the merger, the
-// channel-major chunks and the output ring, from the lanes' results to the ring words and records.
+// Result path of fire, from the lanes' results to the output ring.
 module cmb_fire_result #(
     parameter  int NUM_PE = cmb_pkg::NUM_PE,
     localparam int CHAN_W = cmb_pkg::EV_CHAN_W + 1,
