@@ -12,6 +12,10 @@ foreach corner $::env(CORNERS) {
     puts $out [format "timing %s %s worst %.2f total %.2f" $corner $check $worst $total]
     report_checks -corner $corner -path_delay $min_max -group_path_count 5 \
       > $::env(REPORTS_DIR)/6_paths_${corner}_${check}.rpt
+    report_checks -corner $corner -path_delay $min_max -format full_clock_expanded \
+      -from [all_inputs -no_clocks] > $::env(REPORTS_DIR)/6_ports_${corner}_${check}.rpt
+    report_checks -corner $corner -path_delay $min_max -format full_clock_expanded \
+      -to [all_outputs] >> $::env(REPORTS_DIR)/6_ports_${corner}_${check}.rpt
   }
 }
 
