@@ -980,6 +980,99 @@ module tb_top #(
                since_start(unit_times[n].fire_start), since_start(unit_times[n].fire_end));
   endtask
 
+  // CARRY RELEASE WINDOW
+  // Stimulus timing only. The window of unit k is open while its fire runs and unit k + 1 issues. It is read
+  // from the same internal signals as the timeline and never decides a result of the block. A case that
+  // gives unit k + 1 events in carry rows alone makes every such issue an update of the half under fire.
+  typedef struct {
+    longint unsigned addr;
+    bit              is_write;
+    longint unsigned cycle;
+  } error_burst_t;
+
+  error_burst_t  error_bursts[$];   // bursts that the memory model answers with an injected error
+  int unsigned   release_unit;
+  longint signed release_open;
+
+  // The memory model takes the same decision for the same burst in this cycle.
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      error_bursts.delete();
+    end else begin
+      if (m_axi_arvalid && m_axi_arready
+          && u_mem.region_resp(m_axi_araddr, m_axi_arlen, m_axi_arsize, 1'b0) != 2'b00)
+        error_bursts.push_back('{64'(m_axi_araddr), 1'b0, cycle});
+      if (m_axi_awvalid && m_axi_awready
+          && u_mem.region_resp(m_axi_awaddr, m_axi_awlen, m_axi_awsize, 1'b1) != 2'b00)
+        error_bursts.push_back('{64'(m_axi_awaddr), 1'b1, cycle});
+    end
+  end
+
+  function automatic bit release_window(int unsigned unit);
+    return unit + 1 < unit_times.size() && unit_times[unit].fire_start >= 0 && unit_times[unit].fire_end < 0
+           && unit_times[unit + 1].last_issue >= unit_times[unit].fire_start;
+  endfunction
+
+  function automatic bit fire_over(int unsigned unit);
+    return unit < unit_times.size() && unit_times[unit].fire_end >= 0;
+  endfunction
+
+  task automatic wait_release(int unsigned unit, longint unsigned limit);
+    longint unsigned start = cycle;
+`ifdef CMB_GATE
+    fail("wait_release: a netlist has no dispatcher or fire signals to time the stimulus by");
+    finish_case();
+`else
+    while (!release_window(unit)) begin
+      @(posedge clk);
+      if (cycle - start > limit || fire_over(unit)) begin
+        fail($sformatf("the fire of unit %0d never ran while unit %0d issued", unit, unit + 1));
+        finish_case();
+      end
+    end
+    release_unit = unit;
+    release_open = longint'(cycle);
+    $display("%t RELEASE window of unit %0d open at cycle %0d (%0d in the timeline): fire from cycle %0d, %s %0d",
+             $time, unit, cycle, since_start(release_open), unit_times[unit].fire_start,
+             $sformatf("unit %0d issuing from cycle", unit + 1), unit_times[unit + 1].first_issue);
+`endif
+  endtask
+
+  // An abort lands with the CTRL write just made, an error with the first burst after the window opened
+  // that the memory model answers with an injected error.
+  task automatic release_check(string label, string kind);
+    longint signed at = -1;
+    longint signed fire_end;
+    string         what = kind;
+    if (release_open < 0) begin
+      fail($sformatf("%s: no release window was waited for", label));
+      return;
+    end
+    if (kind == "abort") begin
+      at = longint'(cycle);
+    end else begin
+      foreach (error_bursts[i])
+        if (longint'(error_bursts[i].cycle) >= release_open) begin
+          at   = longint'(error_bursts[i].cycle);
+          what = $sformatf("%s error of the burst at %h", error_bursts[i].is_write ? "write" : "read",
+                           error_bursts[i].addr);
+          break;
+        end
+    end
+    fire_end = unit_times[release_unit].fire_end;
+    if (at < 0)
+      fail($sformatf("%s: no burst met the injected error after the window opened", label));
+    else if (fire_end >= 0 && at > fire_end)
+      fail($sformatf("%s: the %s at cycle %0d came after the fire of unit %0d ended at cycle %0d", label, what, at,
+                     release_unit, fire_end));
+    else
+      $display("%t RELEASE %s: %s at cycle %0d (%0d in the timeline), %0d cycles after the window opened, %s",
+               $time, label, what, at, since_start(at), at - release_open,
+               fire_end < 0 ? $sformatf("fire of unit %0d not ended", release_unit)
+                            : $sformatf("fire of unit %0d ended at cycle %0d", release_unit, fire_end));
+    timeline(label);
+  endtask
+
   // DEPTHWISE CYCLE BOUND
   typedef struct {
     longint unsigned low;
@@ -1515,6 +1608,16 @@ module tb_top #(
           utilization(label, a, 32'(b));
         end
 
+        "wait_release": begin
+          if ($sscanf(text, "%s %d %d", word, a, b) != 3) fail($sformatf("line %0d: %s", number, text));
+          wait_release(32'(a), b);
+        end
+
+        "release_check": begin
+          if ($sscanf(text, "%s %s %s", word, label, mode) != 3) fail($sformatf("line %0d: %s", number, text));
+          release_check(label, mode);
+        end
+
         "dw_tile": begin
           if ($sscanf(text, "%s %d %h %h %d", word, a, b, c, d) != 5) fail($sformatf("line %0d: %s", number, text));
           tile_spans.push_back('{b, c, d});
@@ -1603,6 +1706,7 @@ module tb_top #(
     irq_writes_open = 0;
     irq_seen        = 1'b0;
     fetch_since     = -1;
+    release_open    = -1;
     reset_sampled   = 1'b0;
     if (!$value$plusargs("CASE=%s", case_dir)) $fatal(1, "FAIL: no +CASE=directory");
     u_apb.set_timeout(64);
