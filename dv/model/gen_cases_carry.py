@@ -4,8 +4,9 @@ import gen_cases_dw as dw
 import gen_cases_int4 as int4
 import gen_cases_more as more
 from cmb_model import (
-    ACT_NONE, ACT_RELU6, ERR_NONE, IRQ_CMD, MODE_CONV, NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_NONE, SLICE_CH,
-    ceil_div, conv_sums, depthwise_sums,
+    ACT_NONE, ACT_RELU6, CHAN_EVT_RD, CHAN_EVT_WR, CTRL_ABORT, CTRL_ENABLE, ERR_NONE, IRQ_ABORTED, IRQ_CMD, MODE_CONV,
+    NUM_PE, OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_NONE, REG_CTRL, REG_STATUS, RESP_DECERR, RESP_SLVERR, SLICE_CH,
+    ceil_div, conv_sums, depthwise_sums, store_list,
 )
 
 # Filled in by cases() with the module that defines Case and the shared helpers.
@@ -411,6 +412,118 @@ def case_carry_conv7x7_late_h9(case):
     conv_late_case(case, ksize=7, tile_h=9, in_w=15, in_h=27, in_c=4, out_c=64, tile_w=15)
 
 
+# ABORT AND ERRORS IN THE RELEASE
+# The layers have events in carry rows alone, so every issue of a work unit updates the next tile, whose half
+# is the one the previous unit's fire reads. Unit RELEASE_UNIT + 1 issuing during the fire of RELEASE_UNIT is
+# then the row release at work, and the stimulus waits for it. An error on a read targets the input tile that is
+# loaded while the window is open, RELEASE_LOAD tiles after the one being fired.
+RELEASE_UNIT = 1
+RELEASE_LOAD = 3
+RELEASE_LAYER = dict(in_w=12, in_h=54, channels=96, tile_w=12, tile_h=9)
+
+
+def release_twins(case, **settings):
+    """A carry layer dense in its carry rows and empty elsewhere, and its twin, which reads the same list with
+    the same weights and parameters into its own region."""
+    desc = carry_desc(**settings)
+    if desc.strips != 1 or desc.tiles < RELEASE_UNIT + 4:
+        raise ValueError(f"{case.name}: the layer needs one strip and {RELEASE_UNIT + 4} tiles")
+    first = carry_layer(case, desc, rows=late_rows(desc), sparse=0.0)
+    params = (first.bias, first.mult, first.shift)
+    twin = dw.dw_layer(case, carry_desc(**settings), inputs=first.inputs, weights=first.weights, params=params)
+    return first, twin
+
+
+def tile_packet(case, layer, tile):
+    """The first 16 bytes of the first event packet that the load of the given input tile reads."""
+    desc = layer.desc
+    layout = desc.input_layout()
+    for row in range(*desc.owned_rows(tile)):
+        entry = case.memory.read(desc.in_ptab + 16 * layout.entry_index(0, 0, row), 16)
+        words = (int.from_bytes(entry[8:10], "little") + int.from_bytes(entry[10:14], "little")
+                 + int.from_bytes(entry[14:16], "little"))
+        if words:
+            address = int.from_bytes(entry[0:8], "little")
+            return address, address + 15
+    raise ValueError(f"{case.name}: input tile {tile} has no events")
+
+
+def tile_store(layer, tile):
+    """The first beat of the storage tile of the middle output row of the given tile."""
+    desc = layer.desc
+    stored = store_list(layer.codes, layer.layout, desc.out_region, 0, desc.fire_order())
+    row = tile * desc.tile_h + desc.tile_h // 2
+    for _, _, stored_row, address, size in stored.tiles:
+        if stored_row == row and size:
+            return address, address + 15
+    raise ValueError(f"row {row} stores nothing")
+
+
+def start_release(case, layers):
+    case.program()
+    for layer in layers:
+        case.push(OP_LAYER, layer)
+    case.push(OP_INTERRUPT)
+    case.go()
+    case.script.append(f"wait_release {RELEASE_UNIT} {case.cycles}")
+
+
+def abort_in_release(case, **settings):
+    """ABORT while the fire of a unit reads its half and the next unit updates rows of it already released, then
+    the twin layer after enabling again. Only the aborted layer's status is checked, because its outputs are
+    undefined."""
+    aborted, clean = release_twins(case, **settings)
+    start_release(case, [aborted])
+    case.write(REG_CTRL, CTRL_ENABLE | CTRL_ABORT)
+    case.script.append("release_check abort abort")
+    case.wait_irq("abort")
+    case.script.append("axi_idle")
+    case.expect(REG_CTRL, 0, 7, "abort.CTRL")
+    case.expect(REG_STATUS, 0, 7, "abort.STATUS")
+    case.acknowledge(IRQ_ABORTED)
+    base.enable_and_run(case, [clean], writes_idle=True)
+    case.compare_layer(clean, "clean")
+    case.counters("clean", base.outcome_of(case, clean))
+
+
+def error_in_release(case, is_write, **settings):
+    """An AXI error armed once the window is open, on the event load of a later input tile or on a store of the
+    tile being fired, then CLEAR and the twin layer, which the ring holds next."""
+    failing, clean = release_twins(case, **settings)
+    start_release(case, [failing, clean])
+    if is_write:
+        low, high = tile_store(failing, RELEASE_UNIT)
+        case.inject(low, high, True, RESP_DECERR, CHAN_EVT_WR)
+    else:
+        low, high = tile_packet(case, failing, RELEASE_UNIT + RELEASE_LOAD)
+        case.inject(low, high, False, RESP_SLVERR, CHAN_EVT_RD)
+    if case.wait_irq("error") != "error":
+        raise ValueError(f"{case.name}: the injected error is never met")
+    case.script.append("release_check error error")
+    case.script.append("axi_idle")
+    case.clear()
+    case.wait_irq("after_clear")
+    case.acknowledge(IRQ_CMD)
+    case.wait_idle("idle")
+    case.compare_layer(clean, "clean")
+    case.counters("clean", base.outcome_of(case, clean))
+
+
+def case_carry_abort_in_release(case):
+    """ABORT in the row release of tile 1, six tiles of 9 rows, then the twin layer."""
+    abort_in_release(case, **RELEASE_LAYER)
+
+
+def case_carry_error_in_release(case):
+    """SLVERR on the event load of tile 4 while tile 1 is fired under the row release, then CLEAR and the twin."""
+    error_in_release(case, False, **RELEASE_LAYER)
+
+
+def case_carry_write_error_in_release(case):
+    """DECERR on the store of row 13 while tile 1 is fired under the row release, then CLEAR and the twin."""
+    error_in_release(case, True, **RELEASE_LAYER)
+
+
 CASES = {
     "carry_s1_late_h3": (2201, case_carry_s1_late_h3),
     "carry_s1_late_h6": (2202, case_carry_s1_late_h6),
@@ -441,6 +554,9 @@ CASES = {
     "carry_pool_max2x2_odd_strips": (2229, case_carry_pool_max2x2_odd_strips),
     "carry_conv5x5_late_h6": (2226, case_carry_conv5x5_late_h6),
     "carry_conv7x7_late_h9": (2227, case_carry_conv7x7_late_h9),
+    "carry_abort_in_release": (2230, case_carry_abort_in_release),
+    "carry_error_in_release": (2231, case_carry_error_in_release),
+    "carry_write_error_in_release": (2232, case_carry_write_error_in_release),
 }
 
 
@@ -501,6 +617,25 @@ def case_pe2_carry_h15_short(case):
     late_case(case, in_w=9, in_h=33, channels=8, tile_w=9, tile_h=15, sparse=0.06)
 
 
+# At 2 PEs the same layer has 16 channels, two groups.
+RELEASE_LAYER_PE2 = dict(RELEASE_LAYER, channels=16)
+
+
+def case_pe2_carry_abort_in_release(case):
+    """ABORT in the row release of tile 1, then the twin layer."""
+    abort_in_release(case, **RELEASE_LAYER_PE2)
+
+
+def case_pe2_carry_error_in_release(case):
+    """SLVERR on the event load of tile 4 while tile 1 is fired, then CLEAR and the twin."""
+    error_in_release(case, False, **RELEASE_LAYER_PE2)
+
+
+def case_pe2_carry_write_error_in_release(case):
+    """DECERR on the store of row 13 while tile 1 is fired, then CLEAR and the twin."""
+    error_in_release(case, True, **RELEASE_LAYER_PE2)
+
+
 PE2_CASES = {
     "pe2_carry_s1_late_h9": (2301, case_pe2_carry_s1_late_h9),
     "pe2_carry_s1_early_h6": (2302, case_pe2_carry_s1_early_h6),
@@ -512,6 +647,9 @@ PE2_CASES = {
     "pe2_carry_int4_h9": (2308, case_pe2_carry_int4_h9),
     "pe2_carry_h15_short": (2309, case_pe2_carry_h15_short),
     "pe2_carry_pool_avg2x2_odd_strips": (2310, case_pe2_carry_pool_avg2x2_odd_strips),
+    "pe2_carry_abort_in_release": (2311, case_pe2_carry_abort_in_release),
+    "pe2_carry_error_in_release": (2312, case_pe2_carry_error_in_release),
+    "pe2_carry_write_error_in_release": (2313, case_pe2_carry_write_error_in_release),
 }
 
 

@@ -320,6 +320,9 @@ TOP_CARRY_PE2_CASES  := pe2_carry_s1_late_h9 pe2_carry_s1_early_h6 pe2_carry_s2_
 			pe2_carry_eventless_between pe2_carry_int4_h9 pe2_carry_h15_short pe2_carry_pool_avg2x2_odd_strips
 TOP_CASES            += $(TOP_CARRY_CASES)
 TOP_X_CASES          += carry_s1_late_h9
+TOP_RELEASE_CASES    := carry_abort_in_release carry_error_in_release carry_write_error_in_release
+TOP_CASES            += $(TOP_RELEASE_CASES)
+TOP_CARRY_PE2_CASES  += pe2_carry_abort_in_release pe2_carry_error_in_release pe2_carry_write_error_in_release
 
 .PHONY: top-model-carry
 top-model: top-model-carry
