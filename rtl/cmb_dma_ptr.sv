@@ -1,6 +1,7 @@
 // Tile pointer table reader: fetches entries a chunk at a time and hands out segments in load order.
 module cmb_dma_ptr
   import cmb_pkg::*;
+  import cmb_dma_ptr_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -33,21 +34,7 @@ module cmb_dma_ptr
     output logic              seg_end     // no segment follows
 );
 
-  localparam int HALF = 32;  // entries per buffer half
-  localparam int MAX_CHUNK_LOG2 = 5;  // rows per chunk, up to the rows of a tile
-  localparam int ENTRY_W = AXI_AW - 4;  // entry index, one beat each
-  localparam int STRIP_W = 17;
-  localparam int NSTRIP_W = 5;  // at most 17 storage strips
-  localparam int BLK_W = 13;
-  localparam int WORDS_W = 33;
-  localparam int START_W = AXI_AW - 2;
   localparam int KEY_W = ENTRY_W + STRIP_W + NSTRIP_W + 2;
-
-  typedef enum logic [1:0] {
-    ROLE_WHOLE,
-    ROLE_RIGHT_BAND,  // strip left of the consumer
-    ROLE_LEFT_BAND    // strip right of the consumer
-  } role_e;
 
   typedef enum logic [3:0] {
     S_IDLE,
@@ -63,32 +50,6 @@ module cmb_dma_ptr
     S_RUN
   } state_e;
 
-  // Receive record: where the entries of one run go in the buffer.
-  typedef struct packed {
-    logic       half;
-    logic [4:0] base;
-    logic [5:0] count;
-    role_e      role;
-    logic       chunk_last;
-  } record_t;
-
-  typedef struct packed {
-    logic [START_W-1:0] start;
-    logic [WORDS_W-1:0] words;
-  } segment_t;
-
-  // One chunk to read into a half: the same rows of every block, from the entry of block 0.
-  typedef struct packed {
-    logic                half;
-    logic [ENTRY_W-1:0]  entry;
-    logic [5:0]          count;
-    logic [NSTRIP_W-1:0] nstrip;
-    logic [BLK_W-1:0]    nblock;
-    logic [2:0]          log2;
-    logic                use_left;
-    logic                use_right;
-  } fill_t;
-
   // What a half holds, or is receiving.
   typedef struct packed {
     logic [KEY_W-1:0]   key;    // table, blocks and band roles
@@ -103,16 +64,16 @@ module cmb_dma_ptr
   // verilator lint_on UNUSEDSIGNAL
 
   // JOB GEOMETRY
-  logic                              use_left_q;
-  logic                              use_right_q;
-  logic         [ STRIP_W-1:0]       strip_lo_q;
-  logic         [ STRIP_W-1:0]       strip_end_q;
+  logic         [         3:0]       job_step;
+  logic                              use_left;
+  logic                              use_right;
+  logic         [ STRIP_W-1:0]       strip_lo;
   logic         [        15:0]       row_hi;
   logic         [        15:0]       nrows_q;
-  logic         [NSTRIP_W-1:0]       nstrip_q;
+  logic         [NSTRIP_W-1:0]       nstrip;
   logic         [        23:0]       slice_rows_q;  // entries between strips
   logic         [        23:0]       first_block_q;
-  logic         [   BLK_W-1:0]       nblock_q;
+  logic         [   BLK_W-1:0]       nblock;
   logic         [ ENTRY_W-1:0]       base_q;  // beat of the first strip, slice and row
   logic         [         3:0][27:0] nibble_product_q;  // first block times each nibble of the rows
   logic         [        31:0]       base_low_q;  // first block times the low byte of the rows
@@ -158,15 +119,14 @@ module cmb_dma_ptr
   // NEXT STRIP
   // Its blocks follow from the job's with a few small steps, registered one after another. They
   // settle before the job's plan is made.
-  logic         [ STRIP_W-1:0]       next_first_q;
+  logic         [ STRIP_W-1:0]       next_first;
   logic                              next_exists_q;
-  logic                              next_left_q;
-  logic                              next_right_q;
-  logic         [ STRIP_W-1:0]       next_lo_q;
-  logic         [ STRIP_W-1:0]       next_end_q;
-  logic         [NSTRIP_W-1:0]       next_nstrip_q;
+  logic                              next_left;
+  logic                              next_right;
+  logic         [ STRIP_W-1:0]       next_lo;
+  logic         [NSTRIP_W-1:0]       next_nstrip;
   logic         [         4:0]       next_delta_q;  // strips from the job's first block
-  logic         [   BLK_W-1:0]       next_nblock_q;
+  logic         [   BLK_W-1:0]       next_nblock;
   logic         [ ENTRY_W-1:0]       next_skip_q;
   logic         [         2:0]       next_log2_q;
   logic         [         5:0]       next_count_q;
@@ -185,70 +145,20 @@ module cmb_dma_ptr
   logic                              back;
 
   // PRODUCER
-  logic                              prod_active_q;
-  logic                              prod_stream_q;  // chunk after chunk of the job, halves released by the consumer
-  logic                              prod_half_q;
-  logic         [        15:0]       prod_row_q;  // first row of the chunk, or the row
-  logic         [   BLK_W-1:0]       prod_block_q;
-  logic         [NSTRIP_W-1:0]       prod_strip_q;
-  logic         [         7:0]       prod_slice_q;
-  logic         [         4:0]       prod_k_q;  // entry within a group
-  logic         [ ENTRY_W-1:0]       prod_row_base_q;
-  logic         [ ENTRY_W-1:0]       prod_slice_base_q;
-  logic         [ ENTRY_W-1:0]       prod_entry_q;
-  logic         [         5:0]       prod_fill_count_q;
-  logic         [NSTRIP_W-1:0]       prod_nstrip_q;
-  logic         [   BLK_W-1:0]       prod_nblock_q;
-  logic         [         2:0]       prod_log2_q;
-  logic                              prod_left_q;
-  logic                              prod_right_q;
-  logic                              queued_q;  // a chunk waits for the producer
-  fill_t                             queued_fill_q;
-  logic         [        15:0]       prod_rows_left;
-  logic         [         5:0]       prod_count;
-  logic                              prod_last_strip;
-  logic                              prod_last_slice;
-  logic                              prod_last_row;
-  logic                              prod_last_block;
-  logic                              prod_chunk_last;
-  logic                              prod_first;
+  logic                              prod_active;
+  logic                              queued;
+  logic                              prod_half;
   logic                              prod_fire;
+  logic         [         5:0]       prod_count;
   logic                              own_fill;
-  role_e                             prod_role;
   logic                              run_valid;
   logic                              run_ready;
-  logic                              run_held_q;  // offered and refused in the last cycle
   logic         [ ENTRY_W-1:0]       run_beat;
+  record_t                           rec_in;
+  logic                              rec_in_ready;
 
   // RECEIVER
-  logic                              rec_in_ready;
-  logic                              rec_valid;
-  record_t                           rec_in;
-  record_t                           rec;
-  logic         [         5:0]       rec_offset_q;
-  logic                              rec_pop;
-  logic                              take;
-  logic                              take_q;
-  logic         [         5:0]       take_addr_q;
-  logic                              take_fill_q;
-  logic                              take_half_q;
-  role_e                             take_role_q;
-  logic         [        15:0]       take_left_q;
-  logic         [        31:0]       take_body_q;
-  logic         [        15:0]       take_right_q;
-  // verilator lint_off UNUSEDSIGNAL
-  logic         [ START_W-1:0]       take_start_q;  // address bits 63:40 are zero in the format
-  logic         [ WORDS_W-1:0]       write_offset_q;
-  logic         [ WORDS_W-1:0]       write_words_q;
-  // verilator lint_on UNUSEDSIGNAL
-  logic                              write_q;
-  logic         [         5:0]       write_addr_q;
-  logic                              write_fill_q;
-  logic                              write_half_q;
-  logic         [ START_W-1:0]       write_start_q;
-  segment_t                          write_seg;
-  logic         [ WORDS_W-1:0]       entry_offset;
-  logic         [ WORDS_W-1:0]       entry_words;
+  logic         [         1:0]       landed;
 
   // HALVES
   logic         [         1:0]       claimed_q;
@@ -280,43 +190,38 @@ module cmb_dma_ptr
   segment_t                          out_seg_q;
   logic         [        15:0]       out_row_q;
 
-  function automatic logic [5:0] half_base(logic half);
-    return half ? 6'(HALF) : 6'd0;
-  endfunction
-
-  // Rows per chunk: the largest power of two that fits every block of the
-  // chunk into half the buffer. Past HALF blocks the entries of one row go in
-  // groups of HALF, one entry per burst.
-  function automatic logic [2:0] rows_log2(logic [BLK_W-1:0] blocks);
-    logic [2:0] fit;
-    fit = '0;
-    for (int k = 1; k <= MAX_CHUNK_LOG2; k++) begin
-      if (((BLK_W + MAX_CHUNK_LOG2)'(blocks) << k) <= (BLK_W + MAX_CHUNK_LOG2)'(HALF)) begin
-        fit = 3'(k);
-      end
-    end
-    return fit;
-  endfunction
-
   // JOB SETUP
   assign row_hi     = (job_q.row_last < job_q.rows) ? job_q.row_last : job_q.rows - 1'b1;
-  assign nothing    = (nrows_q == '0) || (nblock_q == '0);
-  assign chunk_log2 = rows_log2(nblock_q);
+  assign nothing    = (nrows_q == '0) || (nblock == '0);
+  assign chunk_log2 = rows_log2(nblock);
   assign chunk_rows = 6'd1 << chunk_log2_q;
+  assign job_step   = {state_q == S_BLOCKS, state_q == S_SIZE, state_q == S_BASE, state_q == S_SPAN};
+
+  cmb_dma_ptr_span u_job_span (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .step       (job_step),
+      .strip_first(STRIP_W'(job_q.strip_first)),
+      .strip_join (job_q.strip_join),
+      .strips     (job_q.strips),
+      .slices     (job_q.slices),
+      .left_band  (job_q.left_band),
+      .right_band (job_q.right_band),
+      .use_left   (use_left),
+      .use_right  (use_right),
+      .strip_lo   (strip_lo),
+      .nstrip     (nstrip),
+      .nblock     (nblock)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       state_q           <= S_IDLE;
       job_q             <= '0;
-      use_left_q        <= 1'b0;
-      use_right_q       <= 1'b0;
-      strip_lo_q        <= '0;
-      strip_end_q       <= '0;
       nrows_q           <= '0;
-      nstrip_q          <= '0;
       slice_rows_q      <= '0;
       first_block_q     <= '0;
-      nblock_q          <= '0;
       base_q            <= '0;
       nibble_product_q  <= '0;
       base_low_q        <= '0;
@@ -345,11 +250,7 @@ module cmb_dma_ptr
           end
         end
         S_SPAN: begin
-          state_q <= S_BASE;
-          use_left_q   <= job_q.left_band && (job_q.strip_first != '0)
-                          && (job_q.strip_first <= job_q.strips);
-          use_right_q  <= job_q.right_band && (STRIP_W'(job_q.strip_first) + STRIP_W'(job_q.strip_join)
-                                               < STRIP_W'(job_q.strips));
+          state_q      <= S_BASE;
           nrows_q      <= ((job_q.rows == '0) || (job_q.row_first > row_hi)) ? '0
                           : row_hi - job_q.row_first + 1'b1;
           slice_rows_q <= 24'(job_q.slices) * 24'(job_q.rows);
@@ -359,27 +260,17 @@ module cmb_dma_ptr
                              : 6'(job_q.rows - job_q.row_first));
         end
         S_BASE: begin
-          state_q    <= S_SIZE;
-          strip_lo_q <= STRIP_W'(job_q.strip_first) - STRIP_W'(use_left_q);
-          if (use_right_q) begin
-            strip_end_q <= STRIP_W'(job_q.strip_first) + STRIP_W'(job_q.strip_join) + 1'b1;
-          end else if (STRIP_W'(job_q.strip_first) + STRIP_W'(job_q.strip_join) < STRIP_W'(job_q.strips)) begin
-            strip_end_q <= STRIP_W'(job_q.strip_first) + STRIP_W'(job_q.strip_join);
-          end else begin
-            strip_end_q <= STRIP_W'(job_q.strips);
-          end
+          state_q <= S_SIZE;
         end
         S_SIZE: begin
           state_q       <= S_BLOCKS;
-          nstrip_q      <= (strip_end_q > strip_lo_q) ? NSTRIP_W'(strip_end_q - strip_lo_q) : '0;
-          first_block_q <= 24'(strip_lo_q) * 24'(job_q.slices);
+          first_block_q <= 24'(strip_lo) * 24'(job_q.slices);
         end
         // The entry product is taken a nibble of rows at a time from a copy of the rows that
         // has no other load, and its parts are summed over the next two states. The table
         // address is added there too, so that every run address is a plain register.
         S_BLOCKS: begin
-          state_q  <= S_PRODUCT;
-          nblock_q <= BLK_W'(nstrip_q) * BLK_W'(job_q.slices);
+          state_q <= S_PRODUCT;
           for (int k = 0; k < 4; k++) begin
             nibble_product_q[k] <= 28'(first_block_q) * 28'(rows_q[4*k+:4]);
           end
@@ -396,7 +287,7 @@ module cmb_dma_ptr
         end
         S_PLAN: begin
           state_q      <= S_AHEAD;
-          grouped_q    <= (nblock_q > BLK_W'(HALF));
+          grouped_q    <= (nblock > BLK_W'(HALF));
           chunk_log2_q <= chunk_log2;
           own_count_q  <= !ahead_wanted_q ? 6'(nrows_q)
                           : ((ahead_rows_q < (6'd1 << chunk_log2)) ? ahead_rows_q : (6'd1 << chunk_log2));
@@ -417,7 +308,7 @@ module cmb_dma_ptr
           state_q <= S_RUN;
         end
         S_RUN: begin
-          if (!prod_active_q && !queued_q && !cons_active_q && !cons_done_q && !out_valid_q) begin
+          if (!prod_active && !queued && !cons_active_q && !cons_done_q && !out_valid_q) begin
             state_q <= S_IDLE;
           end
         end
@@ -437,7 +328,7 @@ module cmb_dma_ptr
   // other. It may change before a later command, whose slot is always fetched first, so the entries
   // are dropped when a command is fetched while no job is in flight, and on every miss.
   assign single  = !grouped_q && !nothing && (nrows_q <= 16'(chunk_rows));
-  assign job_key = {job_q.addr[AXI_AW-1:4], strip_lo_q, nstrip_q, use_left_q, use_right_q};
+  assign job_key = {job_q.addr[AXI_AW-1:4], strip_lo, nstrip, use_left, use_right};
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -476,47 +367,45 @@ module cmb_dma_ptr
   assign own_fill     = decide && !hit && single;
 
   // NEXT STRIP
+  assign next_first = STRIP_W'(job_q.strip_first) + STRIP_W'(job_q.strip_join);
+
+  cmb_dma_ptr_span u_next_span (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (clear),
+      .step       (4'b1111),
+      .strip_first(next_first),
+      .strip_join (job_q.strip_join),
+      .strips     (job_q.strips),
+      .slices     (job_q.slices),
+      .left_band  (job_q.left_band),
+      .right_band (job_q.right_band),
+      .use_left   (next_left),
+      .use_right  (next_right),
+      .strip_lo   (next_lo),
+      .nstrip     (next_nstrip),
+      .nblock     (next_nblock)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
-      next_first_q  <= '0;
       next_exists_q <= 1'b0;
-      next_left_q   <= 1'b0;
-      next_right_q  <= 1'b0;
-      next_lo_q     <= '0;
-      next_end_q    <= '0;
-      next_nstrip_q <= '0;
       next_delta_q  <= '0;
-      next_nblock_q <= '0;
       next_skip_q   <= '0;
       next_log2_q   <= '0;
       next_count_q  <= '0;
       next_entry_q  <= '0;
     end else begin
-      next_first_q  <= STRIP_W'(job_q.strip_first) + STRIP_W'(job_q.strip_join);
-      next_exists_q <= (STRIP_W'(job_q.strip_first) + STRIP_W'(job_q.strip_join) < STRIP_W'(job_q.strips))
-                       && (job_q.strip_join != '0);
-      next_left_q   <= job_q.left_band;
-      next_right_q  <= job_q.right_band && (STRIP_W'(job_q.strip_first) + 2 * STRIP_W'(job_q.strip_join)
-                                            < STRIP_W'(job_q.strips));
-      next_lo_q     <= next_first_q - STRIP_W'(next_left_q);
-      if (next_right_q) begin
-        next_end_q <= next_first_q + STRIP_W'(job_q.strip_join) + 1'b1;
-      end else if (next_first_q + STRIP_W'(job_q.strip_join) < STRIP_W'(job_q.strips)) begin
-        next_end_q <= next_first_q + STRIP_W'(job_q.strip_join);
-      end else begin
-        next_end_q <= STRIP_W'(job_q.strips);
-      end
-      next_nstrip_q <= (next_end_q > next_lo_q) ? NSTRIP_W'(next_end_q - next_lo_q) : '0;
-      next_delta_q  <= 5'(next_lo_q - strip_lo_q);
-      next_nblock_q <= BLK_W'(next_nstrip_q) * BLK_W'(job_q.slices);
+      next_exists_q <= (next_first < STRIP_W'(job_q.strips)) && (job_q.strip_join != '0);
+      next_delta_q  <= 5'(next_lo - strip_lo);
       next_skip_q   <= ENTRY_W'(29'(next_delta_q) * 29'(slice_rows_q));
-      next_log2_q   <= rows_log2(next_nblock_q);
+      next_log2_q   <= rows_log2(next_nblock);
       next_count_q  <= (job_q.rows < (16'd1 << next_log2_q)) ? 6'(job_q.rows) : (6'd1 << next_log2_q);
       next_entry_q  <= base_q - ENTRY_W'(job_q.row_first) + next_skip_q;
     end
   end
 
-  assign next_ok = next_exists_q && (next_nblock_q != '0) && (next_nblock_q <= BLK_W'(HALF))
+  assign next_ok = next_exists_q && (next_nblock != '0) && (next_nblock <= BLK_W'(HALF))
                    && (job_q.rows != '0);
 
   // CHUNK AFTER THE FRONT
@@ -536,14 +425,14 @@ module cmb_dma_ptr
           half: back,
           entry: want_entry,
           count: want.count,
-          nstrip: nstrip_q,
-          nblock: nblock_q,
+          nstrip: nstrip,
+          nblock: nblock,
           log2: chunk_log2_q,
-          use_left: use_left_q,
-          use_right: use_right_q
+          use_left: use_left,
+          use_right: use_right
       };
     end else begin
-      want.key   = {job_q.addr[AXI_AW-1:4], next_lo_q, next_nstrip_q, next_left_q, next_right_q};
+      want.key   = {job_q.addr[AXI_AW-1:4], next_lo, next_nstrip, next_left, next_right};
       want.entry = next_entry_q;
       want.row   = '0;
       want.count = next_count_q;
@@ -551,11 +440,11 @@ module cmb_dma_ptr
           half: back,
           entry: next_entry_q,
           count: next_count_q,
-          nstrip: next_nstrip_q,
-          nblock: next_nblock_q,
+          nstrip: next_nstrip,
+          nblock: next_nblock,
           log2: next_log2_q,
-          use_left: next_left_q,
-          use_right: next_right_q
+          use_left: next_left,
+          use_right: next_right
       };
     end
   end
@@ -592,55 +481,42 @@ module cmb_dma_ptr
                    : (want_ok ? (2'b01 << back) : (drop_all ? 2'b11 : 2'b00));
 
   // PRODUCER
-  // Runs go out in table order: per chunk of rows every block (strip and
-  // slice) in turn, or in grouped mode one entry per run in load order.
-  assign prod_last_strip = (prod_strip_q == prod_nstrip_q - 1'b1);
-  assign prod_last_slice = (prod_slice_q == job_q.slices - 1'b1);
-  assign prod_last_block = (prod_block_q == prod_nblock_q - 1'b1);
-  assign prod_rows_left = nrows_q - prod_row_q;
-  assign prod_last_row   = !prod_stream_q || (grouped_q ? (prod_rows_left == 16'd1)
-                                              : (prod_rows_left <= 16'(chunk_rows)));
-  assign prod_count      = (prod_stream_q && grouped_q) ? 6'd1
-                         : (!prod_stream_q ? prod_fill_count_q
-                            : ((prod_rows_left < 16'(chunk_rows)) ? prod_rows_left[5:0] : chunk_rows));
-  assign prod_chunk_last = (prod_stream_q && grouped_q)
-                         ? ((prod_k_q == 5'(HALF - 1)) || (prod_last_strip && prod_last_slice))
-                         : prod_last_block;
-  assign prod_first      = (prod_stream_q && grouped_q) ? (prod_k_q == '0) : (prod_block_q == '0);
-
-  always_comb begin
-    if (prod_left_q && (prod_strip_q == '0)) begin
-      prod_role = ROLE_RIGHT_BAND;
-    end else if (prod_right_q && prod_last_strip) begin
-      prod_role = ROLE_LEFT_BAND;
-    end else begin
-      prod_role = ROLE_WHOLE;
-    end
-  end
-
-  // A run offered before a stop stays offered until the flush. The burst former takes nothing
-  // while stop is high. The first run of a chunk waits until its half is free.
-  assign run_valid = (prod_active_q && rec_in_ready && !stop
-                      && (!prod_first || (!claimed_q[prod_half_q] && !drop_q[prod_half_q])))
-                     || (stop && run_held_q);
-  assign run_beat = prod_entry_q;
-  assign prod_fire = run_valid && run_ready;
-
-  assign rec_in = '{
-          half: prod_half_q,
-          base: (prod_stream_q && grouped_q) ? prod_k_q : 5'(prod_block_q << prod_log2_q),
-          count: prod_count,
-          role: prod_role,
-          chunk_last: prod_chunk_last
-      };
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      run_held_q <= 1'b0;
-    end else begin
-      run_held_q <= run_valid && !run_ready;
-    end
-  end
+  cmb_dma_ptr_prod u_prod (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .stop        (stop),
+      .own_start   (decide && !hit && !nothing),
+      .decide      (decide),
+      .own_fill    (own_fill),
+      .base        (base_q),
+      .own_count   (own_count_q),
+      .nstrip      (nstrip),
+      .nblock      (nblock),
+      .chunk_log2  (chunk_log2_q),
+      .chunk_rows  (chunk_rows),
+      .use_left    (use_left),
+      .use_right   (use_right),
+      .grouped     (grouped_q),
+      .slice_rows  (slice_rows_q),
+      .rows        (job_q.rows),
+      .slices      (job_q.slices),
+      .nrows       (nrows_q),
+      .active      (prod_active),
+      .queued      (queued),
+      .queue       (want_ok),
+      .queue_fill  (want_fill),
+      .claimed     (claimed_q),
+      .dropped     (drop_q),
+      .half        (prod_half),
+      .run_valid   (run_valid),
+      .run_ready   (run_ready),
+      .run_beat    (run_beat),
+      .run_beats   (prod_count),
+      .run_fire    (prod_fire),
+      .record_ready(rec_in_ready),
+      .record      (rec_in)
+  );
 
   cmb_dma_burst #(
       .RUN_W(6)
@@ -659,234 +535,22 @@ module cmb_dma_ptr
       .ar_len   (ar_len)
   );
 
-  // Chunk after the front, started once the producer is free.
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      queued_q      <= 1'b0;
-      queued_fill_q <= '0;
-    end else if (want_ok) begin
-      queued_q      <= 1'b1;
-      queued_fill_q <= want_fill;
-    end else if (!prod_active_q) begin
-      queued_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      prod_active_q     <= 1'b0;
-      prod_stream_q     <= 1'b0;
-      prod_half_q       <= 1'b0;
-      prod_row_q        <= '0;
-      prod_block_q      <= '0;
-      prod_strip_q      <= '0;
-      prod_slice_q      <= '0;
-      prod_k_q          <= '0;
-      prod_row_base_q   <= '0;
-      prod_slice_base_q <= '0;
-      prod_entry_q      <= '0;
-      prod_fill_count_q <= '0;
-      prod_nstrip_q     <= '0;
-      prod_nblock_q     <= '0;
-      prod_log2_q       <= '0;
-      prod_left_q       <= 1'b0;
-      prod_right_q      <= 1'b0;
-    end else if ((decide && !hit && !nothing) || (!prod_active_q && queued_q && !want_ok)) begin
-      prod_active_q     <= 1'b1;
-      prod_stream_q     <= !own_fill;
-      prod_half_q       <= decide ? 1'b0 : queued_fill_q.half;
-      prod_row_q        <= '0;
-      prod_block_q      <= '0;
-      prod_strip_q      <= '0;
-      prod_slice_q      <= '0;
-      prod_k_q          <= '0;
-      if (decide) begin
-        prod_row_base_q   <= base_q;
-        prod_slice_base_q <= base_q;
-        prod_entry_q      <= base_q;
-        prod_fill_count_q <= own_count_q;
-        prod_nstrip_q     <= nstrip_q;
-        prod_nblock_q     <= nblock_q;
-        prod_log2_q       <= chunk_log2_q;
-        prod_left_q       <= use_left_q;
-        prod_right_q      <= use_right_q;
-      end else begin
-        prod_stream_q     <= 1'b0;
-        prod_row_base_q   <= queued_fill_q.entry;
-        prod_slice_base_q <= queued_fill_q.entry;
-        prod_entry_q      <= queued_fill_q.entry;
-        prod_fill_count_q <= queued_fill_q.count;
-        prod_nstrip_q     <= queued_fill_q.nstrip;
-        prod_nblock_q     <= queued_fill_q.nblock;
-        prod_log2_q       <= queued_fill_q.log2;
-        prod_left_q       <= queued_fill_q.use_left;
-        prod_right_q      <= queued_fill_q.use_right;
-      end
-    end else if (prod_fire) begin
-      if (prod_chunk_last) begin
-        prod_half_q <= !prod_half_q;
-      end
-
-      if (prod_stream_q && grouped_q) begin
-        // load order: row, slice, strip
-        prod_k_q <= prod_chunk_last ? '0 : prod_k_q + 1'b1;
-        if (!prod_last_strip) begin
-          prod_strip_q <= prod_strip_q + 1'b1;
-          prod_entry_q <= prod_entry_q + ENTRY_W'(slice_rows_q);
-        end else if (!prod_last_slice) begin
-          prod_strip_q      <= '0;
-          prod_slice_q      <= prod_slice_q + 1'b1;
-          prod_slice_base_q <= prod_slice_base_q + ENTRY_W'(job_q.rows);
-          prod_entry_q      <= prod_slice_base_q + ENTRY_W'(job_q.rows);
-        end else begin
-          prod_strip_q      <= '0;
-          prod_slice_q      <= '0;
-          prod_row_q        <= prod_row_q + 1'b1;
-          prod_row_base_q   <= prod_row_base_q + 1'b1;
-          prod_slice_base_q <= prod_row_base_q + 1'b1;
-          prod_entry_q      <= prod_row_base_q + 1'b1;
-          prod_active_q     <= !prod_last_row;
-        end
-      end else begin
-        // table order: chunk, strip, slice
-        if (!prod_last_block) begin
-          prod_block_q <= prod_block_q + 1'b1;
-          prod_entry_q <= prod_entry_q + ENTRY_W'(job_q.rows);
-          if (!prod_last_slice) begin
-            prod_slice_q <= prod_slice_q + 1'b1;
-          end else begin
-            prod_slice_q <= '0;
-            prod_strip_q <= prod_strip_q + 1'b1;
-          end
-        end else begin
-          prod_block_q    <= '0;
-          prod_strip_q    <= '0;
-          prod_slice_q    <= '0;
-          prod_row_q      <= prod_row_q + 16'(chunk_rows);
-          prod_row_base_q <= prod_row_base_q + ENTRY_W'(chunk_rows);
-          prod_entry_q    <= prod_row_base_q + ENTRY_W'(chunk_rows);
-          prod_active_q   <= !prod_last_row;
-        end
-      end
-    end
-  end
-
   // RECEIVER
-  // Every run has buffer space before it is issued, so entries are always taken.
-  // verilator lint_off PINCONNECTEMPTY
-  cmb_fifo #(
-      .WIDTH($bits(record_t)),
-      .DEPTH(MAX_OUTSTANDING)
-  ) u_records (
-      .clk      (clk),
-      .rst_n    (rst_n && !clear),
-      .in_valid (prod_fire),
-      .in_ready (rec_in_ready),
-      .in_data  (rec_in),
-      .out_valid(rec_valid),
-      .out_ready(rec_pop),
-      .out_data (rec),
-      .count    ()                  // ready alone tells when there is space
+  cmb_dma_ptr_buffer u_buffer (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (clear),
+      .stop        (stop),
+      .record_valid(prod_fire),
+      .record_ready(rec_in_ready),
+      .record      (rec_in),
+      .beat_valid  (beat_valid),
+      .beat_ready  (beat_ready),
+      .beat_data   (beat_data),
+      .landed      (landed),
+      .read_addr   (read_addr),
+      .read_seg    (read_seg)
   );
-  // verilator lint_on PINCONNECTEMPTY
-
-  assign beat_ready = 1'b1;
-  assign rec_pop    = rec_valid && ((beat_valid && (rec_offset_q == rec.count - 1'b1)) || stop);
-  assign take       = beat_valid && rec_valid && !stop;
-
-  // The beat's fields are taken into registers as they arrive, and the segment is formed from
-  // them in the next cycle, to keep the read port's skid buffer off the length adders.
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      rec_offset_q <= '0;
-      take_q       <= 1'b0;
-      take_addr_q  <= '0;
-      take_fill_q  <= 1'b0;
-      take_half_q  <= 1'b0;
-      take_role_q  <= ROLE_WHOLE;
-      take_start_q <= '0;
-      take_left_q  <= '0;
-      take_body_q  <= '0;
-      take_right_q <= '0;
-    end else begin
-      take_q <= take;
-      if (take) begin
-        rec_offset_q <= rec_pop ? '0 : rec_offset_q + 1'b1;
-        take_addr_q  <= half_base(rec.half) + 6'(rec.base + rec_offset_q[4:0]);
-        take_fill_q  <= rec_pop && rec.chunk_last;
-        take_half_q  <= rec.half;
-        take_role_q  <= rec.role;
-        take_start_q <= beat_data[AXI_AW-1:2];
-        take_left_q  <= beat_data[79:64];
-        take_body_q  <= beat_data[111:80];
-        take_right_q <= beat_data[127:112];
-      end
-    end
-  end
-
-  // ENTRY TO SEGMENT
-  always_comb begin
-    case (take_role_q)
-      ROLE_RIGHT_BAND: begin
-        entry_offset = WORDS_W'(take_left_q) + WORDS_W'(take_body_q);
-        entry_words  = WORDS_W'(take_right_q);
-      end
-      ROLE_LEFT_BAND: begin
-        entry_offset = '0;
-        entry_words  = WORDS_W'(take_left_q);
-      end
-      default: begin
-        entry_offset = '0;
-        entry_words  = WORDS_W'(take_left_q) + WORDS_W'(take_body_q) + WORDS_W'(take_right_q);
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      write_q        <= 1'b0;
-      write_addr_q   <= '0;
-      write_start_q  <= '0;
-      write_offset_q <= '0;
-      write_words_q  <= '0;
-      write_fill_q   <= 1'b0;
-      write_half_q   <= 1'b0;
-    end else begin
-      write_q <= take_q && !stop;
-      if (take_q) begin
-        write_addr_q   <= take_addr_q;
-        write_start_q  <= take_start_q;
-        write_offset_q <= entry_offset;
-        write_words_q  <= entry_words;
-        write_fill_q   <= take_fill_q;
-        write_half_q   <= take_half_q;
-      end
-    end
-  end
-
-  assign write_seg.start = write_start_q + START_W'(write_offset_q);
-  assign write_seg.words = write_words_q;
-
-  // One RAM per buffer half, so that each stays below the size that goes to a macro
-  segment_t half_seg[2];
-
-  for (genvar h = 0; h < 2; h++) begin : g_half
-    cmb_ram_1r1w #(
-        .WIDTH          ($bits(segment_t)),
-        .DEPTH          (HALF),
-        .REGISTERED_READ(1'b0)
-    ) u_entries (
-        .clk  (clk),
-        .we   (write_q && (write_addr_q[5] == 1'(h))),
-        .waddr(write_addr_q[4:0]),
-        .wdata(write_seg),
-        .re   (1'b1),
-        .raddr(read_addr[4:0]),
-        .rdata(half_seg[h])
-    );
-  end
-
-  assign read_seg = half_seg[read_addr[5]];
 
   // HALVES
   // A dropped half is released only once the chunk in flight into it has landed, so that no
@@ -906,10 +570,10 @@ module cmb_dma_ptr
           if (drop_half[h]) begin
             drop_q[h] <= 1'b1;
           end
-          if (prod_fire && (prod_half_q == 1'(h))) begin
+          if (prod_fire && (prod_half == 1'(h))) begin
             claimed_q[h] <= 1'b1;
           end
-          if (write_q && write_fill_q && (write_half_q == 1'(h))) begin
+          if (landed[h]) begin
             filled_q[h] <= 1'b1;
           end
         end
@@ -919,7 +583,7 @@ module cmb_dma_ptr
 
   // CONSUMER
   // Entries leave in load order: row, slice, strip.
-  assign cons_last_strip = (cons_strip_q == nstrip_q - 1'b1);
+  assign cons_last_strip = (cons_strip_q == nstrip - 1'b1);
   assign cons_last_slice = (cons_slice_q == job_q.slices - 1'b1);
   assign cons_last_row = (cons_row_q == nrows_q - 1'b1);
   assign cons_chunk_end  = (stream_q && grouped_q)

@@ -2,6 +2,7 @@ rtl/cmb_rr_arb.sv
 rtl/cmb_ram_1r1w.sv
 rtl/cmb_fifo.sv
 rtl/cmb_dma_store_pkg.sv
+rtl/cmb_dma_ptr_pkg.sv
 rtl/cmb_dma_store_rd.sv
 rtl/cmb_dma_store_asm.sv
 rtl/cmb_dma_store_pack.sv
@@ -12,6 +13,9 @@ rtl/cmb_dma_burst.sv
 rtl/cmb_dma_rd.sv
 rtl/cmb_dma_fetch.sv
 rtl/cmb_dma_wload.sv
+rtl/cmb_dma_ptr_span.sv
+rtl/cmb_dma_ptr_prod.sv
+rtl/cmb_dma_ptr_buffer.sv
 rtl/cmb_dma_ptr.sv
 rtl/cmb_dma_unpack.sv
 rtl/cmb_dma_evtbuf.sv

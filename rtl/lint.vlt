@@ -10,7 +10,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cmb_dma_ctl_if.sv" -match "*fetch_las
 
 // A pointer entry's address bits 63:40 are zero in the format, and its address is 16-byte
 // aligned, so the pointer unit takes only the bits it stores.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/cmb_dma_ptr.sv" -match "*beat_data*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/cmb_dma_ptr_buffer.sv" -match "*beat_data*"
 
 // Format constants of the package that only the testbench and the documents use.
 lint_off -rule UNUSEDPARAM -file "*rtl/cmb_pkg.sv" -match "*WGT_BYTES*"

@@ -1,6 +1,7 @@
 rtl/cmb_pkg.sv
 rtl/cmb_dispatch_pkg.sv
 rtl/cmb_dma_store_pkg.sv
+rtl/cmb_dma_ptr_pkg.sv
 rtl/if/cmb_axi_if.sv
 rtl/if/cmb_apb_if.sv
 rtl/if/cmb_dma_ctl_if.sv
@@ -43,6 +44,9 @@ rtl/cmb_dma_burst.sv
 rtl/cmb_dma_rd.sv
 rtl/cmb_dma_fetch.sv
 rtl/cmb_dma_wload.sv
+rtl/cmb_dma_ptr_span.sv
+rtl/cmb_dma_ptr_prod.sv
+rtl/cmb_dma_ptr_buffer.sv
 rtl/cmb_dma_ptr.sv
 rtl/cmb_dma_unpack.sv
 rtl/cmb_dma_evtbuf.sv

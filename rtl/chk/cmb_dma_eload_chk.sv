@@ -230,7 +230,7 @@ bind cmb_dma_eload cmb_dma_eload_chk #(
     .ahead_half  (u_ptr.front),
     .ahead_spans (!u_ptr.fits),
     .ahead_valid (|u_ptr.kept_q),
-    .run_half    (u_ptr.prod_half_q),
+    .run_half    (u_ptr.prod_half),
     .half_claimed(u_ptr.claimed_q),
     .half_filled (u_ptr.filled_q)
 );
