@@ -196,7 +196,7 @@ Storage
    * - depthwise carry RAM, ``cmb_dma_scatter``
      - per bank 8 regions x 7 events x 32 bits, 28,672 flops
      - events of a region short of a whole word
-   * - pointer entry ring, ``cmb_dma_ptr``
+   * - pointer entry ring, ``cmb_dma_ptr_buffer``
      - 2 halves of 32 entries x 71 bits
      - segment start and length of input pointer entries
    * - fire parameter RAMs, ``cmb_fire_lane``
@@ -284,6 +284,8 @@ Pointer reader entry ring
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The pointer reader (``cmb_dma_ptr``) keeps two halves of 32 entries. A chunk is the same rows of every storage block (strip and slice) the load needs, as many rows as fit every block into one half, a power of two up to 32. Past 32 blocks the entries of one row go in groups of 32, one entry per burst. A load whose rows fit one chunk takes its entries from the halves when they hold them, from one half or running on into the other. On a miss both halves are dropped, once no chunk is in flight into either, and the load reads its own rows into half 0. The other half then receives the chunk after the one the load starts in, or the next strip's first chunk when the table has no rows left, so the next tile and the first tile of the next strip find their entries. A dropped half is released only once the chunk in flight into it has landed, so no entry is written over a newer chunk.
+
+The reader plans each load in a chain of states, one step of arithmetic per state, so that it meets the clock. The load's strips and blocks come from ``cmb_dma_ptr_span``, whose four stages turn the first strip, the bands and the table's size into the first strip read, the strip count and the block count. The same module gives the next strip's blocks. The load steps it one stage per planning state, and the next strip steps it every cycle from the first strip after the load's, so that the result settles before the plan is made. The producer (``cmb_dma_ptr_prod``) turns the load's chunks, and the chunk queued for the other half, into runs of entries for the burst former. The buffer (``cmb_dma_ptr_buffer``) keeps the receive records, turns each entry into a segment and writes it into one of the two halves, each a RAM of its own.
 
 The table does not change while loads of a layer follow each other, but it may before a later command. Entries are therefore dropped on every miss and whenever a command fetch is taken with no load in flight. The README lists the weaknesses of the ring that were found by reading it.
 
