@@ -127,7 +127,8 @@ module cmb_dma_ptr_prod
     end
   end
 
-  // Chunk after the front, started once the producer is free.
+  // Chunk after the front, started once the producer is free. A chunk is queued only in the
+  // state after the plan, when none waits, so the start below need not wait for the queue input.
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       queued_q      <= 1'b0;
@@ -159,7 +160,7 @@ module cmb_dma_ptr_prod
       prod_log2_q       <= '0;
       prod_left_q       <= 1'b0;
       prod_right_q      <= 1'b0;
-    end else if (own_start || (!prod_active_q && queued_q && !queue)) begin
+    end else if (own_start || (!prod_active_q && queued_q)) begin
       prod_active_q     <= 1'b1;
       prod_stream_q     <= !own_fill;
       prod_half_q       <= decide ? 1'b0 : queued_fill_q.half;

@@ -42,6 +42,8 @@ module cmb_dma_eload_chk
     input logic ahead_half,    // with ahead_hit: the half it starts in
     input logic ahead_spans,   // with ahead_hit: it runs on into the other half
     input logic ahead_valid,
+    input logic ptr_queue,     // a chunk is queued for the half the job does not start in
+    input logic ptr_queued,
     input logic run_half,
     input logic [1:0] half_claimed,
     input logic [1:0] half_filled
@@ -163,6 +165,10 @@ module cmb_dma_eload_chk
   a_hit_reads_ahead_only :
   assert property (hit_job_q && ptr_run_valid |-> (run_half != hit_half_q) && !hit_spans_q);
 
+  // The producer starts a waiting chunk without regard to a new one.
+  a_queue_only_when_empty :
+  assert property (ptr_queue |-> !ptr_queued);
+
   logic fetched_q;
 
   always_ff @(posedge clk) begin
@@ -230,6 +236,8 @@ bind cmb_dma_eload cmb_dma_eload_chk #(
     .ahead_half  (u_ptr.front),
     .ahead_spans (!u_ptr.fits),
     .ahead_valid (|u_ptr.kept_q),
+    .ptr_queue   (u_ptr.want_ok),
+    .ptr_queued  (u_ptr.queued),
     .run_half    (u_ptr.prod_half),
     .half_claimed(u_ptr.claimed_q),
     .half_filled (u_ptr.filled_q)
