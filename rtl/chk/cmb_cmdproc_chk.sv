@@ -149,6 +149,7 @@ module cmb_cmdproc_chk
   // The store engine holds two jobs, every other engine one. The depthwise dispatcher holds
   // two tile jobs, whose dones come in job order.
   logic [5:0][1:0] dma_open_q;
+  logic [5:0][1:0] dma_held;  // jobs still in their engines when a job is taken
   logic [5:0][1:0] ahead_open_q;  // the read-ahead jobs among them
   logic [1:0]      tile_open_q;
   logic            fire_open_q;
@@ -188,14 +189,22 @@ module cmb_cmdproc_chk
     end
   end
 
+  // An engine frees its slot as its done leaves for the DMA's done register, so a job of the
+  // same kind can be taken in the cycle that done arrives here. That done no longer holds room.
+  always_comb begin
+    for (int k = 0; k < 6; k++) begin
+      dma_held[k] = dma_open_q[k] - 2'(done_valid && (int'(done_kind) == k));
+    end
+  end
+
   a_one_dma_job_per_kind :
-  assert property (job_take && !(job.kind inside {JOB_ESTORE, JOB_ELOAD}) |-> dma_open_q[job.kind] == '0);
+  assert property (job_take && !(job.kind inside {JOB_ESTORE, JOB_ELOAD}) |-> dma_held[job.kind] == '0);
 
   a_two_event_loads :
-  assert property (job_take && (job.kind == JOB_ELOAD) |-> dma_open_q[JOB_ELOAD] < 2'd2);
+  assert property (job_take && (job.kind == JOB_ELOAD) |-> dma_held[JOB_ELOAD] < 2'd2);
 
   a_two_stores :
-  assert property (job_take && (job.kind == JOB_ESTORE) |-> dma_open_q[JOB_ESTORE] < 2'd2);
+  assert property (job_take && (job.kind == JOB_ESTORE) |-> dma_held[JOB_ESTORE] < 2'd2);
 
   // The layer sequencer offers a load or store only when its engine has room, so that it never
   // blocks the port for the other jobs of the layer. The merge sequencer does the same with its

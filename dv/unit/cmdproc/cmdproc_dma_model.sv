@@ -41,6 +41,10 @@ module cmdproc_dma_model
   int unsigned beat_gap_percent = 20;
   int unsigned max_events = 300;  // events of an event load
   int unsigned store_delay = 0;  // longest store write-back after fire's records, 0 for max_delay
+  int unsigned load_delay = 0;  // time of every event load, 0 for a random one up to max_delay
+  // A job of a kind that has a job open waits for that kind's done and is taken no earlier than
+  // the cycle the done is shown, which is the earliest a real engine can free its slot.
+  bit          take_on_done = 0;
 
   // LOG
   job_entry_t log_q[$];
@@ -94,6 +98,8 @@ module cmdproc_dma_model
   logic                       error_pending;
   logic                       error_shown;
   int                         error_wait;
+  // jobs taken whose done the DUT has not yet seen
+  int                         unseen                                   [KINDS];
 
   // OUTPUT REGISTERS
   logic          [ KINDS-1:0] busy_q;  // no room for a job of the kind
@@ -130,6 +136,7 @@ module cmdproc_dma_model
     loads.delete();
     done_list.delete();
     done_entry.delete();
+    foreach (unseen[k]) unseen[k] = 0;
     error_pending = 1'b0;
   endfunction
 
@@ -166,6 +173,7 @@ module cmdproc_dma_model
     slot.job = job;
     slot.delay = $urandom_range(
         1, ((job.kind == JOB_ESTORE) && (store_delay != 0)) ? store_delay : max_delay);
+    if ((job.kind == JOB_ELOAD) && (load_delay != 0)) slot.delay = int'(load_delay);
     slot.beat = 0;
     slot.events = entry.events;
     slot.released = 1'b0;
@@ -192,6 +200,7 @@ module cmdproc_dma_model
     logic                       show_done;
     cmb_dma_done_t              done_next;
     logic                       unreleased;
+    logic          [ KINDS-1:0] wait_done;
 
     cycle++;
     beat_valid = 1'b0;
@@ -210,7 +219,11 @@ module cmdproc_dma_model
       clear_slots();
       error_shown = 1'b0;
     end else begin
-      if (dma.job_valid && dma.job_ready) take_job(dma.job);
+      if (dma.job_valid && dma.job_ready) begin
+        take_job(dma.job);
+        unseen[dma.job.kind]++;
+      end
+      if (done_valid_q) unseen[done_out_q.kind]--;
 
       // fire's records go to the oldest store that has not had them
       if (store_release) begin
@@ -311,9 +324,13 @@ module cmdproc_dma_model
     done_out_q    <= done_next;
     unreleased = 1'b0;
     foreach (stores[i]) unreleased |= !stores[i].released;
-    for (int k = 0; k < KINDS; k++) busy_q[k] <= slots[k].busy;
-    busy_q[JOB_ESTORE] <= (stores.size() >= STORE_SLOTS);
-    busy_q[JOB_ELOAD] <= (loads.size() >= LOAD_SLOTS);
+    for (int k = 0; k < KINDS; k++) begin
+      wait_done[k] = take_on_done && (unseen[k] != 0)
+                     && !(show_done && (int'(done_next.kind) == k));
+    end
+    for (int k = 0; k < KINDS; k++) busy_q[k] <= slots[k].busy || wait_done[k];
+    busy_q[JOB_ESTORE] <= (stores.size() >= STORE_SLOTS) || wait_done[JOB_ESTORE];
+    busy_q[JOB_ELOAD] <= (loads.size() >= LOAD_SLOTS) || wait_done[JOB_ELOAD];
     store_active_q <= unreleased;
     error_q <= error_shown;
     ready_q <= rst_n && !flush && !dma.stop && !error_pending && !error_shown && ($urandom_range(

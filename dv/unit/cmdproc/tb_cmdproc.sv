@@ -213,6 +213,16 @@ module tb_cmdproc;
     end
   end
 
+  // JOBS TAKEN WITH A DONE OF THEIR KIND
+  int take_at_done[6];
+
+  always @(posedge clk) begin
+    if (rst_n && dma.job_valid && dma.job_ready && dma.done_valid
+        && (dma.job.kind == dma.done.kind)) begin
+      take_at_done[int'(dma.job.kind)]++;
+    end
+  end
+
   // APB DRIVER
   // Requests change on the falling edge, so they never race the DUT's sampling edge.
   initial begin
@@ -2905,6 +2915,39 @@ module tb_cmdproc;
 
   // Three layers with no barrier: B, on the other sub-bank, is read ahead with its weights while
   // A runs, and C, on B's sub-bank, only up to its descriptor check while B runs.
+  // The DMA model holds a second event load or store until the done of the one before it, and
+  // takes it in the cycle that done arrives. The checker's open-job counts must let it through.
+  task automatic t_take_at_done();
+    layer_t l;
+    begin_test("take_at_done");
+    do_reset();
+    ring_init(RING_ADDR, 8);
+    wr(R_CTRL, CTRL_ENABLE);
+    foreach (take_at_done[k]) take_at_done[k] = 0;
+    u_dma.take_on_done  = 1'b1;
+    u_dma.ready_percent = 100;
+    u_dma.load_delay    = 100;
+    u_dma.store_delay   = 200;
+
+    run_layer(base_layer(), 16'hF001, DESC_AREA);
+    l = base_layer();
+    l.carry = 0;
+    l.tile_h = 2;
+    l.out_c = 640;
+    l.ring_log2 = 3;
+    run_layer(l, 16'hF002, DESC_AREA + 40'h100);
+
+    u_dma.take_on_done  = 1'b0;
+    u_dma.ready_percent = 70;
+    u_dma.load_delay    = 0;
+    u_dma.store_delay   = 0;
+    $display("[%0t] take_at_done: event loads %0d, stores %0d", $time, take_at_done[JOB_ELOAD],
+             take_at_done[JOB_ESTORE]);
+    check(take_at_done[JOB_ELOAD] > 0, "no event load was taken with an event load done");
+    check(take_at_done[JOB_ESTORE] > 0, "no store was taken with a store done");
+    end_test();
+  endtask
+
   task automatic t_prefetch();
     layer_t              a;
     layer_t              b;
@@ -3205,6 +3248,7 @@ module tb_cmdproc;
     if (selected("dw")) t_dw();
     if (selected("prefetch")) t_prefetch();
     if (selected("prefetch_errors")) t_prefetch_errors();
+    if (selected("take_at_done")) t_take_at_done();
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0 || passed == 0) $fatal(1, "cmdproc unit tests failed");
