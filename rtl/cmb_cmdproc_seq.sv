@@ -46,14 +46,6 @@ module cmb_cmdproc_seq
     SQ_RUN
   } seq_state_e;
 
-  typedef enum logic [2:0] {
-    LD_IDLE,
-    LD_ROWS,
-    LD_SPAN,
-    LD_FRAME,
-    LD_ISSUE
-  } load_state_e;
-
   // Input tile held in buffer A or B
   typedef struct packed {
     logic signed [15:0]      frame_row;
@@ -78,7 +70,6 @@ module cmb_cmdproc_seq
   } unit_info_t;
 
   seq_state_e               state_q;
-  load_state_e              load_state_q;
 
   // LAYER CONSTANTS
   logic        [       2:0] ksize;
@@ -86,7 +77,6 @@ module cmb_cmdproc_seq
   logic                     stride2;
   logic                     carry;
   logic                     pool3;
-  logic                     is_fc;
   logic                     is_dw;
   logic                     dense;
   logic                     streamed;
@@ -102,7 +92,6 @@ module cmb_cmdproc_seq
   assign stride2         = desc.ctrl.stride2;
   assign carry           = desc.ctrl.carry;
   assign pool3           = (desc.ctrl.pool == POOL_3X3);
-  assign is_fc           = (desc.ctrl.mode == MODE_FC);
   assign is_dw           = (desc.ctrl.mode == MODE_DW);
   assign dense           = desc.ctrl.in_dense;
   assign streamed        = (desc.blocks != '0);
@@ -114,17 +103,23 @@ module cmb_cmdproc_seq
   assign image_pes       = (desc.ctrl.mode == MODE_PW) ? desc.groups_g : 5'(NUM_PE);
 
   // LOAD POSITION
-  logic [15:0] strip_q;  // j
-  logic [15:0] tile_q;  // t
-  logic [15:0] strip_col_q;  // j x tile_w
-  logic [15:0] tile_row_q;  // t x tile_h
-  logic [15:0] strip_first_q;  // j x in_join
-  logic        load_buffer_q;  // input tile index mod 2
-  logic        last_tile;
-  logic        last_strip;
-
-  assign last_tile  = (tile_q + 16'd1 == geom.tiles);
-  assign last_strip = (strip_q + 16'd1 == geom.strips);
+  logic        [15:0] strip_q;
+  logic        [15:0] strip_first_q;
+  logic               load_buffer_q;
+  logic               load_ready;
+  logic               last_tile;
+  logic               last_strip;
+  logic        [15:0] out_row_q;
+  logic        [15:0] out_col_q;
+  logic        [ 7:0] rows_q;
+  logic        [ 7:0] cols_q;
+  logic        [ 7:0] records_q;
+  logic signed [15:0] frame_row_q;
+  logic signed [15:0] frame_col_q;
+  logic        [15:0] row_first_q;
+  logic        [15:0] row_last_q;
+  logic        [15:0] col_first_q;
+  logic        [15:0] col_last_q;
 
   // DISPATCH POSITION
   logic [7:0] slice_q;
@@ -141,38 +136,12 @@ module cmb_cmdproc_seq
   logic                         store_half_q;
   logic                         final_store_q;  // the last unit's store is queued
 
-  // TILE GEOMETRY
-  // The 3x3 pooling overlap adds one conv row above and one column left of every tile but
-  // the first, so that no pooling window crosses a tile edge.
-  logic                         extend_row;
-  logic                         extend_col;
-  logic                         tile_spill;
-  logic        [EVT_BANK_W-1:0] load_bank;
-  logic        [EVT_BANK_W-1:0] dispatch_bank;
-  logic        [           2:0] buf_banks_log2;
-  logic        [          15:0] next_row_q;  // (t + 1) x tile_h
-  logic        [          15:0] next_col_q;  // (j + 1) x tile_w
-  logic        [          15:0] out_row_q;
-  logic        [          15:0] out_col_q;
-  logic        [          15:0] end_row_q;  // last conv row of the tile
-  logic        [          15:0] end_col_q;  // last conv column of the strip
-  logic        [           7:0] body_rows_q;  // rows without the overlap
-  logic        [           7:0] body_cols_q;
-  logic        [           7:0] rows_q;
-  logic        [           7:0] cols_q;
-  logic signed [          17:0] top_q;  // first input row before clipping
-  logic signed [          17:0] bottom_q;  // last input row before clipping
-  logic signed [          15:0] frame_row_q;  // job frames are 16-bit signed
-  logic signed [          15:0] frame_col_q;
-  logic signed [          17:0] right_q;  // last input column before clipping
-  logic        [          15:0] row_first_q;
-  logic        [          15:0] row_last_q;
-  logic        [          15:0] col_first_q;
-  logic        [          15:0] col_last_q;
-  logic        [           7:0] records_q;
+  // INPUT BUFFERS
+  logic                  tile_spill;
+  logic [EVT_BANK_W-1:0] load_bank;
+  logic [EVT_BANK_W-1:0] dispatch_bank;
+  logic [           2:0] buf_banks_log2;
 
-  assign extend_row = pool3 && (tile_q != '0);
-  assign extend_col = pool3 && (strip_q != '0);
   assign tile_spill = carry && !last_tile;
   // Depthwise buffers are the halves of the per-PE banks, named 0 for A and 1 for B.
   always_comb begin
@@ -185,104 +154,6 @@ module cmb_cmdproc_seq
       dispatch_bank = desc.ibuf_bank
                       + (dispatch_buffer_q ? EVT_BANK_W'(1 << desc.ibuf_banks_log2) : '0);
       buf_banks_log2 = desc.ibuf_banks_log2;
-    end
-  end
-
-  // Offsets that hold for the whole layer
-  logic signed [17:0] carry_offset;  // K - S - pad
-  logic signed [17:0] halo_offset;  // K - 1 - pad
-  logic signed [17:0] last_row;
-  logic signed [17:0] last_col;
-
-  assign carry_offset = 18'($signed(right_halo));
-  assign halo_offset  = 18'(ksize) - 18'(pad) - 18'sd1;
-  assign last_row     = $signed({2'b00, desc.in_h}) - 18'sd1;
-  assign last_col     = $signed({2'b00, desc.in_w}) - 18'sd1;
-
-  // Rows and columns times the stride
-  logic signed [17:0] row_scaled;
-  logic signed [17:0] col_scaled;
-  logic signed [17:0] next_scaled;
-  logic signed [17:0] end_scaled;
-  logic signed [17:0] end_col_scaled;
-
-  assign row_scaled     = {2'b00, out_row_q} << stride2;
-  assign col_scaled     = {2'b00, out_col_q} << stride2;
-  assign next_scaled    = {2'b00, next_row_q} << stride2;
-  assign end_scaled     = {2'b00, end_row_q} << stride2;
-  assign end_col_scaled = {2'b00, end_col_q} << stride2;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_row_q   <= '0;
-      out_col_q   <= '0;
-      end_row_q   <= '0;
-      end_col_q   <= '0;
-      body_rows_q <= '0;
-      body_cols_q <= '0;
-      rows_q      <= '0;
-      cols_q      <= '0;
-      top_q       <= '0;
-      bottom_q    <= '0;
-      frame_row_q <= '0;
-      frame_col_q <= '0;
-      right_q     <= '0;
-      row_first_q <= '0;
-      row_last_q  <= '0;
-      col_first_q <= '0;
-      col_last_q  <= '0;
-      records_q   <= '0;
-    end else begin
-      unique case (load_state_q)
-        // first conv row and column, and the tile size
-        LD_ROWS: begin
-          out_row_q   <= tile_row_q - 16'(extend_row);
-          out_col_q   <= strip_col_q - 16'(extend_col);
-          body_rows_q <= (next_row_q > desc.out_h) ? 8'(desc.out_h - tile_row_q) : desc.tile_h;
-          body_cols_q <= (next_col_q > desc.out_w) ? 8'(desc.out_w - strip_col_q) : desc.tile_w;
-          end_row_q   <= ((next_row_q > desc.out_h) ? desc.out_h : next_row_q) - 16'd1;
-          end_col_q   <= ((next_col_q > desc.out_w) ? desc.out_w : next_col_q) - 16'd1;
-          // An FC layer is one unit of one output position, whatever its tile fields hold.
-          if (is_fc) begin
-            body_rows_q <= 8'd1;
-            body_cols_q <= 8'd1;
-            end_row_q   <= '0;
-            end_col_q   <= '0;
-          end
-        end
-        // input rows the tile reads, before clipping
-        LD_SPAN: begin
-          rows_q      <= body_rows_q + 8'(extend_row);
-          cols_q      <= body_cols_q + 8'(extend_col);
-          frame_col_q <= 16'(col_scaled - 18'(pad));
-          right_q     <= end_col_scaled + halo_offset;
-          if (is_fc) begin
-            top_q    <= 18'sd0;
-            bottom_q <= last_row;
-          end else if (carry) begin
-            top_q    <= (tile_q == '0) ? 18'sd0 : row_scaled + carry_offset;
-            bottom_q <= last_tile ? last_row : next_scaled + carry_offset - 18'sd1;
-          end else begin
-            top_q    <= row_scaled - 18'(pad);
-            bottom_q <= end_scaled + halo_offset;
-          end
-          unique case (desc.ctrl.pool)
-            // A strip of one column under 2x2 pooling has no output strip.
-            POOL_2X2: records_q <= (body_cols_q < 8'd2) ? '0 : body_rows_q >> 1;
-            POOL_3X3: records_q <= 8'((9'(body_rows_q) + 9'd1) >> 1);
-            default:  records_q <= body_rows_q;
-          endcase
-        end
-        // frame and clipping to the layer
-        LD_FRAME: begin
-          frame_row_q <= top_q[15:0];
-          row_first_q <= top_q[17] ? '0 : (top_q[16] ? '1 : top_q[15:0]);
-          row_last_q  <= (bottom_q > last_row) ? last_row[15:0] : bottom_q[15:0];
-          col_first_q <= frame_col_q[15] ? '0 : frame_col_q;
-          col_last_q  <= (right_q > last_col) ? last_col[15:0] : right_q[15:0];
-        end
-        default: ;
-      endcase
     end
   end
 
@@ -381,7 +252,7 @@ module cmb_cmdproc_seq
   // An event load may be queued behind the one in flight, so that the DMA reads its pointer
   // entries and packets while the other's packets stream. The second one waits for the layer's
   // weights, which it would otherwise delay. The dense loader takes one load at a time.
-  assign want_load = (load_state_q == LD_ISSUE) && !buffer_busy_q[load_buffer_q]
+  assign want_load = load_ready && !buffer_busy_q[load_buffer_q]
                      && ((eloads_q == '0) || (!dense && (eloads_q == 2'd1) && weights_loaded));
   assign issue_weights = port_free && (state_q == SQ_WEIGHTS) && weights_free
                          && (desc.weight_words != '0);
@@ -455,6 +326,34 @@ module cmb_cmdproc_seq
   );
   assign issue_fire = !stop && params_in && !fire_busy_q && half_dispatched_q[fire_half_q]
                       && !half_firing_q[fire_half_q];
+
+  // INPUT TILES
+  cmb_cmdproc_load u_load (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .flush      (flush),
+      .desc       (desc),
+      .geom       (geom),
+      .layer_start(layer_start),
+      .issue_load (issue_load),
+      .load_ready (load_ready),
+      .load_buffer(load_buffer_q),
+      .last_tile  (last_tile),
+      .last_strip (last_strip),
+      .strip      (strip_q),
+      .strip_first(strip_first_q),
+      .out_row    (out_row_q),
+      .out_col    (out_col_q),
+      .rows       (rows_q),
+      .cols       (cols_q),
+      .records    (records_q),
+      .frame_row  (frame_row_q),
+      .frame_col  (frame_col_q),
+      .row_first  (row_first_q),
+      .row_last   (row_last_q),
+      .col_first  (col_first_q),
+      .col_last   (col_last_q)
+  );
 
   // JOBS
   cmb_dma_job_t        job_q;
@@ -714,15 +613,6 @@ module cmb_cmdproc_seq
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       state_q           <= SQ_IDLE;
-      load_state_q      <= LD_IDLE;
-      strip_q           <= '0;
-      tile_q            <= '0;
-      strip_col_q       <= '0;
-      tile_row_q        <= '0;
-      next_row_q        <= '0;
-      next_col_q        <= '0;
-      strip_first_q     <= '0;
-      load_buffer_q     <= 1'b0;
       slice_q           <= '0;
       dispatch_buffer_q <= 1'b0;
       dispatch_half_q   <= 1'b0;
@@ -744,14 +634,6 @@ module cmb_cmdproc_seq
       unique case (state_q)
         SQ_IDLE: begin
           if (start) begin
-            strip_q           <= '0;
-            tile_q            <= '0;
-            strip_col_q       <= '0;
-            tile_row_q        <= '0;
-            next_row_q        <= 16'(desc.tile_h);
-            next_col_q        <= 16'(desc.tile_w);
-            strip_first_q     <= '0;
-            load_buffer_q     <= 1'b0;
             slice_q           <= '0;
             dispatch_buffer_q <= 1'b0;
             dispatch_half_q   <= 1'b0;
@@ -761,7 +643,6 @@ module cmb_cmdproc_seq
             store_half_q      <= 1'b0;
             final_store_q     <= 1'b0;
             stored_all_q      <= 1'b0;
-            load_state_q      <= LD_ROWS;
             if (streamed) state_q <= SQ_PARAMS;
             else if (preloaded) state_q <= SQ_RUN;
             else state_q <= SQ_WEIGHTS;
@@ -785,36 +666,6 @@ module cmb_cmdproc_seq
           end
         end
         default: state_q <= SQ_IDLE;
-      endcase
-
-      // input tiles in strip and tile order, one ahead of the dispatch
-      unique case (load_state_q)
-        LD_ROWS:  load_state_q <= LD_SPAN;
-        LD_SPAN:  load_state_q <= LD_FRAME;
-        LD_FRAME: load_state_q <= LD_ISSUE;
-        LD_ISSUE: begin
-          if (issue_load) begin
-            load_buffer_q <= !load_buffer_q;
-            if (!last_tile) begin
-              tile_q       <= tile_q + 16'd1;
-              tile_row_q   <= next_row_q;
-              next_row_q   <= next_row_q + 16'(desc.tile_h);
-              load_state_q <= LD_ROWS;
-            end else if (!last_strip) begin
-              tile_q        <= '0;
-              tile_row_q    <= '0;
-              next_row_q    <= 16'(desc.tile_h);
-              strip_q       <= strip_q + 16'd1;
-              strip_col_q   <= next_col_q;
-              next_col_q    <= next_col_q + 16'(desc.tile_w);
-              strip_first_q <= strip_first_q + 16'(desc.in_join);
-              load_state_q  <= LD_ROWS;
-            end else begin
-              load_state_q <= LD_IDLE;
-            end
-          end
-        end
-        default:  ;
       endcase
 
       // work units in strip, tile and slice order

@@ -1,5 +1,6 @@
 rtl/cmb_cmdproc_div.sv
 rtl/cmb_cmdproc_check.sv
+rtl/cmb_cmdproc_load.sv
 rtl/cmb_cmdproc_seq.sv
 rtl/cmb_cmdproc_blocks.sv
 rtl/cmb_cmdproc_regs.sv

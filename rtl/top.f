@@ -26,6 +26,7 @@ rtl/cmb_spad_wbank.sv
 rtl/cmb_spad.sv
 rtl/cmb_cmdproc_div.sv
 rtl/cmb_cmdproc_check.sv
+rtl/cmb_cmdproc_load.sv
 rtl/cmb_cmdproc_seq.sv
 rtl/cmb_cmdproc_blocks.sv
 rtl/cmb_cmdproc_regs.sv
