@@ -197,9 +197,9 @@ CELL_MODELS   = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*RVT*.v) $(PLATFORM_D
 # The same on the routed netlist of 2 PEs, with cases that the model writes for that size. Layout
 # writes the netlist flat, with its buffers and with tap, fill and decap cells, which empty.v
 # models. GATE_ROUTED_NETLIST can name another netlist of 2 PEs, such as that of synthesis in
-# the layout folder. The FC case has 8 neurons, because larger FC layers fail at 2 PEs in RTL.
+# the layout folder. The FC case has 150 neurons, so that fire steps through several banks and words.
 GATE_ROUTED_PES     := 2
-GATE_ROUTED_CASES   := pe2_conv pe2_pw pe2_dw_s1_carry pe2_fc pe2_merge
+GATE_ROUTED_CASES   := pe2_conv pe2_pw pe2_dw_s1_carry pe2_fc_150 pe2_merge
 GATE_ROUTED_DIR     := $(BUILD)/gate_routed
 GATE_ROUTED_NETLIST ?= $(call pnr_results,,$(BUILD)/pnr_pe$(GATE_ROUTED_PES))/6_final.v
 

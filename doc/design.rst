@@ -383,9 +383,9 @@ Synthesis reads the block's SDC and then the pre-layout one, and layout reads th
    * - output delay, minimum
      - -20
      - as above
-   * - source latency of the virtual clock ``port_clk`` that the port delays are referred to
-     - 600 in layout, 0 in synthesis
-     - the clock tree's insertion delay, which the SoC's flops beyond the ports are taken to share
+   * - reference pin of every port delay
+     - the clock pin of the APB ready register (``u_cmdproc/u_regs.ready_q``)
+     - the SoC's flops beyond the ports are taken to sit behind a clock tree like ours, so each port's external edge is the clock's arrival at one of our own flops
    * - driving cell of the data inputs
      - ``BUFx2_ASAP7_75t_R``
      - every data input is driven as if by this buffer of the kit
@@ -396,6 +396,6 @@ Synthesis reads the block's SDC and then the pre-layout one, and layout reads th
      - all paths
      - before placement the reset is one unbuffered net to every flop, so its paths say nothing about the logic. Layout buffers it and times it with the rest.
 
-The port delays are timed from the edge of ``port_clk``, a virtual clock of the same period, and the flops behind the ports from the edge that the clock tree delivers. Both are meant to be the same edge, so ``port_clk`` carries the tree's insertion delay as its source latency. In the first 2-PE layout the tree reached the flops 550 to 915 ps after the root at WC and about 460 to 510 ps at BC, and 600 ps lies between. Had the ports been timed from the root, hold repair would fill the input paths with delay cells that then miss setup at WC, as that run showed. In the layout of the final RTL the reported paths take the clock 589 to 671 ps after the root at WC but only 369 to 402 ps at BC. One latency serves both corners, so at BC the outputs are timed against an edge some 200 ps later than the one that launches them, and their hold checks fail there (README, section Known issues). A latency per corner would time them against the edge that the tree delivers at that corner. Synthesis sets the latency to 0, because before the tree every flop takes the clock at the root.
+Every port delay counts from the clock's arrival at the reference pin, so the external edge follows the clock tree at each corner. In the 2-PE layout the tree reaches that pin about 660 to 690 ps after the root at WC and about 400 to 420 ps at BC. An earlier constraint set used a virtual clock whose one source latency (600 ps) stood for the tree's insertion delay. It could match only one corner, and the outputs missed hold at BC against an edge some 200 ps later than the one that launched them. Had the ports been timed from the root, hold repair would fill the input paths with delay cells that then miss setup at WC, as the first layout showed. Before the tree is built the clock is ideal, so synthesis times the ports from the root. The reference pin is found by the register's name, and layout stops at reading the SDC if that name changes.
 
 There is no multicycle path, maximum delay or other exception, so every register-to-register path is timed in one cycle.
