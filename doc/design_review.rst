@@ -215,7 +215,7 @@ Mapping CONV and DW slices, filter groups and depthwise channels by the PE count
    * - "N, the number of PEs (16)" read at N = 2 gives an image of 16 PEs for a CONV layer, and "E * G above N (16)" accepts E = 2, G = 4, which copies image PE 1 to a PE that does not exist.
      - medium
      - Both places name N as 16, or 2 in the reduced array.
-     - ``top-pe2_conv`` and ``top-pe2_pw`` (E = 1, G = 2) run images that the model writes for 2 PEs. No case at 2 PEs offers E x G above 2, so the refusal is not tested.
+     - ``top-pe2_conv`` and ``top-pe2_pw`` (E = 1, G = 2) run images that the model writes for 2 PEs, and ``top-pe2_desc_error_groups`` offers E x G of 3 and 4, each refused with ``ERR_DESC_GROUPS`` before a clean layer.
    * - INT4 depthwise: one sentence gave ``weight_words`` as ``slices * G9``, the INT4 paragraph as ``slices * ceil(G9 / 2)`` (9 against 5 at 576 channels).
      - medium
      - The ``slices * G9`` sentence is limited to INT8 images.
@@ -226,12 +226,12 @@ Mapping CONV and DW slices, filter groups and depthwise channels by the PE count
      - ``top-dw_c1200_s1`` (a last slice of 48 channels, one group) and ``top-dw_c960_s1`` (a last slice of six groups).
    * - No check compares a depthwise layer's ``weight_words`` or ``param_words`` with the words its groups read (``weight_base`` 250 with one word: groups 1 to 8 read parameter words and words past 255).
      - medium
-     - None yet. Listed in the README's known issues.
-     - No test. The descriptor check does not make this comparison (see the README's known issues).
+     - The descriptor check refuses a depthwise layer whose ``weight_words`` or ``param_words`` is below the words its slices and groups read, with ``ERR_DESC_WEIGHTS``.
+     - ``top-desc_error_dw_words`` and ``top-pe2_desc_error_dw_words`` (a short weight image and a short parameter image, each one word below the rule, refused, then a clean layer), and ``unit-cmdproc`` (its depthwise descriptor scenarios, with the order against ``ERR_DESC_SHAPE`` and ``ERR_DESC_BUFFER``).
    * - FC neurons keep the 16-PE mapping, so at N = 2 neuron 8 maps to PE 2, which does not exist.
      - medium
-     - None yet. The reduced array runs FC layers of up to 8 neurons, and the README lists the limit.
-     - ``top-pe2_fc`` (8 neurons, passes), ``top-pe2_fc_20`` (20 neurons, fails, in ``TOP_KNOWN``).
+     - Neuron n lives in PE ``(n div 4) mod N``, bank ``(n div 4N) mod 9`` and word ``n div 36N``, fire steps through 4N neurons at a time, and ``out_c`` is limited to ``28 * 36N`` (INT8) and ``16 * 36N`` (INT4) neurons.
+     - ``top-pe2_fc``, ``top-pe2_fc_20``, ``top-pe2_fc_150``, ``top-pe2_fc_2016`` (every word of the accumulator), ``top-pe2_int4_fc``, ``top-pe2_desc_error_fc_shape`` (2,017 and 1,153 neurons refused), ``unit-fire-pe2`` and ``make gate-routed`` (``pe2_fc_150``).
    * - The depthwise tiling rule claimed stride-1 layers of more than two slices cannot be tiled, while a 3x3 input of 1,728 channels fits one tile.
      - low
      - The claim holds for strips that must be two bands wide, and the text says so.
@@ -269,7 +269,7 @@ Releasing an accumulator half row by row under carry tiling, so that a tile's ca
    * - An abort or error in the middle of a fire leaves unread rows of one tile and early sums of the next in a half.
      - medium
      - The flush clears every valid bit and the fired-row counts, as it cleared the halves before.
-     - No test is shown to abort inside a fire under the row release. ``top-ahead_abort_dw_strips`` and ``top-abort_mid_layer`` abort a layer and then run a clean one.
+     - ``top-carry_abort_in_release``, ``top-carry_error_in_release`` (read error), ``top-carry_write_error_in_release`` and their ``pe2_`` forms abort or inject the error while fire of one work unit runs and the next already updates the released rows, then run a clean layer against the model.
    * - Section Input tile said carry updates reach the next tile "before that tile is loaded", which would keep the next load behind them.
      - medium
      - The text says "before that tile is fired".
