@@ -106,25 +106,25 @@ Make targets in detail
    * - ``make model``
      - the reference model's own tests, including the cross-check of CONV, PW, FC and INT4 FC against onnxruntime ConvInteger and MatMulInteger and NumPy, and the check that the one-LSB cases see every weight
    * - ``make top``
-     - ``top-regress`` runs every case of ``dv/tests/top.mk`` but the known failures of ``TOP_KNOWN`` and the long cases of ``TOP_LONG``, each from a random two-state start, and runs the ten cases of ``TOP_X_CASES`` again in four states from X as ``x_<case>``, so that the known-value assertions act. ``top-pe2`` runs the cases of the reduced array (depthwise layers, carry release and pointer read-ahead cases, and one CONV, PW, FC and MERGE case), written by the model for 2 PEs and run on the top built at that size, but the known failure ``pe2_fc_20``. Every case is checked against the reference model.
+     - ``top-regress`` runs every case of ``dv/tests/top.mk`` but the known failures of ``TOP_KNOWN`` and the long cases of ``TOP_LONG``, each from a random two-state start, and runs the ten cases of ``TOP_X_CASES`` again in four states from X as ``x_<case>``, so that the known-value assertions act. ``top-pe2`` runs the cases of the reduced array (depthwise layers, carry release, abort and error under the row release, pointer read-ahead, CONV, PW, FC layers of up to 2,016 neurons with INT8 and INT4 weights, refused descriptors and MERGE), written by the model for 2 PEs and run on the top built at that size. Every case is checked against the reference model.
    * - ``make top-all``
      - every top-level case, the known failures and long cases included
    * - ``make top-target_56x56`` and the other ``top-target_*``
      - the measured targets, each failing when its figure misses the target
    * - ``make top-long``
-     - the long cases of ``TOP_LONG``, outside the test command: the benchmark network, the 3x3 and 1x1 targets alone and after another layer, the read ratio of three strips, dense ingest and the merge, each against the model and failing when its figure misses its target
+     - the long cases of ``TOP_LONG``, outside the test command: the benchmark network, the 3x3 and 1x1 targets after another layer, the read ratio of three strips, dense ingest and the merge, each against the model and failing when its figure misses its target
    * - ``make formal``
      - 15 proofs in SymbiYosys at small sizes (accumulator slice, half interlocks, the issue pipelines into free halves in CONV, PW and FC and, bounded, in depthwise mode, FIFO, arbiter, APB registers, the DMA's read port, burst former and both write ports). Each is also a simulator assertion in a bound checker. An undecided proof fails. Part of ``make test``.
    * - ``make mutants``
      - the 104 deliberate test bugs of ``dv/mutants/mutants.tsv``, each run on a copy against the test named in its row (``dv/mutants/draw.py`` draws the rows). The four rows of ``dv/mutants/equivalent.tsv`` run a SymbiYosys proof instead (``dv/mutants/prove.py``). It is a miter of the unchanged module and its faulty copy, which from one shared power-up state through reset must show every output equal in every later cycle.
    * - ``make coverage``
-     - line and branch coverage of the design files in Verilator over every unit testbench and every top-level case but the long cases of ``TOP_LONG`` (the benchmark network's full frame and seven measured targets) and the carry release and pointer read-ahead cases (``TOP_CARRY_CASES``, ``TOP_AHEAD``, left out for the test command's run time). It applies the thresholds per unit and in all, the exclusions of ``dv/coverage/exclusions.txt`` and the known misses of ``dv/coverage/known.txt`` (none), and writes a functional coverage report whose empty bins are listed with their reasons from ``dv/coverage/bins.txt``. Part of the test command.
+     - line and branch coverage of the design files in Verilator over every unit testbench and every top-level case but the long cases of ``TOP_LONG`` (the benchmark network's full frame and five measured targets), the 3x3 and 1x1 targets (``COVERAGE_LEAVE_OUT``) and the carry release and pointer read-ahead cases (``TOP_CARRY_CASES``, ``TOP_AHEAD``, left out for the test command's run time). It applies the thresholds per unit and in all, the exclusions of ``dv/coverage/exclusions.txt`` and the known misses of ``dv/coverage/known.txt`` (none), and writes a functional coverage report whose empty bins are listed with their reasons from ``dv/coverage/bins.txt``. Part of the test command.
    * - ``make synth``
      - hierarchical synthesis of the whole design at the slow corner with area and slack per unit, the PE and the accumulator slice built once (``make synth NUM_PE=2`` for the reduced array)
    * - ``make gate``
      - one small case each of CONV, PW, depthwise, FC and MERGE on the netlist of the last ``make synth``, with the kit's cell models and no timing, from X. The testbench sets no register, and only ``rst_n`` brings the netlist to a known state. Every control output must be known from the second clock edge of reset on, and each case must pass against the model as in RTL. Outside the test command.
    * - ``make gate-routed``
-     - the same on the routed netlist of ``make pnr`` at 2 PEs, with cases that the model writes for that size (``pe2_conv``, ``pe2_pw``, ``pe2_dw_s1_carry``, ``pe2_fc`` of 8 neurons and ``pe2_merge``). The target fails when the netlist is missing, older than the RTL or not of 2 PEs, or when a cell in it has no model (tap, fill and decap cells are modelled as empty). ``GATE_ROUTED_NETLIST`` names another 2-PE netlist. Outside the test command.
+     - the same on the routed netlist of ``make pnr`` at 2 PEs, with cases that the model writes for that size (``pe2_conv``, ``pe2_pw``, ``pe2_dw_s1_carry``, ``pe2_fc_150`` and ``pe2_merge``). The target fails when the netlist is missing, older than the RTL or not of 2 PEs, or when a cell in it has no model (tap, fill and decap cells are modelled as empty). ``GATE_ROUTED_NETLIST`` names another 2-PE netlist. Outside the test command.
    * - ``make pnr``
      - layout with the stock flow on ASAP7 from ``syn/pnr/config.mk`` and ``syn/cmb_top.sdc``, at 2 PEs by default (``PNR_NUM_PE``), through detailed route. ``syn/pnr_report.py`` prints setup and hold slack at both corners, area, utilization, macros and the router's DRC count. Outside the test command.
    * - ``make equiv``
@@ -309,7 +309,7 @@ The README lists the features in brief. In full, these work today:
 - MERGE commands for the residual add of two event lists and for global average pooling to events or to a dense vector, with two sets of input buffers, so that one storage tile merges while the next loads. Global average pooling adds the events of a run that fall in one word of sums in one cycle, so it reads more than two events per cycle on the benchmark network.
 - Streamed weights in CONV and PW layers with halo tiling. The weight blocks of a range of input channels alternate between the two sub-banks for every work unit, only events whose block is resident are issued, and each block loads while the block before it is dispatched.
 - Read-ahead of the next command while a layer runs, covering its slot, its descriptor and check, and, when the two layers use different weight sub-banks, its weights and parameters. Errors found while reading ahead are reported when that command starts, as if found then. A layer's input is never read before the commands ahead of it complete, as the specification requires, so the first input tile is loaded beside the weights within the layer only.
-- The reduced array of 2 PEs, built for layout and the proofs, runs depthwise, CONV, PW and MERGE layers and FC layers of up to 8 neurons, with slices and filter groups that follow the PE count (``make top-pe2``).
+- The reduced array of 2 PEs, built for layout and the proofs, runs depthwise, CONV, PW, FC and MERGE layers, with slices, filter groups and the FC neuron mapping that follow the PE count (``make top-pe2``).
 - Per-layer cycle, event, MAC and stall counters in every mode, including the cycles a streamed layer waits for a weight block (``CNT_STALL_BLOCK``).
 - Clean stop on SLVERR and DECERR, input-buffer overflow, output-region overflow and bad parameters, followed by a clean next job. A stopped dense store finishes its issued bursts itself, with ``WSTRB`` low where its producer has stopped.
 - The benchmark scene network, one 640x480 camera frame through 18 commands in one ring, with every list checked against the model.
@@ -321,15 +321,10 @@ Known issues in detail
 
 The misses of the clock, of hold in the layout and of equivalence are described in sections Clock attempts, Layout and Equivalence summary, and the empty coverage bins in section Coverage per unit.
 
-FC layers at 2 PEs
-~~~~~~~~~~~~~~~~~~
+Weight words of CONV and PW layers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The reduced array (2 PEs) runs FC layers of up to 8 neurons only. ``top-pe2_fc_20``, an FC layer of 20 neurons at 2 PEs, differs from the model in 26 bytes of its output list and is listed in ``TOP_KNOWN``. The specification's neuron mapping names 16 PEs and banks of 64 neurons, fire counts FC steps of 64 neurons, and the model keeps the 16-PE bank rule, so the mapping at 2 PEs is still to be decided. CONV and DW layers follow the PE count, and PW layers are refused past E x G of 2 there.
-
-Depthwise weight and parameter words
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The descriptor check does not compare a depthwise layer's ``weight_words`` and ``param_words`` with the words that its filter groups read (for example ``weight_base`` 250 with one weight word for a layer of 9 groups). Such a layer reads parameter words, or words past the end of the sub-bank, as kernels. The review of the depthwise weight image found it, and no case covers it.
+The descriptor check compares a depthwise layer's ``weight_words`` and ``param_words`` with the words that its slices and groups read, as the specification's section Weights and parameters requires, but the specification asks for no such comparison in CONV and PW layers, and the block makes none. A CONV layer reads ``slices * G9 * P * in_c`` words (with ``ceil(in_c / 2)`` for INT4) and a PW layer ``slices * in_c`` words per block, so a descriptor whose ``weight_words`` is shorter than its own image reads the words after it, parameter words among them, as weights. Only such an inconsistent descriptor reaches it, and no case covers it.
 
 Depthwise target at 256 channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -408,26 +403,24 @@ Testbench limits
 - The top-level cases other than the ``lsb_`` cases scale requantization to the spread of each layer's sums, so only the ``lsb_`` cases are shown to see a one-LSB change of every weight.
 - ``top-target_ingest`` checks the cycles in which RREADY is held low while a dense beat is offered, not the span from the first to the last beat, because the testbench's memory does not always offer the beats back to back. Its first tile load took 684 cycles for 360 beats with RREADY never held low.
 - The top-level testbench takes the array size from its parameter and does not check it against the size a case was written for, so a 2-PE case run on the 16-PE top (or the reverse) fails against the model rather than with a plain message.
-- The command processor checker counts open DMA jobs from take to done in three assertions (``a_two_stores``, ``a_two_event_loads``, ``a_one_dma_job_per_kind``). The merge sequencer's third store showed that a job can be taken in the cycle that a done arrives. Only the store offer has been made to count that done, and whether another sequencer can trip the other two the same way has not been checked.
+- The command processor checker counts a done that arrives in the cycle of a take as closing its job (``a_two_stores``, ``a_two_event_loads``, ``a_one_dma_job_per_kind``), as the DMA frees an engine's room when the done leaves. The layer sequencer's event loads and stores and the merge sequencer's stores can be taken in that cycle (``unit-cmdproc``, scenario ``take_at_done``, requires it to be reached), but always with at most one other job of the kind open, so no test tells that rule from the stricter one before it.
 
 Long cases outside the test command
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The seven longest measured cases (``target_56x56``, ``pf_target_56x56_chain``, ``target_pw_64x160``, ``pf_target_pw_64x160_chain``, ``target_reads_strips``, ``target_ingest`` and ``target_merge``, 36,000 to 108,000 cycles each) have joined the benchmark network in ``TOP_LONG``, so they run in neither ``make top`` nor ``make coverage``, and ``make top-long`` runs them. With them these checks leave the test command:
+The six longest measured cases after the 3x3 and 1x1 targets (``target_network``, ``pf_target_56x56_chain``, ``pf_target_pw_64x160_chain``, ``target_reads_strips``, ``target_ingest`` and ``target_merge``) stand in ``TOP_LONG``, so they run in neither ``make top`` nor ``make coverage``, and ``make top-long`` runs them. With them these checks leave the test command:
 
-- the 3x3 and 1x1 utilization targets alone and after another layer,
-- the read ratios of the 3x3 and 1x1 layers and of three strips,
+- the 3x3 and 1x1 utilization targets after another layer,
+- the read ratio of three strips,
 - the ingest's RREADY limit and the merge's input rate,
-- the comparison of those seven cases' output lists, pointer tables, registers and counters with the model, in the simulator and in the coverage build.
+- the comparison of those six cases' output lists, pointer tables, registers and counters with the model, in the simulator and in the coverage build.
 
-The depthwise targets, ``time_dw_c960`` and the read ratios of the read-ahead cases stay in ``make top``. The longest cases start first in the simulator and in coverage (``TOP_FIRST`` of ``dv/tests/top.mk``), so that neither phase ends on one long case. The coverage runs still start only when the tests end, because they read the case folders that the tests write, and since the machine is already busy while the tests run, an earlier start would gain little. The ring cases that draw the coverage crosses (``random_setting_1`` to ``8`` above all) are the longest cases of both the simulator and the coverage build, and they stay in both.
-
-The test command's last clean-clone run, with these changes, took 27.1 minutes (section Test command and run time). Its coverage report missed 20 lines and 26 branches, as many as the run before the seven cases left it, so no point of the thresholds was lost, but the missed points of the two runs were compared in count only.
+The 3x3 and 1x1 targets alone (``target_56x56``, ``target_pw_64x160``) run in ``make top``, so the test command fails when either utilization or read ratio misses, but coverage leaves them out (``COVERAGE_LEAVE_OUT`` of ``dv/coverage/coverage.mk``) for its run time. The depthwise targets, ``time_dw_c960`` and the read ratios of the read-ahead cases stay in ``make top`` too. The longest cases start first in the simulator and in coverage (``TOP_FIRST`` of ``dv/tests/top.mk``), so that neither phase ends on one long case. The coverage runs still start only when the tests end, because they read the case folders that the tests write. The ring cases that draw the coverage crosses (``random_setting_1`` to ``8`` above all) are the longest cases of both the simulator and the coverage build, and they stay in both.
 
 Limits of sizes and modes
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - Depthwise layers on dense input are refused, because the dense path does not scatter.
-- The INT4 FC limit of 9,216 neurons is never the check that fails at 16 PEs, because ``out_c`` above 4,096 is refused first with the same ``ERR_DESC_SHAPE``.
+- The FC neuron limits (``28 * 36N`` with INT8 weights, ``16 * 36N`` with INT4) act only in the reduced array. At 16 PEs they are 16,128 and 9,216, and ``out_c`` above 4,096 is refused first with the same ``ERR_DESC_SHAPE``.
 - A residual add holds at most 8,192 events per list of a storage tile (16,384 in global average pooling), because the two input buffer sets share the merge banks. A larger storage tile stops the merge with ``ERR_IBUF_OVERFLOW``, as the specification says (``top-merge_ibuf_overflow``).
 - Dense ingest takes one beat per cycle only with an input buffer of at least two banks.
