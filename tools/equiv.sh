@@ -2,7 +2,9 @@
 # Usage: equiv.sh BUILD_DIR TOP PARAMETERS FILELIST UNITS_FILE
 # Settings from tools.mk: EQUIV_LIBS, EQUIV_MACROS (macro models), EQUIV_WALL (seconds per job),
 # EQUIV_JOBS (jobs at a time), EQUIV_MODE (replace or reset), EQUIV_ONLY (modules to prove, all
-# if empty), EQUIV_AFTER_RESET (modules compared after the reset in mode replace)
+# if empty), EQUIV_AFTER_RESET (modules compared after the reset in mode replace), EQUIV_NETLIST
+# (BUILD_DIR/synth/TOP.v if empty), EQUIV_DIR (the folder in BUILD_DIR, equiv if empty),
+# EQUIV_MEMORY (GB a job may take, no limit if empty)
 set -u
 
 build=$(readlink -f "$1")
@@ -10,11 +12,11 @@ top=$2
 parameters=$3
 filelist=$4
 units_file=$5
-netlist=$build/synth/$top.v
+netlist=$(readlink -f "${EQUIV_NETLIST:-$build/synth/$top.v}")
 mode=${EQUIV_MODE:-replace}
-out=equiv
+out=${EQUIV_DIR:-equiv}
 if [ "$mode" != replace ]; then
-  out=equiv_$mode
+  out=${out}_$mode
 fi
 report=$build/$out/equiv_report.txt
 
@@ -76,22 +78,50 @@ boxes_in() {
   awk -v names="^ *($others) " '$0 ~ names {print $1}' "$build/$out/net_$1.v" | sort -u | paste -sd ','
 }
 
-# $1 module, further words for the reference
+# $1 module; prints the options that make every other kept module and every macro a box
+box_flags() {
+  local other
+  for other in $modules ${macro_names//|/ }; do
+    if [ "$other" != "$1" ] && [ "$other" != none ]; then
+      printf -- '--blackbox %s ' "$other"
+    fi
+  done
+}
+
+# ELABORATION
+# The references are read from the top elaborated at the given parameters, with the kept modules
+# as synthesis keeps them, so each has the parameters of its instance and the ports of its text.
+# Read from the sources, a module would take its defaults, and so would the interfaces at its
+# ports, which the top sizes at a reduced size.
+elaborated=$build/$out/elaborated.sv
+{
+  printf 'read_rtl -top %s -ignore_assertions' "$top"
+  for assignment in $parameters; do
+    printf ' -parameter %s' "$assignment"
+  done
+  for model in ${macro_names//|/ }; do
+    if [ "$model" != none ]; then
+      printf ' -blackbox %s' "$model"
+    fi
+  done
+  printf ' %s' $EQUIV_MACROS $(cat "$filelist")
+  printf '\nset_keep_hierarchy -ports %s\n' "$(echo $modules)"
+  printf 'write_elaborated_rtl -keep_hier %s\n' "$elaborated"
+} > "$build/$out/elaborate.tcl"
+if ! gatesyn "$build/$out/elaborate.tcl" > "$build/$out/elaborate.log" 2>&1; then
+  echo "FAIL equivalence: the design could not be elaborated, log in $build/$out/elaborate.log"
+  exit 1
+fi
+
+# $1 module
 prove() {
   local module=$1
-  shift
   local ref=$out/ref_$module.v
   local boxes=$out/boxes_$module.v
   local candidate=$out/net_$module.v
   local start=$SECONDS
-  local flags=""
   local kind=whole
   local inner
-  for other in $modules ${macro_names//|/ }; do
-    if [ "$other" != "$module" ] && [ "$other" != none ]; then
-      flags="$flags --blackbox $other"
-    fi
-  done
 
   if [ ! -s "$build/$candidate" ]; then
     echo "$module - ERROR 0 0 0 not_in_netlist -" >> "$report.tmp"
@@ -105,16 +135,9 @@ prove() {
     kind=stitching
   fi
 
-  # A proof line gives the parameters of its instance where they are not the defaults.
-  local assignment
   local setting=""
-  for assignment in $(awk -v name="$module" '$1 == "proof" && $4 == name {$1 = $2 = $3 = $4 = ""; print}' "$units_file"); do
-    set -- "$@" -G "$assignment"
-    setting="$setting,$assignment"
-  done
-
-  if ! gatesyn ref --top "$module" --ignore-assertions "$@" $flags -o "$build/$ref" \
-      --findings "$build/$out/findings_$module.txt" $EQUIV_MACROS -f "$filelist" \
+  if ! gatesyn ref --top "$module" --ignore-assertions $(box_flags "$module") -o "$build/$ref" \
+      --findings "$build/$out/findings_$module.txt" $EQUIV_MACROS "$elaborated" \
       > "$build/$out/ref_$module.log" 2>&1; then
     echo "$module $kind ERROR $((SECONDS - start)) 0 0 reference ${inner:--}" >> "$report.tmp"
     echo "equiv: $module $kind ERROR, no reference, $((SECONDS - start)) s"
@@ -149,6 +172,9 @@ report_json: '$out/$module.json'
 log_file: '$out/$module.log'
 budget_wall_s: $EQUIV_WALL
 EOF
+  if [ -n "${EQUIV_MEMORY:-}" ]; then
+    printf 'budget_rss_gb: %s\n' "$EQUIV_MEMORY" >> "$build/$out/$module.yaml"
+  fi
   # A module without a clock, such as a combinational core, is compared without clock and reset.
   local clocked=no
   if grep -qE '^ *input +clk *;' "$build/$ref"; then
@@ -242,17 +268,9 @@ fi
 
 : > "$report.tmp"
 : > "$report.shown"
-parameter_flags=""
-for assignment in $parameters; do
-  parameter_flags="$parameter_flags -G $assignment"
-done
 running=0
 for module in $order; do
-  if [ "$module" = "$top" ]; then
-    prove "$module" $parameter_flags &
-  else
-    prove "$module" &
-  fi
+  prove "$module" &
   running=$((running + 1))
   if [ "$running" -ge "$EQUIV_JOBS" ]; then
     wait -n

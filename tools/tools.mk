@@ -55,21 +55,22 @@ synth_run       = mkdir -p $(3) && \
                   TMPDIR=/tmp $(SYNTH) tools/synth.tcl > $(3)/synth.log 2>&1 \
                   || { tail -30 $(3)/synth.log; echo "FAIL synthesis, log in $(3)/synth.log"; exit 1; }
 
-# $(call equiv_run,FILELIST,TOP,BUILD,PARAMETERS): the netlist of synthesis proved against the
-# RTL, every kept module alone with the others as boxes, and the top last. EQUIV_MODE=reset
-# is the reset probe, EQUIV_ONLY proves the modules named. The modules of EQUIV_AFTER_RESET are
-# compared after rst_n is held low for 4 clocks, because synthesis joined registers of theirs that
-# are equal only from the reset on.
+# $(call equiv_run,FILELIST,TOP,BUILD,PARAMETERS,NETLIST,DIR): the netlist of synthesis proved
+# against the RTL in BUILD/DIR, every kept module alone with the others as boxes and with the
+# parameters of its instance, and the top last. EQUIV_MODE=reset is the reset probe, EQUIV_ONLY
+# proves the modules named. The modules of EQUIV_AFTER_RESET are compared after rst_n is held low
+# for 4 clocks, because synthesis joined registers of theirs that are equal only from the reset on.
 EQUIV_WALL     ?= 3000
 EQUIV_JOBS     ?= 2
 EQUIV_MODE     ?= replace
 EQUIV_ONLY     ?=
 EQUIV_AFTER_RESET ?= cmb_fire_merge
+EQUIV_MEMORY   ?=
 equiv_run       = EQUIV_LIBS='$(WC_LIB_FILES) $(MACRO_LIBS)' EQUIV_MACROS='$(MACROS)' \
                   EQUIV_WALL='$(EQUIV_WALL)' EQUIV_JOBS='$(EQUIV_JOBS)' \
-                  EQUIV_MODE='$(EQUIV_MODE)' EQUIV_ONLY='$(EQUIV_ONLY)' \
-                  EQUIV_AFTER_RESET='$(EQUIV_AFTER_RESET)' TMPDIR=/tmp \
-                  tools/equiv.sh $(3) $(2) '$(4)' $(1) $(SYNTH_UNITS)
+                  EQUIV_MODE='$(EQUIV_MODE)' EQUIV_ONLY='$(EQUIV_ONLY)' EQUIV_MEMORY='$(EQUIV_MEMORY)' \
+                  EQUIV_AFTER_RESET='$(EQUIV_AFTER_RESET)' EQUIV_NETLIST='$(5)' EQUIV_DIR='$(6)' \
+                  TMPDIR=/tmp tools/equiv.sh $(3) $(2) '$(4)' $(1) $(SYNTH_UNITS)
 
 # $(call pnr_run,CONFIG,WORK_DIR,NETLIST,CORES): the stock flow on laypnr from the synthesis
 # netlist through detailed route and the final report, in WORK_DIR. The netlist and the SDC are
