@@ -281,12 +281,18 @@ pnr: $(PNR_NETLIST)
 	$(PYTHON) syn/pnr_report.py $(PNR_BUILD)/reports/asap7/$(TOP)/base $(PNR_BUILD)/logs/asap7/$(TOP)/base
 
 # EQUIVALENCE
-# Proves the netlist of the last full-size synthesis run. The units are proved with their default
-# parameters, which are those of 16 PEs.
+# Proves the netlist of the last synthesis run at NUM_PE, or the one that EQUIV_NETLIST names, such
+# as the layout's own (make equiv NUM_PE=2 EQUIV_NETLIST=build/pnr_pe2/synth/cmb_top.v). A run at
+# another size than 16 PEs writes its own folder, so the full-size report stays.
+EQUIV_NETLIST ?= $(BUILD)/synth/$(TOP).v
+EQUIV_DIR     ?= equiv$(if $(filter-out 16,$(NUM_PE)),_pe$(NUM_PE))
+
 .PHONY: equiv
 equiv:
-	@[ "$(NUM_PE)" = 16 ] || { echo "FAIL equivalence: it runs at 16 PEs only"; exit 1; }
-	$(call equiv_run,$(RTL_F),$(TOP),$(BUILD),NUM_PE_P=$(NUM_PE))
+	@[ -s $(EQUIV_NETLIST) ] || { echo "FAIL equivalence: no netlist $(EQUIV_NETLIST), run make synth NUM_PE=$(NUM_PE)"; exit 1; }
+	@pes=$$(grep -c '^  cmb_pe ' $(EQUIV_NETLIST)); [ "$$pes" = $(NUM_PE) ] || \
+		{ echo "FAIL equivalence: the netlist $(EQUIV_NETLIST) holds $$pes PEs, not $(NUM_PE)"; exit 1; }
+	$(call equiv_run,$(RTL_F),$(TOP),$(BUILD),NUM_PE_P=$(NUM_PE),$(EQUIV_NETLIST),$(EQUIV_DIR))
 
 clean:
 	rm -rf $(BUILD)
