@@ -72,6 +72,13 @@ equiv_run       = EQUIV_LIBS='$(WC_LIB_FILES) $(MACRO_LIBS)' EQUIV_MACROS='$(MAC
                   EQUIV_AFTER_RESET='$(EQUIV_AFTER_RESET)' EQUIV_NETLIST='$(5)' EQUIV_DIR='$(6)' \
                   TMPDIR=/tmp tools/equiv.sh $(3) $(2) '$(4)' $(1) $(SYNTH_UNITS)
 
+# $(call equiv_routed_run,TOP,SYNTH_NETLIST,ROUTED_NETLIST,OUT_DIR): the routed netlist against
+# the netlist of synthesis that layout started from, register by register, without the cells of
+# EQUIV_EMPTY_CELLS
+equiv_routed_run = EQUIV_LIBS='$(WC_LIB_FILES) $(MACRO_LIBS)' EQUIV_WALL='$(EQUIV_WALL)' \
+                   EQUIV_MEMORY='$(EQUIV_MEMORY)' EQUIV_EMPTY_CELLS='$(EQUIV_EMPTY_CELLS)' TMPDIR=/tmp \
+                   tools/equiv_routed.sh $(4) $(1) $(2) $(3)
+
 # $(call pnr_run,CONFIG,WORK_DIR,NETLIST,CORES): the stock flow on laypnr from the synthesis
 # netlist through detailed route and the final report, in WORK_DIR. The netlist and the SDC are
 # put in place as the flow's own synthesis results, and -o keeps its make from redoing them.
