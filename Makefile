@@ -294,5 +294,15 @@ equiv:
 		{ echo "FAIL equivalence: the netlist $(EQUIV_NETLIST) holds $$pes PEs, not $(NUM_PE)"; exit 1; }
 	$(call equiv_run,$(RTL_F),$(TOP),$(BUILD),NUM_PE_P=$(NUM_PE),$(EQUIV_NETLIST),$(EQUIV_DIR))
 
+# The routed netlist against the netlist of synthesis that layout started from. Tap, fill and decap
+# cells hold no logic and are left out.
+EQUIV_ROUTED_NETLIST ?= $(call pnr_results,,$(PNR_BUILD))/6_final.v
+EQUIV_ROUTED_SYNTH   ?= $(PNR_NETLIST)
+EQUIV_EMPTY_CELLS    := TAPCELL FILLER DECAP
+
+.PHONY: equiv-routed
+equiv-routed:
+	$(call equiv_routed_run,$(TOP),$(EQUIV_ROUTED_SYNTH),$(EQUIV_ROUTED_NETLIST),$(BUILD)/equiv_routed)
+
 clean:
 	rm -rf $(BUILD)
