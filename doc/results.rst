@@ -382,6 +382,8 @@ DMA stop and flush
 
 The read port of the DMA still withdraws the beat that it offers to an engine when a stop rises. The weight loader, the dense loader and the event loader's unpacker take no beat while the stop is high, and the flush waits for every burst in flight to drain through the read port, so a held beat would block the flush. No beat is lost to a job that goes on, because every job that could take it fails. The command fetch offers its run to its burst former without regard to the stop and withdraws it if the stop rises in the cycle of the offer, in which the burst former takes nothing. The weight write, the burst formers' read requests and the row runs of the pointer reader, the dense loader and the weight loader hold an offered valid through a stop until it is taken or flushed.
 
+The layer sequencer sees a DMA error a few cycles after the DMA shows it, so a depthwise tile whose load fails may still get its tile job (4 cycles after the error in ``unit-cmdproc``, scenario ``dw``, seed 1 of the coverage build). The flush that follows drops it, and the unit test checks that no tile job follows the flush.
+
 If a stop is released without a flush while a stopped job's reads are outstanding, the DMA does not return to idle. The command processor always flushes before it releases the stop, so no top-level case can reach it.
 
 Carry cases

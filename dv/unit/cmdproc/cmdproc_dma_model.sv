@@ -52,6 +52,7 @@ module cmdproc_dma_model
   int unsigned flushes;
   int unsigned flushes_busy;  // flushes seen while not idle
   longint last_store_done_cycle;  // cycle in which the DUT sees the done
+  longint flush_cycle;  // cycle of the last flush
 
   // ERROR INJECTION
   bit fail_armed;
@@ -215,6 +216,7 @@ module cmdproc_dma_model
       error_shown = 1'b0;
     end else if (flush) begin
       flushes++;
+      flush_cycle = cycle;
       if (!dma.idle) flushes_busy++;
       clear_slots();
       error_shown = 1'b0;

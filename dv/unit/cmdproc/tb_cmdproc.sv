@@ -2803,7 +2803,13 @@ module tb_cmdproc;
       if (u_dma.log_q[i].job.kind == JOB_ELOAD) loads++;
     end
     check_eq(loads, 3, "DW loads up to the one that overflowed");
-    check(u_disp.log_q.size() <= 2, "a DW tile job for the tile that overflowed");
+    // A depthwise tile is dispatched once its load is taken, and the error reaches the sequencer a
+    // few cycles after the DMA shows it, so the tile that overflows may have its job already. No
+    // job may follow the flush, and none may name a later tile.
+    check(u_disp.log_q.size() <= 3, "a DW tile job for a tile after the one that overflowed");
+    foreach (u_disp.log_q[i]) begin
+      check(u_disp.log_q[i].cycle < u_dma.flush_cycle, "a DW tile job taken after the flush");
+    end
     check_eq(u_dma.flushes_busy, 0, "flush while the DMA was busy");
     clear_error(slot, "DW input overflow");
 
