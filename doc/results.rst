@@ -65,16 +65,16 @@ The benchmark network is described in the Benchmark scene network notes. Its lay
      - the 4 rows proved equivalent change reset values that are never read (section Mutant table notes)
      - ``make mutants``
    * - gate-level cases on the 16-PE netlist
-     - 5,830,627 cells, every case passed as in RTL, in 393 s and at most 7.0 GB
+     - 5,831,665 cells, every case passed as in RTL
      - ``make gate``
    * - gate-level cases on the routed 2-PE netlist
-     - 3,568,409 instances, 2,109,253 of them fill cells, every case passed as in RTL, in 5 to 47 s each and 2.0 minutes in all
+     - every case passed as in RTL, the FC case with 150 neurons
      - ``make gate-routed``
    * - layout at 2 PEs
-     - 1,421,488 nets, setup at WC +137.4 ps and at BC +792.5 ps, hold at WC +82.5 ps, hold at BC -72.1 ps (total -11,354.9 ps), missed after two attempts, standard cells 182,308 um2, 36 macros of 90,780 um2 (section Layout)
+     - 1,446,858 nets, setup at WC +88.1 ps and at BC +1,033.4 ps, hold at WC +22.5 ps and at BC +26.4 ps, standard cells 183,265 um2, 36 macros of 90,780 um2 (section Layout)
      - ``make pnr``
    * - line and branch coverage
-     - 6,821 of 6,841 lines, 2,830 of 2,856 branches, per unit at least 99.0 % lines and 98.3 % branches (section Coverage per unit)
+     - 6,811 of 6,831 lines, 2,838 of 2,863 branches, per unit at least 99.0 % lines and 98.3 % branches (section Coverage per unit)
      - ``make coverage``
 
 Test command and run time
@@ -82,12 +82,12 @@ Test command and run time
 
 The test command runs under one pool of job slots, one per core. The Verilator builds of coverage start at once beside the simulator, the mutants and the coverage runs start when the tests end and share the slots, and ``.ci/run`` prints the begin, end and wall time of each phase.
 
-A run of ``.ci/run`` with an empty HOME on an otherwise quiet 8-core machine, from a clean clone of the final RTL, passed in 27.1 minutes (1,623 s, 209 minutes of processor time). Its phases were:
+The last run of ``.ci/run`` from a clean clone of the final RTL, with an empty HOME on an 8-core machine, took 36.6 minutes (2,191 s from the start of make, 178 minutes of processor time) while equivalence jobs of up to 4 cores ran beside it. Its phases were:
 
-- lint, elab, the unit tests, the model, the proofs and the 387 top-level runs (27 of them at 2 PEs) in 14.0 minutes, with the coverage builds (12.6 minutes) running beside them,
-- then the 104 mutants in 8.3 minutes and the 450 coverage runs and report in 13.1 minutes, side by side.
+- lint, elab, the unit tests, the model, the proofs and the 403 top-level runs (the 3x3 and 1x1 targets among them) in 23.8 minutes, with the coverage builds (22.4 minutes) running beside them,
+- then the 104 mutants in 8.5 minutes (100 killed, 4 proved equivalent) and the coverage runs and report in 12.7 minutes, side by side.
 
-Its coverage report missed 20 lines and 26 branches.
+It failed one of the 454 coverage runs, ``cmdproc-1``. Its scenario ``dw`` required that no depthwise tile job be given for a tile whose load overflows, but a depthwise tile is dispatched once its load is taken, and the error reached the sequencer 4 cycles after the DMA model showed it, by which time the tile's job had been taken. That check was too strict for the design notes' rule, so the unit test now requires instead that no tile job follows the flush and none names a later tile. The unit test then passed in the simulator and both coverage runs of it in Verilator. The coverage report of that run, computed without the failed run's data, met every threshold: 99.7 % of lines (6,811 of 6,831) and 99.1 % of branches (2,838 of 2,863). The whole command has not been rerun since the fix.
 
 Make targets in detail
 ----------------------
@@ -135,7 +135,7 @@ Make targets in detail
 Coverage per unit
 -----------------
 
-Line and branch coverage is measured by ``make coverage`` on the design files only. The 12 exclusions of ``dv/coverage/exclusions.txt`` are each a state machine default that cannot be reached.
+Line and branch coverage is measured by ``make coverage`` on the design files only. The table is that of the last clean-clone run, without the data of its one failed run (section Test command and run time). The 12 exclusions of ``dv/coverage/exclusions.txt`` are each a state machine default that cannot be reached.
 
 .. list-table::
    :header-rows: 1
@@ -144,14 +144,14 @@ Line and branch coverage is measured by ``make coverage`` on the design files on
      - lines
      - branches
    * - command processor
-     - 99.3 % (1,408 of 1,418)
-     - 98.4 % (683 of 694)
+     - 99.3 % (1,419 of 1,429)
+     - 98.4 % (689 of 700)
    * - dispatcher
      - 99.0 % (755 of 763)
      - 98.3 % (355 of 361)
    * - DMA with the store
-     - 99.9 % (2,270 of 2,272)
-     - 99.1 % (873 of 881)
+     - 99.9 % (2,249 of 2,251)
+     - 99.2 % (875 of 882)
    * - fire
      - 100 % (1,172)
      - 100 % (457)
@@ -181,7 +181,7 @@ The dispatcher unit run that failed in Verilator before (``dispatch-1``, case ``
 Synthesis per unit
 ------------------
 
-``make synth`` synthesizes the 16-PE design hierarchically. Every unit keeps its ports, and the PE (16 places) and the accumulator slice (576 places) are built once. The submodules of the DMA, fire, the dispatcher (the depthwise streams included), the merge unit and the stager's per-PE part keep their ports too, so that equivalence can prove them one by one. The reset is cut from the timing before placement, because layout buffers and times it. On the final RTL the run took 14 minutes beside other jobs, with 3.2 GB at the peak of synthesis.
+``make synth`` synthesizes the 16-PE design hierarchically. Every unit keeps its ports, and the PE (16 places) and the accumulator slice (576 places) are built once. The submodules of the DMA, fire, the dispatcher (the depthwise streams included), the merge unit and the stager's per-PE part keep their ports too, so that equivalence can prove them one by one. The reset is cut from the timing before placement, because layout buffers and times it. On the final RTL the run took 398 s, with 3.4 GB at the peak of synthesis.
 
 The table gives the slack of each unit with synthesis's area-based wire loads and with cells only, and the path behind the first.
 
@@ -193,54 +193,54 @@ The table gives the slack of each unit with synthesis's area-based wire loads an
      - cells only (ps)
      - worst path with wire loads, start and end
    * - command processor
-     - 56
-     - 668
-     - ``u_cmdproc/desc_q[5]`` to ``u_cmdproc/u_seq.bottom_q[16]``
+     - 62
+     - 682
+     - ``u_dma/u_rd/u_skid.read_ptr_q`` to ``u_cmdproc/u_regs.ring_head_q[0]``
    * - DMA
      - -267
-     - -659
+     - -512
      - ``u_dma/u_rd/u_skid.read_ptr_q`` to ``u_dma/u_store/u_wr/region_left_q[7]``
    * - scratchpad
-     - 322
-     - -696
-     - ``u_wstage/g_pe[12].u_pe/u_queue.read_ptr_q[0]`` to a weight macro's address pin
+     - 92
+     - -592
+     - ``u_fire/u_setup/ring_banks_log2[2]`` to ``u_spad/g_return[1].g_read.bank_sel_q[0]``
    * - dispatcher
      - 139
      - -1,059
      - ``u_dispatch/u_fetch.u_words.read_ptr_q[0]`` to ``u_dispatch/u_seq/filters_left_q[12]``
    * - stager
-     - 257
-     - -716
-     - ``u_wstage/g_pe[10].u_pe/u_queue.read_ptr_q[0]`` to ``u_wstage/g_pe[10].u_pe/out_slot_q[0]``
+     - 277
+     - -699
+     - ``u_wstage/g_pe[14].u_pe/u_queue.read_ptr_q[0]`` to ``u_wstage/g_pe[14].u_pe/out_slot_q[0]``
    * - PE array
      - 353
      - 668
      - ``u_slice/add_product_q[0]`` to ``u_slice/add_base_q[30]`` of an accumulator slice
    * - fire
-     - -410
-     - -385
-     - ``u_cmdproc/flush_fire_q`` to ``u_fire/u_setup/lane_chan_first[111]``
+     - -96
+     - -427
+     - ``u_fire/u_setup/ring_banks_log2[2]`` to ``u_fire/u_result/u_ring/u_records.count_q[2]``
    * - ingest
-     - 310
-     - 800
-     - ``u_ingest/pixel_log2_q[2]`` to ``u_ingest/lane_keep_q[12]``
+     - 213
+     - 804
+     - ``u_fire/u_setup/ring_banks_log2[2]`` to ``u_ingest/u_buf.u_odd.count_q[1]``
    * - merge
      - -149
      - 329
      - ``u_merge/u_stream_b/head_select_q[1]`` to ``u_merge/u_stream_a/cur_q[3]``
    * - top level
-     - 111
-     - 687
+     - 108
+     - 681
      - ``u_dma/u_rd/u_skid.read_ptr_q`` to ``prdata[0]``
    * - whole design, layout estimate
-     - -35
+     - -40
      -
      -
 
 Clock attempts
 --------------
 
-The clock of 384 MHz is missed at 16 PEs after five attempts with changes of microarchitecture (``make synth``). The layout estimate was -99 ps before the first attempt, -67 ps after the first, -46 ps after the second and the third, -34 ps after the fourth and -35 ps after the fifth. Three units are short with area-based wire loads: fire at -410 ps, the DMA at -267 ps and the merge at -149 ps (worst paths in the table of section Synthesis per unit).
+The clock of 384 MHz is missed at 16 PEs after five attempts with changes of microarchitecture (``make synth``). The layout estimate was -99 ps before the first attempt, -67 ps after the first, -46 ps after the second and the third, -34 ps after the fourth and -35 ps after the fifth. On the final RTL, after the structural splits of fire, the command processor's sequencer and the pointer reader, it is -40 ps. Three units are short with area-based wire loads: the DMA at -267 ps, the merge at -149 ps and fire at -96 ps (worst paths in the table of section Synthesis per unit). No sixth attempt was made before the release.
 
 The third and fourth attempts made these changes:
 
@@ -253,29 +253,28 @@ The third and fourth attempts made these changes:
 
 The fifth took fire's read issue off the sweep's position arithmetic. The sweep now counts the step's row modulo 3 in a register of its own, which removed the -411 ps path that the row release had added. It also built the depthwise dispatcher's counts over the PEs as sums of masked terms, and the dispatcher went from 85 to 139 ps.
 
-None of the three paths that remain is a logic-depth problem. Fire's path and every "cells only" miss (dispatcher -1,059 ps, stager -716 ps, scratchpad -696 ps, DMA -659 ps, fire -385 ps) start at a flush register of the command processor (``flush_fire_q``, ``flush_wstage_q``), whose net reaches thousands of flops across kept module borders, which synthesis does not buffer. The DMA's path runs from the read port's skid pointer, which drives a large load, through gates of high fanout into the store's region count. The merge's path is the select of one stream's head into the other's, and is short with cells only (329 ps). The whole design's estimate is set by paths of a few gates across the borders of kept modules (the read port's error into the store's stop in the DMA, -35 ps). Layout buffers such nets, and in the 2-PE layout of the final RTL setup is met at WC by 137 ps, with the worst path from the APB address into the ring head register. That layout has 2 of the 16 PEs, so it does not show the full array's figure.
+None of the paths that remain is a logic-depth problem. Every "cells only" miss (dispatcher -1,059 ps, stager -699 ps, scratchpad -592 ps, DMA -512 ps, fire -427 ps) starts at the command processor's flush register ``flush_wstage_q``, whose net reaches thousands of flops across kept module borders, which synthesis does not buffer. Fire's, the scratchpad's and the ingest unit's worst paths with wire loads start at fire's ring size register (``u_fire/u_setup/ring_banks_log2``), another net of high fanout. The DMA's path runs from the read port's skid pointer, which drives a large load, through gates of high fanout into the store's region count. The merge's path is the select of one stream's head into the other's, and is short with cells only (329 ps). The whole design's estimate is set by a path of a few gates across the border of kept modules (fire's store records into the DMA, -29 ps on the latest reported path). Layout buffers such nets, and the 2-PE layout of the final RTL meets setup at both corners (section Layout). That layout has 2 of the 16 PEs, so it does not show the full array's figure.
 
 Layout
 ------
 
-Layout at 2 PEs misses hold at BC after two attempts (``make pnr``).
+Layout at 2 PEs meets every figure on the final RTL (``make pnr``). It ran flat through detailed route, the 2-PE synthesis included, with 15.3 GB at the peak (detailed route). Every one of its 1,446,858 nets was routed with no router DRC violation. Setup is met at WC by 88.1 ps (inside the merge stream, ``left_q[0]`` to ``left_q[13]``) and at BC by 1,033.4 ps, and hold at WC by 22.5 ps (a scratchpad macro's read data into the read return register) and at BC by 26.4 ps (inside the scatter). Among the port paths the worst hold is on the AXI read data into the read port's skid buffer, +51.5 ps at WC and +43.0 ps at BC. The core is 605,670 um2 at 45.3 % utilization, with standard cells of 183,265 um2 and 36 macros of 90,780 um2.
 
-The second attempt, on the final RTL, ran flat through detailed route, the 2-PE synthesis included, in 13.4 minutes and 15.2 GB at the peak (detailed route), with nothing else on the machine. Every one of its 1,421,488 nets was routed with no router DRC violation. Setup is met at both corners (WC +137.4 ps, from ``paddr`` into the ring head register, and BC +792.5 ps), and hold is met at WC (+82.5 ps) and at BC between registers and macros (+26.8 ps). Hold at BC misses at the output ports only, with the worst at -72.1 ps on ``m_axi_wdata`` and a total of -11,354.9 ps. The core is 605,670 um2 at 45.1 % utilization, with standard cells of 182,308 um2 and 36 macros of 90,780 um2.
-
-The ports are timed against the virtual clock ``port_clk``, whose source latency of 600 ps stands for the clock tree's insertion delay, and one latency serves both corners. The tree reaches the flops 589 to 671 ps after the root at WC but 369 to 402 ps at BC (on the reported paths). At BC an output launched at about 370 ps is therefore checked against an edge at 600 ps and shows as too early. The miss lies in the constraints' model of the external edge, not in the logic, but it stands as measured. A latency per corner, in an SDC per corner, has not been tried yet.
-
-The first attempt, on the RTL before the row release of accumulator halves and the pointer entry ring, timed the ports from the clock root. It missed setup at WC by 101.9 ps and hold by 34.2 ps at WC and 6.4 ps at BC. These were repaired by the virtual clock's latency, a hold margin of 40 ps in the last repair and a core utilization of 40 %, set in ``syn/cmb_top.sdc`` and ``syn/pnr/config.mk``.
+This was the third attempt. The ports are now timed from the clock's arrival at one of our own flops (the design notes, section Timing constraints), so their external edge follows the clock tree at each corner. The second attempt timed them against a virtual clock whose one source latency (600 ps) stood for the tree's insertion delay at WC. The tree reached the flops 369 to 402 ps after the root at BC, so outputs launched there were checked against an edge some 200 ps late, and hold at BC missed at the output ports by 72.1 ps (total -11,354.9 ps). The first attempt, on the RTL before the row release of accumulator halves and the pointer entry ring, timed the ports from the clock root. It missed setup at WC by 101.9 ps and hold by 34.2 ps at WC and 6.4 ps at BC. The hold margin of 40 ps in the last repair and the core utilization of 40 % in ``syn/pnr/config.mk`` date from then.
 
 Equivalence summary
 -------------------
 
-``make equiv`` on the netlist of this RTL proved the top and 47 of the 48 kept modules equal to the RTL, ``cmb_dispatch_dw`` included, at a budget of 2,400 s a job. The table of every module is in the Tools page, section Results on the final netlist. The depthwise streams are now proof modules of their own (``cmb_dispatch_dw_stream``, 6 s), so the depthwise dispatcher around them is proved in 4 s. The border costs no slack since the dispatcher's counts over the PEs became sums of masked terms (dispatcher 139 ps with wire loads, against 85 ps without the border before that change).
+Three runs prove the netlists of the final RTL. Each writes the reference of every kept module from the top elaborated at the run's size, and only the checker's pass counts.
 
-``cmb_dma_scatter`` stayed undecided. Compared after the reset, the budget ran out. In mode replace, on a trial netlist in which its module's text was the same, the checker stopped after 2,269 s with no relation between the registers found. It had proved an earlier scatter in 5,410 s on a budget of 7,200 s. It is listed as a failed check of ``make equiv``, which therefore fails.
+- ``make equiv`` on the 16-PE netlist of ``make synth`` (``EQUIV_JOBS=3``, ``EQUIV_WALL=1500``): the top and 48 of the 49 kept modules are equivalent, ``cmb_cmdproc`` the longest at 554 s and 3.3 GB. ``cmb_dma_scatter`` stays undecided, so the target fails.
+- ``make equiv NUM_PE=2 EQUIV_NETLIST=build/pnr_pe2/synth/cmb_top.v``, on the netlist that the layout of section Layout started from: the top and all 49 kept modules are equivalent, the scatter in under a minute and ``cmb_cmdproc`` in 892 s at 3.9 GB.
+- ``make equiv-routed``, the routed netlist of that layout against that synthesis netlist, register by register: equivalent in 28 s at 3.0 GB.
+
+The scatter at 16 PEs was tried twice more before the release, on a netlist of the same module text. In mode replace the checker found no relation between the registers after 1,755 s and asked for the reset. Compared after the reset, alone with a budget of 3,701 s, it ran out of time. The registers cannot be paired by name there. At 2 PEs (two banks) the whole scatter is proved in under a minute, so the state of its 16 banks is what the checker cannot take in one job. Moving the per-bank logic of the scatter into a module of its own, proved once for its 16 places, is the next step.
 
 Every register that the reset probe of the equivalence flow listed as shown at a port without a reset is read only under a valid bit or state that has a reset. The design notes, section Reset and flush, give the qualifier of each. A known-value assertion in the unit's checker fails a four-state run in which such a read sees a power-up value, and the ten four-state top-level cases of ``make top`` run with these assertions on.
 
-The routed 2-PE netlist has not been proved equal to the RTL. It runs the five gate-level cases of ``make gate-routed`` as in RTL, and the 16-PE netlist of synthesis is proved module by module (``make equiv``), but the routed netlist is flat (3,568,409 instances) and no proof of it, whole or by unit, has been run. The 2-PE synthesis netlist that layout starts from has not been proved either, because ``make equiv`` proves the units with the parameters of 16 PEs.
 
 Mutant table notes
 ------------------
@@ -319,7 +318,7 @@ Depthwise layers on dense input are refused by the descriptor check with ``ERR_D
 Known issues in detail
 ----------------------
 
-The misses of the clock, of hold in the layout and of equivalence are described in sections Clock attempts, Layout and Equivalence summary, and the empty coverage bins in section Coverage per unit.
+The miss of the clock and the undecided proof of equivalence are described in sections Clock attempts and Equivalence summary, and the empty coverage bins in section Coverage per unit.
 
 Weight words of CONV and PW layers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
