@@ -267,7 +267,7 @@ Equivalence summary
 
 Three runs prove the netlists of the final RTL. Each writes the reference of every kept module from the top elaborated at the run's size, and only the checker's pass counts.
 
-- ``make equiv`` on the 16-PE netlist of ``make synth`` (``EQUIV_JOBS=3``, ``EQUIV_WALL=1500``): the top and 48 of the 49 kept modules are equivalent, ``cmb_cmdproc`` the longest at 554 s and 3.3 GB. ``cmb_dma_scatter`` stays undecided, so the target fails.
+- ``make equiv`` on the 16-PE netlist of ``make synth`` (``EQUIV_JOBS=3``, ``EQUIV_WALL=1500``): the top and 48 of the 49 kept modules are equivalent, ``cmb_cmdproc`` the longest at 554 s and 3.3 GB. ``cmb_dma_scatter`` ended undecided after 1,175 s at 2.5 GB, so the target fails.
 - ``make equiv NUM_PE=2 EQUIV_NETLIST=build/pnr_pe2/synth/cmb_top.v``, on the netlist that the layout of section Layout started from: the top and all 49 kept modules are equivalent, the scatter in under a minute and ``cmb_cmdproc`` in 892 s at 3.9 GB.
 - ``make equiv-routed``, the routed netlist of that layout against that synthesis netlist, register by register: equivalent in 28 s at 3.0 GB.
 
