@@ -82,12 +82,12 @@ Test command and run time
 
 The test command runs under one pool of job slots, one per core. The Verilator builds of coverage start at once beside the simulator, the mutants and the coverage runs start when the tests end and share the slots, and ``.ci/run`` prints the begin, end and wall time of each phase.
 
-The last run of ``.ci/run`` from a clean clone of the final RTL, with an empty HOME on an 8-core machine, took 36.6 minutes (2,191 s from the start of make, 178 minutes of processor time) while equivalence jobs of up to 4 cores ran beside it. Its phases were:
+The last run of ``.ci/run`` from a clean clone of the final RTL, with an empty HOME on an otherwise quiet 8-core machine, passed in 26.1 minutes (1,557 s from the start of make, 188 minutes of processor time). Its phases were:
 
-- lint, elab, the unit tests, the model, the proofs and the 403 top-level runs (the 3x3 and 1x1 targets among them) in 23.8 minutes, with the coverage builds (22.4 minutes) running beside them,
-- then the 104 mutants in 8.5 minutes (100 killed, 4 proved equivalent) and the coverage runs and report in 12.7 minutes, side by side.
+- lint, elab, the unit tests, the model, the proofs and the 403 top-level runs (the 3x3 and 1x1 targets among them) in 14.4 minutes, with the coverage builds (13.7 minutes) running beside them,
+- then the 104 mutants in 7.1 minutes (100 killed, 4 proved equivalent) and the 454 coverage runs and report in 11.5 minutes, side by side.
 
-It failed one of the 454 coverage runs, ``cmdproc-1``. Its scenario ``dw`` required that no depthwise tile job be given for a tile whose load overflows, but a depthwise tile is dispatched once its load is taken, and the error reached the sequencer 4 cycles after the DMA model showed it, by which time the tile's job had been taken. That check was too strict for the design notes' rule, so the unit test now requires instead that no tile job follows the flush and none names a later tile. The unit test then passed in the simulator and both coverage runs of it in Verilator. The coverage report of that run, computed without the failed run's data, met every threshold: 99.7 % of lines (6,811 of 6,831) and 99.1 % of branches (2,838 of 2,863). The whole command has not been rerun since the fix.
+Its coverage report missed 20 lines and 25 branches. The run before it, beside equivalence jobs, failed one coverage run (``cmdproc-1``). Its scenario ``dw`` required that no depthwise tile job be given for a tile whose load overflows, but a depthwise tile is dispatched once its load is taken, and the error reached the sequencer 4 cycles after the DMA model showed it. That check was too strict for the design notes' rule, so the unit test now requires that no tile job follows the flush and none names a later tile.
 
 Make targets in detail
 ----------------------
@@ -135,7 +135,7 @@ Make targets in detail
 Coverage per unit
 -----------------
 
-Line and branch coverage is measured by ``make coverage`` on the design files only. The table is that of the last clean-clone run, without the data of its one failed run (section Test command and run time). The 12 exclusions of ``dv/coverage/exclusions.txt`` are each a state machine default that cannot be reached.
+Line and branch coverage is measured by ``make coverage`` on the design files only. The 12 exclusions of ``dv/coverage/exclusions.txt`` are each a state machine default that cannot be reached.
 
 .. list-table::
    :header-rows: 1
