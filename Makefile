@@ -278,6 +278,8 @@ $(BUILD)/pnr_pe%/synth/$(TOP).v: $(shell cat $(RTL_F)) $(SDC_FILE) $(PRELAYOUT_S
 .PHONY: pnr
 pnr: $(PNR_NETLIST)
 	$(call pnr_run,syn/pnr/config.mk,$(PNR_BUILD),$(PNR_NETLIST),$(PNR_CORES))
+	@# The stage databases before the final one take over 20 GB at 2 PEs, and only it is read later.
+	rm -f $(call pnr_results,,$(PNR_BUILD))/[1-5]_*.odb $(call pnr_results,,$(PNR_BUILD))/6_1_fill.odb
 	$(PYTHON) syn/pnr_report.py $(PNR_BUILD)/reports/asap7/$(TOP)/base $(PNR_BUILD)/logs/asap7/$(TOP)/base
 
 # EQUIVALENCE
