@@ -9,6 +9,7 @@ rtl/chk/cmb_dispatch_seq_chk.sv
 rtl/chk/cmb_dma_chk.sv
 rtl/chk/cmb_dma_eload_chk.sv
 rtl/chk/cmb_dma_scatter_chk.sv
+rtl/chk/cmb_dma_scatter_bank_chk.sv
 rtl/chk/cmb_dma_store_chk.sv
 rtl/chk/cmb_fifo_chk.sv
 rtl/chk/cmb_fire_chk.sv

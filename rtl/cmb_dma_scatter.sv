@@ -4,8 +4,7 @@ module cmb_dma_scatter
 #(
     parameter  int LANES_IN      = 16,
     parameter  int BANKS         = NUM_PE,                // channel c goes to bank c mod BANKS
-    localparam int COUNT_W       = $clog2(LANES_IN + 1),
-    localparam int BANK_EVENTS_W = 11
+    localparam int COUNT_W       = $clog2(LANES_IN + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,20 +39,7 @@ module cmb_dma_scatter
   localparam int BANK_W = $clog2(BANKS);
   localparam int PICK = 4;  // events a bank takes per cycle
   localparam int PICK_W = $clog2(PICK + 1);
-  localparam int CARRY = EVT_PER_WORD - 1;  // events a region holds short of a word
-  localparam int HAVE_W = $clog2(EVT_PER_WORD);
-  localparam int JOIN_W = $clog2(CARRY + PICK + 1);
-  localparam int SLOTS = CARRY + PICK;
   localparam int WORD_W = EVT_AW - 1;  // words within one half
-  localparam int POINTER_W = EVT_AW;  // up to 128 words of a region
-
-  typedef struct packed {
-    logic [DW_REGION_W-1:0] region;
-    logic [EVT_AW-1:0]      addr;
-    logic [EVT_WORD_W-1:0]  data;
-  } eword_t;
-
-  typedef cmb_event_t [CARRY-1:0] carry_t;
 
   // BEAT STAGE
   logic                                          beat_valid_q;
@@ -84,25 +70,12 @@ module cmb_dma_scatter
 
   // JOIN STAGE
   // The region state that a pick selects is read a stage ahead, so the word written to the
-  // output queue comes from registers only.
+  // output queue comes from registers only. Each bank holds its own part of the stage.
   logic                                          join_valid_q;
   logic                                          join_end_q;
-  cmb_event_t [      BANKS-1:0][       PICK-1:0] join_events_q;
-  logic       [      BANKS-1:0][     PICK_W-1:0] join_count_q;
-  logic       [      BANKS-1:0][DW_REGION_W-1:0] join_region_q;
   logic       [    COUNT_W-1:0]                  join_total_q;
-  logic       [      BANKS-1:0][     HAVE_W-1:0] join_have_q;
-  logic       [      BANKS-1:0][  POINTER_W-1:0] join_word_q;
-  logic       [      BANKS-1:0][     WORD_W-1:0] join_addr_q;  // region base plus pointer
-  logic       [      BANKS-1:0][BANK_EVENTS_W-1:0] join_limit_q;
-  carry_t     [      BANKS-1:0]                  join_carry_q;
   logic                                          join_ready;
-  logic       [      BANKS-1:0]                  join_hit;  // the leaving join writes the region read
-  logic       [      BANKS-1:0][     HAVE_W-1:0] have_read;
-  logic       [      BANKS-1:0][  POINTER_W-1:0] word_read;
-  carry_t     [      BANKS-1:0]                  carry_read;
-  logic       [      BANKS-1:0][     HAVE_W-1:0] have_after;
-  logic       [      BANKS-1:0][  POINTER_W-1:0] word_after;
+  logic                                          join_load;
 
   // REGIONS OF THE JOB
   logic                                          half_q;
@@ -111,20 +84,9 @@ module cmb_dma_scatter
   logic       [ DW_REGIONS-1:0]                  region_used_q;  // below the layer's slice count
 
   // STAGING
-  // Each region of a bank carries up to seven events short of a word, in a small RAM per bank.
-  logic       [      BANKS-1:0][ DW_REGIONS-1:0][HAVE_W-1:0] have_q;
-  logic       [      BANKS-1:0][ DW_REGIONS-1:0][POINTER_W-1:0] word_q;
-  logic       [      BANKS-1:0][DW_REGION_W-1:0] stage_region;
-  logic       [      BANKS-1:0][DW_REGION_W-1:0] flush_region;
-  logic       [      BANKS-1:0]                  flush_any;
-  logic       [      BANKS-1:0]                  carry_we;
-  carry_t     [      BANKS-1:0]                  carry_rdata;
-  carry_t     [      BANKS-1:0]                  carry_wdata;
-  logic       [      BANKS-1:0][     HAVE_W-1:0] have_now;
-  logic       [      BANKS-1:0][      JOIN_W-1:0] have_sum;
-  logic       [      BANKS-1:0]                  full;
   logic       [      BANKS-1:0]                  fits;
   logic       [      BANKS-1:0]                  over;
+  logic       [      BANKS-1:0]                  staged;
   logic                                          final_q;
   logic                                          overflow_q;
   logic       [           15:0]                  events_q;
@@ -132,14 +94,6 @@ module cmb_dma_scatter
   logic                                          take;  // and its events are placed
   logic                                          stopped_q;
   logic                                          halt;
-
-  // WORDS OUT
-  logic       [      BANKS-1:0]                  emit;
-  logic       [      BANKS-1:0]                  flush_emit;
-  logic       [      BANKS-1:0]                  fifo_in_ready;
-  logic       [      BANKS-1:0]                  fifo_out_valid;
-  eword_t     [      BANKS-1:0]                  fifo_in;
-  eword_t     [      BANKS-1:0]                  fifo_out;
 
   // STOP
   // A stop drops the beat, the pick and the staged events at once, and the job takes nothing more
@@ -244,48 +198,19 @@ module cmb_dma_scatter
   end
 
   // JOIN
-  // A pick reads its region's count, pointer and carried events here. When the join ahead of it
-  // writes the same region in this cycle, the values it writes are taken instead. The bypass
-  // follows leave rather than take, because a pick that overflows stops the job anyway.
   assign join_ready = !join_valid_q || leave;
-
-  always_comb begin
-    for (int b = 0; b < BANKS; b++) begin
-      join_hit[b]   = leave && (join_count_q[b] != '0) && (join_region_q[b] == pick_region_q[b]);
-      have_read[b]  = join_hit[b] ? have_after[b] : have_q[b][pick_region_q[b]];
-      word_read[b]  = join_hit[b] ? word_after[b] : word_q[b][pick_region_q[b]];
-      carry_read[b] = join_hit[b] ? carry_wdata[b] : carry_rdata[b];
-    end
-  end
+  assign join_load  = join_ready && pick_valid_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || start || stop) begin
-      join_valid_q  <= 1'b0;
-      join_end_q    <= 1'b0;
-      join_events_q <= '0;
-      join_count_q  <= '0;
-      join_region_q <= '0;
-      join_total_q  <= '0;
-      join_have_q   <= '0;
-      join_word_q   <= '0;
-      join_addr_q   <= '0;
-      join_limit_q  <= '0;
-      join_carry_q  <= '0;
+      join_valid_q <= 1'b0;
+      join_end_q   <= 1'b0;
+      join_total_q <= '0;
     end else if (join_ready) begin
       join_valid_q <= pick_valid_q;
       if (pick_valid_q) begin
-        join_end_q    <= pick_end_q;
-        join_events_q <= pick_events_q;
-        join_count_q  <= pick_count_q;
-        join_region_q <= pick_region_q;
-        join_total_q  <= pick_total_q;
-        join_have_q   <= have_read;
-        join_word_q   <= word_read;
-        join_carry_q  <= carry_read;
-        for (int b = 0; b < BANKS; b++) begin
-          join_addr_q[b]  <= region_base_q[pick_region_q[b]] + WORD_W'(word_read[b]);
-          join_limit_q[b] <= region_used_q[pick_region_q[b]] ? BANK_EVENTS_W'({region_words_q, 3'b000}) : '0;
-        end
+        join_end_q   <= pick_end_q;
+        join_total_q <= pick_total_q;
       end
     end
   end
@@ -309,116 +234,38 @@ module cmb_dma_scatter
     end
   end
 
-  // WORD OUT
-  // A pick joins the events its region carries. Eight of them make a word at
-  // the region's pointer, and the rest stay behind. After the last pick the
-  // regions with events left write their last words, filled with null events.
+  // BANKS
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    cmb_event_t [SLOTS-1:0] joined;
-    logic       [HAVE_W-1:0] flush_have;
-
-    always_comb begin
-      flush_any[b]    = 1'b0;
-      flush_region[b] = '0;
-      for (int r = DW_REGIONS - 1; r >= 0; r--) begin
-        if (have_q[b][r] != '0) begin
-          flush_any[b]    = 1'b1;
-          flush_region[b] = DW_REGION_W'(r);
-        end
-      end
-    end
-
-    assign stage_region[b] = final_q ? flush_region[b] : pick_region_q[b];
-    assign have_now[b]     = join_have_q[b];
-    assign flush_have      = have_q[b][flush_region[b]];
-    assign have_sum[b]     = JOIN_W'(have_now[b]) + JOIN_W'(join_count_q[b]);
-    assign full[b]         = (have_sum[b] >= JOIN_W'(EVT_PER_WORD));
-    assign fits[b]         = !full[b] || fifo_in_ready[b];
-    assign over[b]         = (join_count_q[b] != '0)
-        && (({join_word_q[b], have_now[b]} + BANK_EVENTS_W'(join_count_q[b])) > join_limit_q[b]);
-    assign have_after[b]   = HAVE_W'(full[b] ? have_sum[b] - JOIN_W'(EVT_PER_WORD) : have_sum[b]);
-    assign word_after[b]   = join_word_q[b] + POINTER_W'(full[b]);
-
-    always_comb begin
-      for (int i = 0; i < SLOTS; i++) begin
-        joined[i] = NULL_EVENT;
-        if (i < CARRY && HAVE_W'(i) < have_now[b]) begin
-          joined[i] = join_carry_q[b][i];
-        end
-        for (int k = 0; k < PICK; k++) begin
-          if ((k < int'(join_count_q[b])) && (JOIN_W'(have_now[b]) + JOIN_W'(k) == JOIN_W'(i))) begin
-            joined[i] = join_events_q[b][k];
-          end
-        end
-      end
-    end
-
-    always_comb begin
-      for (int i = 0; i < CARRY; i++) begin
-        carry_wdata[b][i] = full[b] ? ((i + EVT_PER_WORD < SLOTS) ? joined[i+EVT_PER_WORD] : NULL_EVENT)
-                                    : joined[i];
-      end
-    end
-
-    assign carry_we[b] = take && (join_count_q[b] != '0);
-
-    cmb_ram_1r1w #(
-        .WIDTH($bits(carry_t)),
-        .DEPTH(DW_REGIONS)
-    ) u_carry (
-        .clk  (clk),
-        .we   (carry_we[b]),
-        .waddr(join_region_q[b]),
-        .wdata(carry_wdata[b]),
-        .re   (1'b1),
-        .raddr(stage_region[b]),
-        .rdata(carry_rdata[b])
+    cmb_dma_scatter_bank #(
+        .PICK(PICK)
+    ) u_bank (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .clear       (clear),
+        .start       (start),
+        .stop        (stop),
+        .half        (half_q),
+        .region_words(region_words_q),
+        .region_base (region_base_q),
+        .region_used (region_used_q),
+        .flush       (final_q),
+        .overflow    (overflow_q),
+        .halt        (halt),
+        .join_load   (join_load),
+        .pick_events (pick_events_q[b]),
+        .pick_count  (pick_count_q[b]),
+        .pick_region (pick_region_q[b]),
+        .leave       (leave),
+        .take        (take),
+        .fits        (fits[b]),
+        .over        (over[b]),
+        .staged      (staged[b]),
+        .wr_valid    (wr_valid[b]),
+        .wr_ready    (wr_ready[b]),
+        .wr_addr     (wr_addr[b]),
+        .wr_data     (wr_data[b]),
+        .wr_region   (wr_region[b])
     );
-
-    assign flush_emit[b] = final_q && flush_any[b] && fifo_in_ready[b] && !overflow_q && !halt;
-    assign emit[b]       = (take && full[b]) || flush_emit[b];
-
-    always_comb begin
-      if (final_q) begin
-        fifo_in[b].region = flush_region[b];
-        fifo_in[b].addr   = {half_q, region_base_q[flush_region[b]] + WORD_W'(word_q[b][flush_region[b]])};
-      end else begin
-        fifo_in[b].region = join_region_q[b];
-        fifo_in[b].addr   = {half_q, join_addr_q[b]};
-      end
-      for (int e = 0; e < EVT_PER_WORD; e++) begin
-        if (final_q) begin
-          fifo_in[b].data[32*e+:32] = (e < CARRY && HAVE_W'(e) < flush_have) ? carry_rdata[b][e] : NULL_EVENT;
-        end else begin
-          fifo_in[b].data[32*e+:32] = joined[e];
-        end
-      end
-    end
-
-    // One word a bank is enough, because a bank takes at most half a word a cycle.
-    // verilator lint_off PINCONNECTEMPTY
-    cmb_fifo #(
-        .WIDTH($bits(eword_t)),
-        .DEPTH(1)
-    ) u_out (
-        .clk      (clk),
-        .rst_n    (rst_n && !clear),
-        .in_valid (emit[b]),
-        .in_ready (fifo_in_ready[b]),
-        .in_data  (fifo_in[b]),
-        .out_valid(fifo_out_valid[b]),
-        .out_ready(wr_ready[b]),
-        .out_data (fifo_out[b]),
-        .count    ()                    // ready alone tells when there is space
-    );
-    // verilator lint_on PINCONNECTEMPTY
-
-    // A word already queued is written even after an error, because the banks
-    // expect a request to stay until granted. The job ends once they drain.
-    assign wr_valid[b]  = fifo_out_valid[b];
-    assign wr_addr[b]   = fifo_out[b].addr;
-    assign wr_data[b]   = fifo_out[b].data;
-    assign wr_region[b] = fifo_out[b].region;
   end
 
   // STAGING
@@ -431,25 +278,12 @@ module cmb_dma_scatter
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear || start) begin
-      have_q     <= '0;
-      word_q     <= '0;
       final_q    <= 1'b0;
       overflow_q <= 1'b0;
       events_q   <= '0;
     end else if (stop) begin
-      have_q  <= '0;
       final_q <= 1'b0;
     end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        if (take && (join_count_q[b] != '0)) begin
-          have_q[b][join_region_q[b]] <= have_after[b];
-          word_q[b][join_region_q[b]] <= word_after[b];
-        end
-        if (flush_emit[b]) begin
-          have_q[b][flush_region[b]] <= '0;
-          word_q[b][flush_region[b]] <= word_q[b][flush_region[b]] + 1'b1;
-        end
-      end
       if (take) begin
         events_q <= events_q + 16'(join_total_q);
         final_q  <= join_end_q;
@@ -460,9 +294,9 @@ module cmb_dma_scatter
     end
   end
 
-  assign complete    = final_q && (have_q == '0) && (fifo_out_valid == '0) && !overflow_q;
-  assign drained     = (fifo_out_valid == '0);
-  assign overflow    = overflow_q;
-  assign events      = events_q;
+  assign complete = final_q && (staged == '0) && (wr_valid == '0) && !overflow_q;
+  assign drained  = (wr_valid == '0);
+  assign overflow = overflow_q;
+  assign events   = events_q;
 
 endmodule

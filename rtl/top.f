@@ -51,6 +51,7 @@ rtl/cmb_dma_ptr_buffer.sv
 rtl/cmb_dma_ptr.sv
 rtl/cmb_dma_unpack.sv
 rtl/cmb_dma_evtbuf.sv
+rtl/cmb_dma_scatter_bank.sv
 rtl/cmb_dma_scatter.sv
 rtl/cmb_dma_eload.sv
 rtl/cmb_dma_dense.sv

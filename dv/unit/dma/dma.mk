@@ -10,7 +10,7 @@ DMA_TESTS      := fetch_4k outstanding density_row density_chan halo slices dr10
 DMA_PE2_TESTS  := multicast error
 DMA_SEEDS      := 1 2
 DMA_SOURCES    := $(shell cat rtl/dma.f) $(wildcard $(DMA_DIR)/*.sv) $(wildcard $(DMA_DIR)/*.f) \
-                  rtl/chk/cmb_dma_chk.sv rtl/chk/cmb_dma_eload_chk.sv rtl/chk/cmb_dma_scatter_chk.sv dv/tb/cmb_axi_mem.sv \
+                  rtl/chk/cmb_dma_chk.sv rtl/chk/cmb_dma_eload_chk.sv rtl/chk/cmb_dma_scatter_chk.sv rtl/chk/cmb_dma_scatter_bank_chk.sv dv/tb/cmb_axi_mem.sv \
                   dv/tb/cmb_axi_checker.sv
 DMA_LINT_SRC   := rtl/cmb_pkg.sv rtl/if/cmb_axi_if.sv rtl/if/cmb_dma_ctl_if.sv rtl/if/cmb_ebank_if.sv \
                   rtl/if/cmb_wbank_if.sv rtl/if/cmb_seg_if.sv rtl/if/cmb_dense_if.sv \
@@ -60,9 +60,9 @@ dma-verilator: dma-cases $(DMA_BUILD)/vl/tb_dma $(DMA_BUILD)/vl/tb_dma_pe2
 
 dma-lint:
 	$(VERILATOR) --lint-only -Wall $(DMA_DIR)/dma.vlt $(DMA_LINT_SRC) rtl/chk/cmb_fifo_chk.sv \
-	  rtl/chk/cmb_dma_chk.sv rtl/chk/cmb_dma_eload_chk.sv rtl/chk/cmb_dma_scatter_chk.sv --top-module cmb_dma
+	  rtl/chk/cmb_dma_chk.sv rtl/chk/cmb_dma_eload_chk.sv rtl/chk/cmb_dma_scatter_chk.sv rtl/chk/cmb_dma_scatter_bank_chk.sv --top-module cmb_dma
 	$(SLANG) --allow-toplevel-iface-ports $(DMA_LINT_SRC) rtl/chk/cmb_fifo_chk.sv rtl/chk/cmb_dma_chk.sv \
-	  rtl/chk/cmb_dma_eload_chk.sv rtl/chk/cmb_dma_scatter_chk.sv --top cmb_dma
+	  rtl/chk/cmb_dma_eload_chk.sv rtl/chk/cmb_dma_scatter_chk.sv rtl/chk/cmb_dma_scatter_bank_chk.sv --top cmb_dma
 
 dma-elab:
 	$(call elab_run,$(DMA_DIR)/dma_rtl.f,cmb_dma)

@@ -12,3 +12,4 @@ rtl/chk/cmb_fifo_chk.sv
 rtl/chk/cmb_dma_chk.sv
 rtl/chk/cmb_dma_eload_chk.sv
 rtl/chk/cmb_dma_scatter_chk.sv
+rtl/chk/cmb_dma_scatter_bank_chk.sv
