@@ -137,7 +137,7 @@ DMA
 Five read channels (command fetch, weight load, pointer entries, event packets, dense load) each form their own bursts and share the AR channel through ``cmb_dma_rd``. Read channel c uses AXI ID c (section AXI bursts of the interface specification). Up to 16 read bursts are in flight, and each holds a slot with its start address, so that an error beat names its burst. Beats return through a skid buffer of two beats.
 
 - Weight load: nine 16-byte beats carry four 36-byte words, each written to the weight banks of its PEs in one multicast (``pe_mask``), with E copies in PW layers.
-- Event load (``cmb_dma_eload``): the pointer reader hands out segments in load order, the segment reads follow, the unpacker turns one beat per cycle into up to 16 events, and the buffer writer packs eight events to a word over the buffer's banks. Two load jobs can be open, one in the pointer reader and one in the writer. In a depthwise layer the scatter sorts events by channel into the per-PE banks and their slice regions instead, taking up to four events per bank and cycle.
+- Event load (``cmb_dma_eload``): the pointer reader hands out segments in load order, the segment reads follow, the unpacker turns one beat per cycle into up to 16 events, and the buffer writer packs eight events to a word over the buffer's banks. Two load jobs can be open, one in the pointer reader and one in the writer. In a depthwise layer the scatter sorts events by channel into the per-PE banks and their slice regions instead, taking up to four events per bank and cycle. Each per-PE bank has its own part of the scatter (``cmb_dma_scatter_bank``), which holds the bank's region counts and pointers, its carry RAM and its output word.
 - Dense load: strided row runs of the HWC tensor, handed to the ingest as beats.
 - Event store (``cmb_dma_store``): the ring reader takes fire's records and reads two ring words per cycle, the packer turns them into row-major or channel-major packets, the beat assembler lines the words up into beats, and the writer forms bursts of at most 16 beats and writes one beat per cycle. The pointer writer turns each finished storage tile into a table entry. Two store jobs can be in flight, and 16 write bursts.
 - Dense store: the merge unit's dense vector, as bursts of whole and partial beats.
@@ -193,7 +193,7 @@ Storage
    * - accumulators, ``cmb_acc_slice``
      - per PE 2 halves x 9 banks x 4 lanes x 28 words x 32 bits, 1,032,192 flops in all, plus a valid bit per word
      - partial sums of one work unit per half
-   * - depthwise carry RAM, ``cmb_dma_scatter``
+   * - depthwise carry RAM, ``cmb_dma_scatter_bank``
      - per bank 8 regions x 7 events x 32 bits, 28,672 flops
      - events of a region short of a whole word
    * - pointer entry ring, ``cmb_dma_ptr_buffer``
