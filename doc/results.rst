@@ -65,13 +65,13 @@ The benchmark network is described in the Benchmark scene network notes. Its lay
      - the 4 rows proved equivalent change reset values that are never read (section Mutant table notes)
      - ``make mutants``
    * - gate-level cases on the 16-PE netlist
-     - 5,831,665 cells, every case passed as in RTL
+     - 5,836,783 cells, every case passed as in RTL
      - ``make gate``
    * - gate-level cases on the routed 2-PE netlist
      - every case passed as in RTL, the FC case with 150 neurons
      - ``make gate-routed``
    * - layout at 2 PEs
-     - 1,446,858 nets, setup at WC +88.1 ps and at BC +1,033.4 ps, hold at WC +22.5 ps and at BC +26.4 ps, standard cells 183,265 um2, 36 macros of 90,780 um2 (section Layout)
+     - 1,416,477 nets, setup at WC +266.3 ps and at BC +1,001.9 ps, hold at WC +31.3 ps and at BC +17.7 ps, standard cells 181,783 um2, 36 macros of 90,780 um2 (section Layout)
      - ``make pnr``
    * - line and branch coverage
      - 6,811 of 6,831 lines, 2,838 of 2,863 branches, per unit at least 99.0 % lines and 98.3 % branches (section Coverage per unit)
@@ -181,7 +181,7 @@ The dispatcher unit run that failed in Verilator before (``dispatch-1``, case ``
 Synthesis per unit
 ------------------
 
-``make synth`` synthesizes the 16-PE design hierarchically. Every unit keeps its ports, and the PE (16 places) and the accumulator slice (576 places) are built once. The submodules of the DMA, fire, the dispatcher (the depthwise streams included), the merge unit and the stager's per-PE part keep their ports too, so that equivalence can prove them one by one. The reset is cut from the timing before placement, because layout buffers and times it. On the final RTL the run took 398 s, with 3.4 GB at the peak of synthesis.
+``make synth`` synthesizes the 16-PE design hierarchically. Every unit keeps its ports, and the PE (16 places) and the accumulator slice (576 places) are built once. The submodules of the DMA, fire, the dispatcher (the depthwise streams included), the merge unit and the stager's per-PE part keep their ports too, so that equivalence can prove them one by one. The reset is cut from the timing before placement, because layout buffers and times it. On the final RTL the run took 392 s, with 3.2 GB at the peak of synthesis.
 
 The table gives the slack of each unit with synthesis's area-based wire loads and with cells only, and the path behind the first.
 
@@ -193,44 +193,44 @@ The table gives the slack of each unit with synthesis's area-based wire loads an
      - cells only (ps)
      - worst path with wire loads, start and end
    * - command processor
-     - 62
+     - 84
      - 682
      - ``u_dma/u_rd/u_skid.read_ptr_q`` to ``u_cmdproc/u_regs.ring_head_q[0]``
    * - DMA
-     - -267
-     - -512
+     - -245
+     - -601
      - ``u_dma/u_rd/u_skid.read_ptr_q`` to ``u_dma/u_store/u_wr/region_left_q[7]``
    * - scratchpad
-     - 92
-     - -592
-     - ``u_fire/u_setup/ring_banks_log2[2]`` to ``u_spad/g_return[1].g_read.bank_sel_q[0]``
+     - 131
+     - -585
+     - ``u_fire/u_setup/ring_banks_log2[2]`` to ``u_spad/g_return[3].g_read.bank_sel_q[0]``
    * - dispatcher
      - 139
      - -1,059
      - ``u_dispatch/u_fetch.u_words.read_ptr_q[0]`` to ``u_dispatch/u_seq/filters_left_q[12]``
    * - stager
-     - 277
-     - -699
-     - ``u_wstage/g_pe[14].u_pe/u_queue.read_ptr_q[0]`` to ``u_wstage/g_pe[14].u_pe/out_slot_q[0]``
+     - 271
+     - -630
+     - ``u_wstage/g_pe[10].u_pe/u_queue.read_ptr_q[0]`` to ``u_wstage/g_pe[10].u_pe/out_slot_q[0]``
    * - PE array
      - 353
      - 668
      - ``u_slice/add_product_q[0]`` to ``u_slice/add_base_q[30]`` of an accumulator slice
    * - fire
-     - -96
-     - -427
-     - ``u_fire/u_setup/ring_banks_log2[2]`` to ``u_fire/u_result/u_ring/u_records.count_q[2]``
+     - -48
+     - -268
+     - ``u_fire/u_result/u_merge/s4_win_q[1]`` to ``u_fire/u_result/u_merge/window_q[279]``
    * - ingest
-     - 213
-     - 804
-     - ``u_fire/u_setup/ring_banks_log2[2]`` to ``u_ingest/u_buf.u_odd.count_q[1]``
+     - 267
+     - 791
+     - ``u_fire/u_setup/ring_banks_log2[2]`` to ``u_ingest/u_buf.u_even.count_q[0]``
    * - merge
      - -149
      - 329
      - ``u_merge/u_stream_b/head_select_q[1]`` to ``u_merge/u_stream_a/cur_q[3]``
    * - top level
-     - 108
-     - 681
+     - 130
+     - 685
      - ``u_dma/u_rd/u_skid.read_ptr_q`` to ``prdata[0]``
    * - whole design, layout estimate
      - -40
@@ -240,7 +240,7 @@ The table gives the slack of each unit with synthesis's area-based wire loads an
 Clock attempts
 --------------
 
-The clock of 384 MHz is missed at 16 PEs after five attempts with changes of microarchitecture (``make synth``). The layout estimate was -99 ps before the first attempt, -67 ps after the first, -46 ps after the second and the third, -34 ps after the fourth and -35 ps after the fifth. On the final RTL, after the structural splits of fire, the command processor's sequencer and the pointer reader, it is -40 ps. Three units are short with area-based wire loads: the DMA at -267 ps, the merge at -149 ps and fire at -96 ps (worst paths in the table of section Synthesis per unit). No sixth attempt was made before the release.
+The clock of 384 MHz is missed at 16 PEs after five attempts with changes of microarchitecture (``make synth``). The layout estimate was -99 ps before the first attempt, -67 ps after the first, -46 ps after the second and the third, -34 ps after the fourth and -35 ps after the fifth. On the final RTL, after the structural splits of fire, the command processor's sequencer, the pointer reader and the scatter, it is -40 ps. Three units are short with area-based wire loads: the DMA at -245 ps, the merge at -149 ps and fire at -48 ps (worst paths in the table of section Synthesis per unit). No sixth attempt was made before the release.
 
 The third and fourth attempts made these changes:
 
@@ -253,25 +253,25 @@ The third and fourth attempts made these changes:
 
 The fifth took fire's read issue off the sweep's position arithmetic. The sweep now counts the step's row modulo 3 in a register of its own, which removed the -411 ps path that the row release had added. It also built the depthwise dispatcher's counts over the PEs as sums of masked terms, and the dispatcher went from 85 to 139 ps.
 
-None of the paths that remain is a logic-depth problem. Every "cells only" miss (dispatcher -1,059 ps, stager -699 ps, scratchpad -592 ps, DMA -512 ps, fire -427 ps) starts at the command processor's flush register ``flush_wstage_q``, whose net reaches thousands of flops across kept module borders, which synthesis does not buffer. Fire's, the scratchpad's and the ingest unit's worst paths with wire loads start at fire's ring size register (``u_fire/u_setup/ring_banks_log2``), another net of high fanout. The DMA's path runs from the read port's skid pointer, which drives a large load, through gates of high fanout into the store's region count. The merge's path is the select of one stream's head into the other's, and is short with cells only (329 ps). The whole design's estimate is set by a path of a few gates across the border of kept modules (fire's store records into the DMA, -29 ps on the latest reported path). Layout buffers such nets, and the 2-PE layout of the final RTL meets setup at both corners (section Layout). That layout has 2 of the 16 PEs, so it does not show the full array's figure.
+None of the paths that remain is a logic-depth problem. Every "cells only" miss (dispatcher -1,059 ps, stager -630 ps, DMA -601 ps, scratchpad -585 ps, fire -268 ps) starts at the command processor's flush register ``flush_wstage_q``, whose net reaches thousands of flops across kept module borders, which synthesis does not buffer. The scratchpad's and the ingest unit's worst paths with wire loads start at fire's ring size register (``u_fire/u_setup/ring_banks_log2``), another net of high fanout. Fire's own runs inside the compaction's merge, from its stage-4 winner to its output window (-48 ps). The DMA's path runs from the read port's skid pointer, which drives a large load, through gates of high fanout into the store's region count. The merge's path is the select of one stream's head into the other's, and is short with cells only (329 ps). The whole design's estimate is set by a path of a few gates across the border of kept modules (fire's store records into the DMA, -29 ps on the latest reported path). Layout buffers such nets, and the 2-PE layout of the final RTL meets setup at both corners (section Layout). That layout has 2 of the 16 PEs, so it does not show the full array's figure.
 
 Layout
 ------
 
-Layout at 2 PEs meets every figure on the final RTL (``make pnr``). It ran flat through detailed route, the 2-PE synthesis included, with 15.3 GB at the peak (detailed route). Every one of its 1,446,858 nets was routed with no router DRC violation. Setup is met at WC by 88.1 ps (inside the merge stream, ``left_q[0]`` to ``left_q[13]``) and at BC by 1,033.4 ps, and hold at WC by 22.5 ps (a scratchpad macro's read data into the read return register) and at BC by 26.4 ps (inside the scatter). Among the port paths the worst hold is on the AXI read data into the read port's skid buffer, +51.5 ps at WC and +43.0 ps at BC. The core is 605,670 um2 at 45.3 % utilization, with standard cells of 183,265 um2 and 36 macros of 90,780 um2.
+Layout at 2 PEs meets every figure on the final RTL (``make pnr``). It ran flat through detailed route, the 2-PE synthesis included, with 15.3 GB at the peak (detailed route). Every one of its 1,416,477 nets was routed with no router DRC violation. Setup is met at WC by 266.3 ps (inside the event store, the read return queue's pointer to the packer's input count) and at BC by 1,001.9 ps (from ``paddr`` to ``prdata``). The worst hold paths at both corners are at a port, from the AXI read ID into the read port's skid buffer, met by 31.3 ps at WC and 17.7 ps at BC. The core is 605,712 um2 at 45.0 % utilization, with standard cells of 181,783 um2 and 36 macros of 90,780 um2. Once the flow ends, the target deletes the stage databases before the final one, which took over 20 GB.
 
-This was the third attempt. The ports are now timed from the clock's arrival at one of our own flops (the design notes, section Timing constraints), so their external edge follows the clock tree at each corner. The second attempt timed them against a virtual clock whose one source latency (600 ps) stood for the tree's insertion delay at WC. The tree reached the flops 369 to 402 ps after the root at BC, so outputs launched there were checked against an edge some 200 ps late, and hold at BC missed at the output ports by 72.1 ps (total -11,354.9 ps). The first attempt, on the RTL before the row release of accumulator halves and the pointer entry ring, timed the ports from the clock root. It missed setup at WC by 101.9 ps and hold by 34.2 ps at WC and 6.4 ps at BC. The hold margin of 40 ps in the last repair and the core utilization of 40 % in ``syn/pnr/config.mk`` date from then.
+The constraints are those of the third attempt, the first to meet every figure. The ports are now timed from the clock's arrival at one of our own flops (the design notes, section Timing constraints), so their external edge follows the clock tree at each corner. The second attempt timed them against a virtual clock whose one source latency (600 ps) stood for the tree's insertion delay at WC. The tree reached the flops 369 to 402 ps after the root at BC, so outputs launched there were checked against an edge some 200 ps late, and hold at BC missed at the output ports by 72.1 ps (total -11,354.9 ps). The first attempt, on the RTL before the row release of accumulator halves and the pointer entry ring, timed the ports from the clock root. It missed setup at WC by 101.9 ps and hold by 34.2 ps at WC and 6.4 ps at BC. The hold margin of 40 ps in the last repair and the core utilization of 40 % in ``syn/pnr/config.mk`` date from then.
 
 Equivalence summary
 -------------------
 
 Three runs prove the netlists of the final RTL. Each writes the reference of every kept module from the top elaborated at the run's size, and only the checker's pass counts.
 
-- ``make equiv`` on the 16-PE netlist of ``make synth`` (``EQUIV_JOBS=3``, ``EQUIV_WALL=1500``): the top and 48 of the 49 kept modules are equivalent, ``cmb_cmdproc`` the longest at 554 s and 3.3 GB. ``cmb_dma_scatter`` ended undecided after 1,175 s at 2.5 GB, so the target fails.
-- ``make equiv NUM_PE=2 EQUIV_NETLIST=build/pnr_pe2/synth/cmb_top.v``, on the netlist that the layout of section Layout started from: the top and all 49 kept modules are equivalent, the scatter in under a minute and ``cmb_cmdproc`` in 892 s at 3.9 GB.
-- ``make equiv-routed``, the routed netlist of that layout against that synthesis netlist, register by register: equivalent in 28 s at 3.0 GB.
+- ``make equiv`` on the 16-PE netlist of ``make synth`` (``EQUIV_JOBS=3``, ``EQUIV_WALL=1500``): the top and all 50 kept modules are equivalent, ``cmb_cmdproc`` the longest at 430 s and 3.9 GB. The scatter took 100 s with its 16 banks as boxes, and the bank module 4 s.
+- ``make equiv NUM_PE=2 EQUIV_NETLIST=build/pnr_pe2/synth/cmb_top.v``, on the netlist that the layout of section Layout started from: the top and all 50 kept modules are equivalent, ``cmb_cmdproc`` the longest at 274 s and 3.7 GB.
+- ``make equiv-routed``, the routed netlist of that layout against that synthesis netlist, register by register: equivalent in 29 s at 3.0 GB.
 
-The scatter at 16 PEs was tried twice more before the release, on a netlist of the same module text. In mode replace the checker found no relation between the registers after 1,755 s and asked for the reset. Compared after the reset, alone with a budget of 3,701 s, it ran out of time. The registers cannot be paired by name there. At 2 PEs (two banks) the whole scatter is proved in under a minute, so the state of its 16 banks is what the checker cannot take in one job. Moving the per-bank logic of the scatter into a module of its own, proved once for its 16 places, is the next step.
+While the region state of the scatter's 16 banks was part of one module, its proof at 16 PEs ended undecided in three settings, the longest with a budget of 3,701 s, although the same module at 2 PEs was proved in under a minute. The per-bank logic (region counts and pointers, carry RAM, join registers and output word) is now a module of its own (``cmb_dma_scatter_bank``), proved once for its 16 places, and the rest of the scatter is proved with those as boxes.
 
 Every register that the reset probe of the equivalence flow listed as shown at a port without a reset is read only under a valid bit or state that has a reset. The design notes, section Reset and flush, give the qualifier of each. A known-value assertion in the unit's checker fails a four-state run in which such a read sees a power-up value, and the ten four-state top-level cases of ``make top`` run with these assertions on.
 
@@ -318,7 +318,7 @@ Depthwise layers on dense input are refused by the descriptor check with ``ERR_D
 Known issues in detail
 ----------------------
 
-The miss of the clock and the undecided proof of equivalence are described in sections Clock attempts and Equivalence summary, and the empty coverage bins in section Coverage per unit.
+The miss of the clock is described in section Clock attempts, and the empty coverage bins in section Coverage per unit.
 
 Weight words of CONV and PW layers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -120,16 +120,16 @@ The last seven targets stand outside the test command, as do `top-long`, `top-al
 | the same, 3x3 layer of three column strips | at most 1.1 | 1.063 | `make top-target_reads_strips` |
 | dispatcher and fire compaction, share of logic area at 16 PEs | at most 15 % | 3.24 % | `make synth` |
 | on-chip SRAM, macros and accumulator flops | 640 KiB | 638.0 KiB | `make synth` |
-| logic area without macros at 16 PEs | | 840,107 um2 | `make synth` |
+| logic area without macros at 16 PEs | | 840,099 um2 | `make synth` |
 | worst setup slack at 384 MHz, slow corner, synthesis's layout estimate | no negative slack | -40 ps, missed | `make synth` |
 | formal proofs | every proof decided | 15 pass, one only bounded, one at a reduced limit | `make formal` |
 | mutants killed | every row, at most two waived | 100 killed, 4 proved equivalent, none waived | `make mutants` |
 | gate-level cases on the 16-PE netlist from X | every case passes | 5 of 5 | `make gate` |
 | gate-level cases on the routed 2-PE netlist from X | every case passes | 5 of 5 | `make gate-routed` |
-| layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every net routed, no router DRC violation, setup +88.1 ps at WC and +1,033.4 ps at BC, hold +22.5 ps at WC and +26.4 ps at BC | `make pnr` |
-| layout at 2 PEs, core area | | 605,670 um2 at 45.3 % utilization | `make pnr` |
-| equivalence of the 16-PE synthesis netlist with the RTL, module by module | every proof passes | 49 of 50 proofs pass, `cmb_dma_scatter` undecided | `make equiv` |
-| equivalence of the 2-PE synthesis netlist that layout starts from with the RTL | every proof passes | 50 of 50 | `make equiv NUM_PE=2 EQUIV_NETLIST=build/pnr_pe2/synth/cmb_top.v` |
+| layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every net routed, no router DRC violation, setup +266.3 ps at WC and +1,001.9 ps at BC, hold +31.3 ps at WC and +17.7 ps at BC | `make pnr` |
+| layout at 2 PEs, core area | | 605,712 um2 at 45.0 % utilization | `make pnr` |
+| equivalence of the 16-PE synthesis netlist with the RTL, module by module | every proof passes | 51 of 51 | `make equiv` |
+| equivalence of the 2-PE synthesis netlist that layout starts from with the RTL | every proof passes | 51 of 51 | `make equiv NUM_PE=2 EQUIV_NETLIST=build/pnr_pe2/synth/cmb_top.v` |
 | equivalence of the routed 2-PE netlist with that synthesis netlist | equivalent | equivalent | `make equiv-routed` |
 | line and branch coverage of the design, 454 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.7 % lines, 99.1 % branches, per unit at least 99.0 % lines | `make coverage` |
 
@@ -137,11 +137,10 @@ The results page gives the counting rules of utilization and of the read ratio, 
 
 ## Release status
 
-This is release 1.0. Every feature of the requirements is built and tested at the top level against the model, and no data corruption or hang is known. Two misses were accepted for the release after their attempts, and one check stays failed:
+This is release 1.0. Every feature of the requirements is built and tested at the top level against the model, and no data corruption or hang is known. Two misses were accepted for the release after their attempts:
 
 - the clock of 384 MHz is missed at 16 PEs by synthesis's layout estimate (-40 ps), while the 2-PE layout meets setup and hold at both corners,
-- the depthwise cycle target at 256 channels is missed by 2 % (`top-target_dw_c256`),
-- the proof of `cmb_dma_scatter` in `make equiv` at 16 PEs stays undecided, so that target fails. The same module is proved at 2 PEs.
+- the depthwise cycle target at 256 channels is missed by 2 % (`top-target_dw_c256`).
 
 ## Known issues
 
@@ -149,7 +148,6 @@ Each is described in full in `doc/results.rst`, section Known issues in detail.
 
 - The clock of 384 MHz is missed at 16 PEs by 40 ps after five attempts (`make synth`).
 - The descriptor check compares `weight_words` with the words a layer reads in DW mode only, so an inconsistent CONV or PW descriptor reads past its image, and no case covers it.
-- The proof of `cmb_dma_scatter` at 16 PEs stays undecided, so `make equiv` fails. Moving its per-bank logic into a module of its own is the next step.
 - The depthwise target at 256 channels is missed by 2 % after four attempts (`top-target_dw_c256`, in `TOP_KNOWN`).
 - Fire pauses its reads of banks 0 to 5 while spill updates are in flight into its half, so fire of a tile taller than 3 rows waits for them.
 - The pointer reader's entry ring has three weaknesses found by reading it, none seen to fail a case (one shows in `top-time_dw_c960`).
