@@ -74,7 +74,7 @@ The benchmark network is described in the Benchmark scene network notes. Its lay
      - 1,416,477 nets, setup at WC +266.3 ps and at BC +1,001.9 ps, hold at WC +31.3 ps and at BC +17.7 ps, standard cells 181,783 um2, 36 macros of 90,780 um2 (section Layout)
      - ``make pnr``
    * - line and branch coverage
-     - 6,811 of 6,831 lines, 2,838 of 2,863 branches, per unit at least 99.0 % lines and 98.3 % branches (section Coverage per unit)
+     - 6,812 of 6,832 lines, 2,844 of 2,869 branches, per unit at least 99.0 % lines and 98.3 % branches (section Coverage per unit)
      - ``make coverage``
 
 Test command and run time
@@ -82,12 +82,12 @@ Test command and run time
 
 The test command runs under one pool of job slots, one per core. The Verilator builds of coverage start at once beside the simulator, the mutants and the coverage runs start when the tests end and share the slots, and ``.ci/run`` prints the begin, end and wall time of each phase.
 
-The last run of ``.ci/run`` from a clean clone of the final RTL, with an empty HOME on an otherwise quiet 8-core machine, passed in 26.1 minutes (1,557 s from the start of make, 188 minutes of processor time). Its phases were:
+The last run of ``.ci/run`` from a clean clone of the final RTL, with an empty HOME on an otherwise quiet 8-core machine, passed in 22.8 minutes (1,358 s from the start of make, 177 minutes of processor time). Its phases were:
 
-- lint, elab, the unit tests, the model, the proofs and the 403 top-level runs (the 3x3 and 1x1 targets among them) in 14.4 minutes, with the coverage builds (13.7 minutes) running beside them,
-- then the 104 mutants in 7.1 minutes (100 killed, 4 proved equivalent) and the 454 coverage runs and report in 11.5 minutes, side by side.
+- lint, elab, the unit tests, the model, the proofs and the 403 top-level runs (the 3x3 and 1x1 targets among them) in 11.7 minutes, with the coverage builds (12.1 minutes) running beside them,
+- then the 104 mutants in 6.6 minutes (100 killed, 4 proved equivalent) and the 454 coverage runs and report in 9.9 minutes, side by side.
 
-Its coverage report missed 20 lines and 25 branches. The run before it, beside equivalence jobs, failed one coverage run (``cmdproc-1``). Its scenario ``dw`` required that no depthwise tile job be given for a tile whose load overflows, but a depthwise tile is dispatched once its load is taken, and the error reached the sequencer 4 cycles after the DMA model showed it. That check was too strict for the design notes' rule, so the unit test now requires that no tile job follows the flush and none names a later tile.
+Its coverage report missed 20 lines and 25 branches. An earlier run on the RTL before the last fix of its unit test, beside equivalence jobs, failed one coverage run (``cmdproc-1``). Its scenario ``dw`` required that no depthwise tile job be given for a tile whose load overflows, but a depthwise tile is dispatched once its load is taken, and the error reached the sequencer 4 cycles after the DMA model showed it. That check was too strict for the design notes' rule, so the unit test now requires that no tile job follows the flush and none names a later tile.
 
 Make targets in detail
 ----------------------
@@ -150,8 +150,8 @@ Line and branch coverage is measured by ``make coverage`` on the design files on
      - 99.0 % (755 of 763)
      - 98.3 % (355 of 361)
    * - DMA with the store
-     - 99.9 % (2,249 of 2,251)
-     - 99.2 % (875 of 882)
+     - 99.9 % (2,250 of 2,252)
+     - 99.2 % (881 of 888)
    * - fire
      - 100 % (1,172)
      - 100 % (457)

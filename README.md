@@ -72,7 +72,7 @@ The test command is
 make -j "$(nproc)" lint elab test mutants coverage
 ```
 
-`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. Its last run from a clean clone of the final RTL, with an empty HOME on a quiet 8-core machine, passed in 26.1 minutes. The tools, their versions and the step each one runs are listed in `tools/README.rst`.
+`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. Its last run from a clean clone of the final RTL, with an empty HOME on a quiet 8-core machine, passed in 22.8 minutes. The tools, their versions and the step each one runs are listed in `tools/README.rst`.
 
 | target | what it runs |
 |---|---|
