@@ -715,6 +715,8 @@ Output storage
 
 A layer appends its storage tiles to its output region in the order in which they are fired (strip, tile, slice, row), each at a 16-byte aligned running address that starts at ``out_region``. The last beat of a storage tile is written whole, padded with zeros. A beat that would pass ``out_region + out_region_bytes`` stops the layer with ``ERR_OUT_OVERFLOW``, and no byte past the region end is written.
 
+Fire writes each storage tile into the output ring, and the store takes the tile once all of it is there and frees its words as it reads them. Fire can therefore write a storage tile while the store drains the one before only when the ring has room for both. A ring of twice the least size of the ``ERR_DESC_BUFFER`` rule, 2 (ceil(W C / 8) + 3) words in row-major order, always has that room. With a smaller ring, fire waits for the store at each storage tile that does not fit beside the one before, and these waits count in ``CNT_STALL_OUTPUT``.
+
 Loading an input tile
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -726,12 +728,14 @@ A consumer strip j covers storage strips ``j J`` to ``j J + J - 1`` of the list 
 
 The block loads whole segments only. In a list narrower than two bands the halo columns of a later consumer strip can lie in a left band, which is never loaded as halo. Such a list can therefore be read only whole, by a layer of one strip, and only when the list itself has one strip. The descriptor check refuses any other use with ``ERR_DESC_STRIP``.
 
-Rows go in ascending order. Each event is rewritten into the tile's frame, and an event outside the frame is dropped. Events go into the tile's input buffer densely, 8 to a word, and the last word is filled with null events. Input tiles alternate between buffers A and B from the start of each layer. A tile with more events than its buffer holds (``2^n`` banks of 256 words of 8 events) stops the layer with ``ERR_IBUF_OVERFLOW``. In DW mode the buffers are the per-PE event banks: events of channel c go to bank ``c mod N``, A in words 0 to 127 and B in words 128 to 255. A DW layer of S output-channel slices divides each half into S regions of ``floor(128 / S)`` words, and events of channel c go to region ``c div 36N``, so that the streams of a slice read only that slice's events. The overflow limit is ``8 floor(128 / S)`` events per PE, slice and tile, which is 1,024 with one slice. Words of a half beyond the last region are not used.
+A band holds at most 3 columns. A CONV layer whose right halo is above 3 (5x5 with ``pad`` 0 and 7x7 with ``pad`` below 3 at stride 1, and 7x7 with ``pad`` below 2 at stride 2) can therefore run only from a list with no storage strip right of its strip, which means a layer of one strip that covers the whole list.
+
+Rows go in ascending order. Each event is rewritten into the tile's frame. An event is dropped when it lies outside the 32 rows and 128 columns from the frame. Every other event of a loaded segment is stored and counts toward the buffer's limit, also at a column that no output of the tile needs. Events go into the tile's input buffer densely, 8 to a word, and the last word is filled with null events. Input tiles alternate between buffers A and B from the start of each layer. A tile with more events than its buffer holds (``2^n`` banks of 256 words of 8 events) stops the layer with ``ERR_IBUF_OVERFLOW``. In DW mode the buffers are the per-PE event banks: events of channel c go to bank ``c mod N``, A in words 0 to 127 and B in words 128 to 255. A DW layer of S output-channel slices divides each half into S regions of ``floor(128 / S)`` words, and events of channel c go to region ``c div 36N``, so that the streams of a slice read only that slice's events. The overflow limit is ``8 floor(128 / S)`` events per PE, slice and tile, which is 1,024 with one slice. Words of a half beyond the last region are not used.
 
 Dense input
 ~~~~~~~~~~~
 
-With ``in_dense`` set, the input is an HWC INT8 tensor: channel c of pixel (y, x) is the byte at ``dense_addr + y * dense_row_stride + x * dense_pixel_bytes + c``. The block reads the tile's rows and turns every nonzero byte with ``c < in_c`` into an event. Bytes of channels at or above ``in_c`` are ignored. Two words of the input buffer are written per cycle, so a dense layer takes its input at full rate only with a buffer of at least two banks (``ibuf_banks_log2`` of at least 1). With one bank a beat of more than 8 nonzero bytes takes two cycles.
+With ``in_dense`` set, the input is an HWC INT8 tensor: channel c of pixel (y, x) is the byte at ``dense_addr + y * dense_row_stride + x * dense_pixel_bytes + c``. The block reads the tile's rows and turns every nonzero byte with ``c < in_c`` into an event. Bytes of channels at or above ``in_c`` are ignored. With ``in_dense`` set, ``in_strip_w``, ``in_band`` and ``in_join`` are not read. Two words of the input buffer are written per cycle, so a dense layer takes its input at full rate only with a buffer of at least two banks (``ibuf_banks_log2`` of at least 1). With one bank a beat of more than 8 nonzero bytes takes two cycles.
 
 The block takes the R beats of a dense tile load at one beat per cycle, whatever their zero bytes. When the memory offers the beats of one tile load back to back, at most the number of beats plus 16 cycles pass from its first to its last R beat, so the block holds ``m_axi_rready`` low for at most 16 cycles in that window.
 
@@ -927,10 +931,10 @@ A MERGE descriptor is 64 bytes, 16 little-endian words, 16-byte aligned.
      - ``out_region_bytes``
    * - 13
      - 31:0
-     - ``Ma`` (or ``Mg``)
+     - ``Ma`` (or ``Mg``), signed 32-bit
    * - 14
      - 31:0
-     - ``Mb``
+     - ``Mb``, signed 32-bit
    * - 15
      - 5:0
      - shift s
@@ -953,7 +957,7 @@ An error stops the command that met it. The DMA stops issuing, still takes every
 
 Software recovers by writing ``CTRL.CLEAR``. The failing command is then counted as completed (the tail moves past it), ``HALTED`` and ``ERR_*`` are cleared, and the ring resumes with the next command. ``LAST_TAG`` and the counters keep their values. The scratchpad and accumulators hold nothing that affects the next command.
 
-For an AXI error the channel is the AXI ID of the failing burst and the address is that burst's start address. CLEAR while the block is not halted has no effect. An error found without an AXI transfer (a descriptor check, a bad opcode, a parameter or an overflow found on chip) reports channel 0xF and address zero.
+For an AXI error the channel is the AXI ID of the failing burst and the address is that burst's start address. When more than one response of a command carries SLVERR or DECERR, and all of them are read beats or all are write responses, the first of them taken at the ports is reported. Between a failing read beat and a failing write response the choice is free. CLEAR while the block is not halted has no effect. An error found without an AXI transfer (a descriptor check, a bad opcode, a parameter or an overflow found on chip) reports channel 0xF and address zero.
 
 .. list-table:: Error causes
    :header-rows: 1
@@ -987,13 +991,13 @@ For an AXI error the channel is the AXI ID of the failing burst and the address 
      - carry tiling that breaks a rule of section Input tile, or carry tiling with streamed weights
    * - 0x15
      - ``ERR_DESC_STRIP``
-     - ``tile_w * S`` not equal to ``in_join * in_strip_w``, ``in_band`` below a halo the layer needs, an input list narrower than two bands (``in_strip_w < 2 in_band``) that has more than one strip or is read by a layer of more than one strip, or an output list of more than one strip narrower than two bands (``tile_w`` divided by the pooling stride below ``2 out_band``)
+     - ``tile_w * S`` not equal to ``in_join * in_strip_w``, ``in_band`` below the left halo in a layer of more than one strip, or below the right halo where the list has a storage strip right of a consumer strip (section Loading an input tile), an input list narrower than two bands (``in_strip_w < 2 in_band``) that has more than one strip or is read by a layer of more than one strip, or an output list of more than one strip narrower than two bands (``tile_w`` divided by the pooling stride below ``2 out_band``)
    * - 0x16
      - ``ERR_DESC_WEIGHTS``
      - weights or parameters past word 255 of the sub-bank, overlapping each other, in DW mode fewer weight or parameter words than the layer reads (section Weights and parameters), or weight blocks that break a rule of section Streamed weights
    * - 0x17
      - ``ERR_DESC_BUFFER``
-     - input buffers or output ring outside banks 0 to 27, overlapping each other, a DW ring that overlaps banks 0 to N - 1 (DW does not read the input buffer fields), a ring of more than 8 banks, or a ring of fewer than ``ceil(W C / 8) + 3`` words, where W is the output strip width and C the channels of one slice. With channel-major output the ring must also hold ``C * (ceil(wL / 8) + ceil(wB / 8) + ceil(wR / 8))`` words, where wL, wB and wR are the column counts of the output strip's left band, body and right band
+     - input buffers or output ring outside banks 0 to 27, overlapping each other, a DW ring that overlaps banks 0 to N - 1 (DW does not read the input buffer fields), a ring of more than 8 banks, or a ring of fewer than ``ceil(W C / 8) + 3`` words, where W is the output strip width and C the channels of the layer's largest slice (``out_c`` when that is fewer than a slice holds). With channel-major output the ring must also hold ``C * (ceil(wL / 8) + ceil(wB / 8) + ceil(wR / 8))`` words, where wL, wB and wR are the column counts of the output strip's left band, body and right band
    * - 0x18
      - ``ERR_DESC_ORDER``
      - channel-major with E above 1, pooling with an odd tile, or 3x3 pooling in PW mode with E above 1
@@ -1032,11 +1036,22 @@ Shared resources
 Counters
 --------
 
-``CNT_CYCLES`` counts the cycles from the one in which the LAYER command starts to the one in which the layer completes. A command starts in the cycle in which its fetch is issued, or, when it was fetched ahead (section Prefetch), in the cycle after the command before it completed. The last counted cycle follows the layer's last B response and its last fire, both included. ``CNT_EVENTS`` counts event issues to the array, once per event and per filter group and pass in CONV mode. ``CNT_MACS`` counts effectual products: for each issue, the products whose output lies in the work unit's tile (or, under carry, in the next tile) times the filters of the issue that exist (below ``out_c``). An event read again as halo by a second tile counts again there. An issue that reaches no output of its work unit under its pass (nor, under carry, of the next tile) is dropped before the array and not counted. The dispatcher issues up to 4 events per cycle in PW mode, and each counts once. In DW mode every PE issues up to one event per cycle, and an event counts once, in the work unit of its channel's slice. The events of a DW input tile, as used for its cycle target, are the events loaded into its per-PE banks, halo included. In FC mode an event with an index below ``fc_inputs`` counts once, and its products are the valid entries of its lists over all PEs. Multiplier utilization is ``CNT_MACS / (576 * CNT_CYCLES)``.
+``CNT_CYCLES`` counts the cycles from the one in which the LAYER command starts to the layer's last counted cycle. A command starts in the cycle in which its fetch is issued, or, when it was fetched ahead (section Prefetch), in the cycle after the command before it completed. The last counted cycle follows the layer's last B response and the end of its last fire, both included. The layer completes two cycles after its last counted cycle, and ``RING_TAIL``, ``LAST_TAG`` and the counters take their new values at the end of the cycle in which it completes. A layer completes at most 8 cycles after the later of its last B response and the end of its last fire. When the last work unit has no storage tile (its conv rows or columns lie outside every 2x2 pooling window), it writes nothing, and completion also waits for the store to retire it, for which no bound is given.
+
+``CNT_EVENTS`` counts event issues to the array, once per event and per filter group and pass in CONV mode. A filter group that holds no filter below ``out_c`` is not issued and not counted. ``CNT_MACS`` counts effectual products: for each issue, the products whose output lies in the work unit's tile (or, under carry, in the next tile) times the filters of the issue that exist (below ``out_c``). An event read again as halo by a second tile counts again there. An issue that reaches no output of its work unit under its pass (nor, under carry, of the next tile) is dropped before the array and not counted. Kernel positions at or beyond K give no products, in ``CNT_MACS`` and in the test whether an issue reaches an output of its work unit. The dispatcher issues up to 4 events per cycle in PW mode, and each counts once. In DW mode every PE issues up to one event per cycle, and an event counts once, in the work unit of its channel's slice. The events of a DW input tile, as used for its cycle target, are the events loaded into its per-PE banks, halo included. In FC mode an event with an index below ``fc_inputs`` counts once, and its products are the valid entries of its lists over all PEs. Multiplier utilization is ``CNT_MACS / (576 * CNT_CYCLES)``.
+
+A MERGE command is counted the same way from its start, and its last counted cycle is the one before it completes. ``CNT_EVENTS`` then counts the input events that the merge unit reads from both lists, and ``CNT_MACS`` its rescaling products, one per input event in a residual add and one per channel in global average pooling. ``CNT_STALL_INPUT`` counts the cycles in which the merge unit waited for an input load and ``CNT_STALL_OUTPUT`` those in which it waited for output ring space. ``CNT_STALL_HAZARD``, ``CNT_STALL_WEIGHT`` and ``CNT_STALL_BLOCK`` stay zero.
 
 DRAM activation reads
 ~~~~~~~~~~~~~~~~~~~~~
 
-The activation reads of a layer are the bytes of its AXI read bursts with the IDs of input pointer entries (2) and input event packets (3), 16 bytes per beat. Its input event bytes plus halo are, for every input tile of the layer, the bytes of the storage segments that section Loading an input tile lists for the tile (4 bytes per word of the segment lengths in the pointer entries), summed over the tiles, so a segment that two tiles load counts twice. The activation read ratio is the first over the second. It is defined for layers that read an event list. The target is a ratio of at most 1.1, so that every nonzero activation is read once apart from the halo.
+The activation reads of a layer are the bytes of its AXI read bursts with the IDs of input pointer entries (2) and input event packets (3), 16 bytes per beat. Its input event bytes plus halo are, for every input tile of the layer, the bytes of the storage segments that section Loading an input tile lists for the tile (4 bytes per word of the segment lengths in the pointer entries), summed over the tiles, so a segment that two tiles load counts twice. The activation read ratio is the first over the second. It is defined for every layer that reads an event list.
 
-A MERGE command is counted the same way from its fetch to its completion. ``CNT_EVENTS`` then counts the input events that the merge unit reads from both lists, and ``CNT_MACS`` its rescaling products, one per input event in a residual add and one per channel in global average pooling. ``CNT_STALL_INPUT`` counts the cycles in which the merge unit waited for an input load and ``CNT_STALL_OUTPUT`` those in which it waited for output ring space. ``CNT_STALL_HAZARD``, ``CNT_STALL_WEIGHT`` and ``CNT_STALL_BLOCK`` stay zero.
+The target is a ratio of at most 1.1, so that every nonzero activation is read once apart from the halo. It is required and measured on these layers, each with 64 input channels:
+
+- the 56x56 3x3 layer to 64 channels, in carry tiles of 3 rows over one strip, half of its inputs nonzero,
+- the 56x56 1x1 layer to 160 channels, in two strips of 28 columns, half of its inputs nonzero,
+- a 48x24 3x3 layer to 64 channels, in three strips of 16 columns with bands of one column and halo tiles of 6 rows, half of its inputs nonzero,
+- 48x24 depthwise layers of three strips with bands of one column, at stride 1 in carry tiles of 3 rows and at stride 2 in halo tiles of 2 rows, 60 % of their inputs nonzero.
+
+Small or sparse lists lie outside the target. Their reads are dominated by the 16 bytes of each pointer entry, which every tile that loads from the storage tile reads again, and by the rounding of each segment to whole beats. Neither counts in the input event bytes.
