@@ -92,7 +92,7 @@ There is one clock and one synchronous active-low reset. The AXI4 port is a mana
    * - ``irq``
      - out
      - 1
-     - level, high while an enabled interrupt status bit is set
+     - level, driven by a flop, follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle later
 
 AXI bursts
 ~~~~~~~~~~
@@ -271,7 +271,7 @@ The register file is 32 bits wide. Accesses complete with no wait state. ``pstrb
      - 0
      - cycles the dispatcher of a streamed layer waited for a weight block to load
 
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero.
+``irq`` is driven straight from a flop and follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle later. It is high in each cycle that follows a cycle in which that value is nonzero.
 
 Register access rules:
 
