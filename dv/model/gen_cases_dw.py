@@ -2,10 +2,10 @@ import numpy as np
 
 import gen_cases_more as more
 from cmb_model import (
-    ACT_NONE, ACT_RELU, ACT_RELU6, ERR_DESC_STRIP, ERR_DESC_WEIGHTS, ERR_IBUF_OVERFLOW, ERR_NONE, EVENTS_PER_WORD,
-    ID_VALUE, IRQ_CMD, MAX_TILE_COLS, MAX_TILE_ROWS, MODE_CONV, MODE_DW, MODE_PW, NUM_PE, OP_INTERRUPT, OP_LAYER,
-    POOL_2X2, POOL_3X3, POOL_NONE, REG_CNT_LAYERS, REG_ID, REG_RING_TAIL, REG_STATUS, SLICE_CH, ceil_div,
-    depthwise_sums, dw_weight_words,
+    ACT_NONE, ACT_RELU, ACT_RELU6, BANK_WORDS, ERR_DESC_STRIP, ERR_DESC_WEIGHTS, ERR_IBUF_OVERFLOW, ERR_NONE,
+    EVENTS_PER_WORD, ID_VALUE, IRQ_CMD, MAX_TILE_COLS, MAX_TILE_ROWS, MODE_CONV, MODE_DW, MODE_PW, NUM_PE,
+    OP_INTERRUPT, OP_LAYER, POOL_2X2, POOL_3X3, POOL_NONE, REG_CNT_LAYERS, REG_ID, REG_RING_TAIL, REG_STATUS,
+    SLICE_CH, ceil_div, depthwise_sums, dw_weight_words, storage_tile,
 )
 
 DW_HALF_WORDS = 128
@@ -732,6 +732,10 @@ def target_case(case, label, density=0.5, judged=True, **layer_shape):
     """Whole-layer cycles against the sum over tiles of 1.2 x events / 16 + 300, where a tile's events are those
     loaded into its per-PE banks (halo included). The tiles follow the depthwise tiling rule."""
     layer = dw_layer(case, dw_desc(**dw_tiling(**layer_shape)), density=density)
+    measure_target(case, label, layer, judged)
+
+
+def measure_target(case, label, layer, judged=True, floors=False):
     desc = layer.desc
     case.axi = (150, 250, 50, 100, 5, 5, 5, 5, 5)
     case.program()
@@ -756,11 +760,91 @@ def target_case(case, label, density=0.5, judged=True, **layer_shape):
         low, high = spans.get((strip, tile), (0, 0))
         case.script.append(f"dw_tile {index} {low:x} {high:x} {events}")
     case.script.append(f"{'dw_bound' if judged else 'dw_timing'} {label} {bound} {total}")
+    if floors:
+        read, write = bus_floors(desc, layer.inputs, outcome)
+        nonzero = 100 * np.count_nonzero(layer.codes) / layer.codes.size
+        case.script.append(f"note {label} bus floors: read {read[0]} beats ({read[1]} bytes of segments, "
+                           f"{read[2]} pointer entries), write {write[0]} beats ({write[1]} bytes of storage tiles, "
+                           f"{write[2]} pointer entries), bound {bound}, {nonzero:.1f}% of outputs nonzero")
 
     case.acknowledge(IRQ_CMD)
     case.wait_idle("idle")
     case.compare_layer(layer, "target")
     case.counters("target", outcome)
+
+
+def bus_floors(desc, inputs, outcome):
+    """Beats, bytes and pointer entries of the input list that the layer's tiles load and of the output list it
+    writes. A right band loaded as halo starts inside its storage tile, so its beats are counted from the one
+    that holds its first byte."""
+    layout = desc.input_layout()
+    left_halo, right_halo = desc.halo()
+    if desc.pool == POOL_3X3:
+        left_halo = desc.pad + desc.stride
+    lengths = {}
+
+    def segments(strip, slice_index, row):
+        key = (strip, slice_index, row)
+        if key not in lengths:
+            lengths[key] = [len(segment) for segment in storage_tile(inputs, layout, *key)]
+        return lengths[key]
+
+    # input tiles
+    beats = size = entries = 0
+    for strip in range(desc.strips):
+        first = strip * desc.in_join
+        last = min(first + desc.in_join, layout.strips)
+        for tile in range(desc.tiles):
+            for row in range(*desc.owned_rows(tile)):
+                for slice_index in range(layout.slices):
+                    if first > 0 and left_halo > 0:
+                        left, body, right = segments(first - 1, slice_index, row)
+                        if right:
+                            beats += ceil_div(left + body + right, 16) - (left + body) // 16
+                        size += right
+                        entries += 1
+                    for storage in range(first, last):
+                        whole = sum(segments(storage, slice_index, row))
+                        beats += ceil_div(whole, 16)
+                        size += whole
+                        entries += 1
+                    if last < layout.strips and right_halo > 0:
+                        left = segments(last, slice_index, row)[0]
+                        beats += ceil_div(left, 16)
+                        size += left
+                        entries += 1
+    read = (beats + entries, size, entries)
+
+    # output list, every storage tile ending in a whole beat
+    stored = outcome.stored
+    size = sum(tile_size for *_, tile_size in stored.tiles)
+    entries = len(stored.table_bytes) // 16
+    write = (size // 16 + entries, size, entries)
+    return read, write
+
+
+def ring_banks_log2(desc, rows):
+    """Smallest output ring that holds the given number of output rows of a slice."""
+    words = rows * ceil_div(desc.out_strip_w * min(desc.out_c, SLICE_CH), EVENTS_PER_WORD)
+    banks_log2 = 0
+    while BANK_WORDS << banks_log2 < words:
+        banks_log2 += 1
+    return banks_log2
+
+
+def issue_layer(case, *, tile, bias_percentile=None, density=0.5, **shape):
+    """A carry-tiled layer of the given tiles with an output ring of two output rows of a slice. With
+    bias_percentile each channel's bias is the negated percentile of its sums, so that under ReLU about
+    100 - bias_percentile % of the outputs are nonzero."""
+    desc = dw_desc(tile_w=tile[0], tile_h=tile[1], carry=True, **shape)
+    desc.ring_banks_log2 = ring_banks_log2(desc, 2)
+    weights = dw_weights(case.rng, desc.out_c)
+    inputs = base.random_codes(case.rng, (desc.in_h, desc.in_w, desc.in_c), density)
+    sums = depthwise_sums(inputs, weights, desc.stride, desc.pad)
+    bias, mult, shift = base.scaled_params(case.rng, sums)
+    if bias_percentile is not None:
+        bias = -np.round(np.percentile(sums.reshape(-1, desc.out_c), bias_percentile, axis=0)).astype(np.int64)
+    return dw_layer(case, desc, inputs=inputs, weights=weights, params=(bias, mult, shift))
 
 
 def case_target_dw(case):
@@ -777,6 +861,26 @@ def case_target_dw_c16(case):
 
 def case_target_dw_c256(case):
     target_case(case, "target_dw_c256", in_w=28, in_h=28, channels=256)
+
+
+def case_target_dw_dense(case):
+    layer = issue_layer(case, in_w=56, in_h=56, channels=64, tile=(56, 3), act=ACT_NONE)
+    measure_target(case, "target_dw_dense", layer, floors=True)
+
+
+def case_target_dw_p30(case):
+    layer = issue_layer(case, in_w=56, in_h=56, channels=64, tile=(56, 3), bias_percentile=30)
+    measure_target(case, "target_dw_p30", layer, floors=True)
+
+
+def case_target_dw_c16_s2(case):
+    layer = issue_layer(case, in_w=56, in_h=56, channels=16, stride=2, tile=(28, 6))
+    measure_target(case, "target_dw_c16_s2", layer, floors=True)
+
+
+def case_target_dw_84_c16_s2(case):
+    layer = issue_layer(case, in_w=84, in_h=84, channels=16, stride=2, tile=(42, 3))
+    measure_target(case, "target_dw_84_c16_s2", layer, floors=True)
 
 
 def case_time_dw_c960(case):
@@ -837,6 +941,10 @@ CASES = {
     "target_dw_c16": (652, case_target_dw_c16),
     "target_dw_c256": (653, case_target_dw_c256),
     "time_dw_c960": (654, case_time_dw_c960),
+    "target_dw_dense": (655, case_target_dw_dense),
+    "target_dw_p30": (656, case_target_dw_p30),
+    "target_dw_c16_s2": (657, case_target_dw_c16_s2),
+    "target_dw_84_c16_s2": (658, case_target_dw_84_c16_s2),
 }
 CASES.update({f"dw_random_{index}": (660 + index, lambda case, hand=index: case_dw_random(case, hand))
               for index in range(1, DW_HANDS + 1)})

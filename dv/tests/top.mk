@@ -292,6 +292,18 @@ TOP_CASES := \
 	network_smoke \
 	target_network
 
+# DEPTHWISE TARGET ON OTHER LAYERS
+# The depthwise bound on a layer with dense outputs, on one with 70 % of its outputs nonzero and on two layers
+# of 16 channels with stride 2, each with an output ring of two output rows of a slice. Each log also notes the
+# layer's floors on the read and write ports.
+TOP_DW_LAYERS := target_dw_dense target_dw_p30 target_dw_c16_s2 target_dw_84_c16_s2
+TOP_CASES     += $(TOP_DW_LAYERS)
+TOP_MEASURED  += $(TOP_DW_LAYERS)
+
+# All four miss their bound. The dense layer must write more beats than its bound allows, and the 56x56 layer at
+# stride 2 must read more.
+TOP_KNOWN     += $(TOP_DW_LAYERS)
+
 # POINTER READ-AHEAD
 # Chains over stale pointer tables, tile shapes, errors and aborts with pointer reads in flight, and the
 # activation read ratio of DW layers of several strips.
