@@ -262,7 +262,7 @@ An accumulator slice has one read port per half, shared by updates and fire. Upd
 Forwarding
 ~~~~~~~~~~
 
-The accumulator slice reads the array in the read stage, adds in the next and writes in the third. An update one cycle behind another of the same word takes the sum leaving the adder, and one two cycles behind takes the write register. The select sits in the read stage so that its fan-out stays out of the carry chain. The merge unit's pooling sums forward the same way from their four-word write buffer, and a read of a word is held back while the buffer's head writes it.
+The accumulator slice reads the array in the read stage, adds in the next and writes in the third. An update one cycle behind another of the same word takes the sum leaving the adder, and one two cycles behind takes the write register. The select sits in the read stage so that its fan-out stays out of the carry chain. The merge unit's pooling sums forward the same way from their four-word write buffer. A read and a write of one word meet in one bank, which grants one of them in a cycle. A read granted first takes the newer sum from the buffer, and a read granted after the write finds it in the bank.
 
 Input buffers and per-PE banks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

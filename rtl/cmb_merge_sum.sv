@@ -243,20 +243,19 @@ module cmb_merge_sum
   logic                                wb_written;
   logic                                sum_read;
   logic                                read_room;
-  logic                                read_hazard;
   logic                                wait_from_buffer;
   sums_t                               buffer_sums;
   sums_t                               base;
   sums_t                               result;
 
-  // A read is asked for only with room for its result, so arriving data never waits. It is held
-  // back while the buffer's head writes the same word, so a read and a write of one word are never
-  // granted together.
+  // A read is asked for only with room for its result, so arriving data never waits. The room
+  // cannot shrink before the grant, so the read stays up until granted. A read and a write of one
+  // word meet in one bank, which grants one of them a cycle, and the forwarding covers the write
+  // when the read goes first.
   assign read_room = (WB_COUNT_W + 1)'(wait_valid_q) + (WB_COUNT_W + 1)'(land_valid_q)
                      + (WB_COUNT_W + 1)'(wb_count_q) < (WB_COUNT_W + 1)'(WB_DEPTH);
   assign wb_write = summing && (wb_count_q != '0);
-  assign read_hazard = wb_write && (wb_group_q[wb_head_q] == hand_group);
-  assign sum_read = summing && hand_valid && read_room && !read_hazard;
+  assign sum_read = summing && hand_valid && read_room;
   assign hand_pop = sum_read && sum_rd.ready;
   assign wb_written = wb_write && sum_wr.ready;
 

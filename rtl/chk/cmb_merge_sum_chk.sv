@@ -28,6 +28,12 @@ module cmb_merge_sum_chk
     input logic [   GROUP_W-1:0] wb_head_group,
     input logic [WB_COUNT_W-1:0] wb_count,
 
+    // READ PORT
+    input logic                  rd_valid,
+    input logic                  rd_ready,
+    input logic [EVT_BANK_W-1:0] rd_bank,
+    input logic [    EVT_AW-1:0] rd_addr,
+
     // WRITE PORT
     input logic                  wr_valid,
     input logic                  wr_ready,
@@ -61,8 +67,12 @@ module cmb_merge_sum_chk
   a_runs_alternate :
   assert property (wait_valid && land_valid |-> (wait_group != land_group));
 
+  // The bank grants one port a cycle, which the forwarding relies on.
   a_no_read_beside_write :
   assert property (!(hand_pop && wb_written && (hand_group == wb_head_group)));
+
+  a_read_held :
+  assert property (rd_valid && !rd_ready |=> rd_valid && $stable({rd_bank, rd_addr}));
 
   a_write_held :
   assert property (wr_valid && !wr_ready |=> wr_valid && $stable({wr_bank, wr_addr, wr_wdata}));
@@ -95,6 +105,10 @@ bind cmb_merge_sum cmb_merge_sum_chk #(
     .wb_written      (wb_written),
     .wb_head_group   (wb_group_q[wb_head_q]),
     .wb_count        (wb_count_q),
+    .rd_valid        (sum_rd.valid),
+    .rd_ready        (sum_rd.ready),
+    .rd_bank         (sum_rd.bank),
+    .rd_addr         (sum_rd.addr),
     .wr_valid        (sum_wr.valid),
     .wr_ready        (sum_wr.ready),
     .wr_bank         (sum_wr.bank),

@@ -279,6 +279,12 @@ def test_gap_one_word(c):
     gap_case(c, OP_GAP, 8, 2, 30, 0.5, 20000, 16, ACT_NONE, 127, 10)
 
 
+def test_gap_bank_clash(c):
+    # three words of sums, two of them in one bank, so a read often waits while its bank writes
+    # the other word
+    gap_case(c, OP_DENSE, 20, 10, 30, 0.5, 20000, 16, ACT_NONE, 127, 10)
+
+
 def test_gap_rate(c):
     # a tile as dense as the benchmark network's last layer, at no less than two events a cycle
     gap_case(c, OP_GAP, 192, 2, 20, 0.5, 700, 16, ACT_NONE, 127, 0, rate=True)
@@ -301,6 +307,7 @@ TESTS = {
     "gap_few_words": test_gap_few_words,
     "gap_few_words_stall": test_gap_few_words_stall,
     "gap_one_word": test_gap_one_word,
+    "gap_bank_clash": test_gap_bank_clash,
     "gap_rate": test_gap_rate,
 }
 

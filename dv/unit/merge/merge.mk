@@ -1,7 +1,7 @@
 MERGE_DIR   := dv/unit/merge
 MERGE_TESTS := add_overlap add_disjoint add_empty add_saturate add_chan add_narrow add_wide_mult \
                add_dense gap_events gap_relu gap_dense gap_dense_odd gap_wide_mult \
-               gap_few_words gap_few_words_stall gap_one_word gap_rate
+               gap_few_words gap_few_words_stall gap_one_word gap_bank_clash gap_rate
 MERGE_SEEDS := 1 2
 
 .PHONY: unit-merge unit-merge-random

@@ -49,11 +49,17 @@ module tb_merge;
   endfunction
 
   // EVENT BANKS
-  // Reads return two cycles after the grant. Grants come at random when a stall is set.
+  // Reads return two cycles after the grant. Grants come at random when a stall is set. A bank
+  // grants one port a cycle, as a scratchpad bank does, and a clash of the second read port with
+  // the write port is settled at random.
   logic [EVT_WORD_W-1:0] bank   [EVT_BANKS] [EVT_DEPTH];
   logic                  gate_a;
   logic                  gate_b;
   logic                  gate_w;
+  logic                  pick_b;
+  logic                  clash_ab;
+  logic                  clash_aw;
+  logic                  clash_bw;
   logic [           1:0] pipe_a;
   logic [           1:0] pipe_b;
   logic [EVT_WORD_W-1:0] data_a [        2];
@@ -61,9 +67,12 @@ module tb_merge;
   int                    read_set;  // set of input buffers of the last job
   bit                    read_add;
 
+  assign clash_ab    = rd_a.valid && gate_a && rd_b.valid && gate_b && (rd_a.bank == rd_b.bank);
+  assign clash_aw    = rd_a.valid && gate_a && wr.valid && gate_w && (rd_a.bank == wr.bank);
+  assign clash_bw    = rd_b.valid && gate_b && wr.valid && gate_w && (rd_b.bank == wr.bank);
   assign rd_a.ready  = rd_a.valid && gate_a;
-  assign rd_b.ready  = rd_b.valid && gate_b;
-  assign wr.ready    = wr.valid && gate_w;
+  assign rd_b.ready  = rd_b.valid && gate_b && !clash_ab && !(clash_bw && !pick_b);
+  assign wr.ready    = wr.valid && gate_w && !clash_aw && !(clash_bw && pick_b);
   assign rd_a.rvalid = pipe_a[1];
   assign rd_a.rdata  = data_a[1];
   assign rd_b.rvalid = pipe_b[1];
@@ -75,6 +84,7 @@ module tb_merge;
     gate_a <= ($urandom_range(99) >= stall);
     gate_b <= ($urandom_range(99) >= stall);
     gate_w <= ($urandom_range(99) >= stall);
+    pick_b <= 1'($urandom);
     if (!rst_n) begin
       pipe_a <= '0;
       pipe_b <= '0;
