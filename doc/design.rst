@@ -159,7 +159,7 @@ An event's targets follow from its output row r and column c in the tile: bank `
 Weight stager and PE array
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each PE's stager (``cmb_wstage_pe``) holds a 16-item issue queue. A CONV, PW or DW item reads its weight word (288 bits) from the PE's weight bank. A token takes the same slots without a read, which keeps the order. In FC mode a pointer read goes ahead of the entry reads, and a 4-deep list queue holds the entry lists between them. Two read slots cover the scratchpad's read latency, then the word is unpacked (INT8, INT4 nibbles or FC entries) into the operation register, with the value copied once per three multipliers.
+Each PE's stager (``cmb_wstage_pe``) holds a 16-item issue queue. A CONV, PW or DW item reads its weight word (288 bits) from the PE's weight bank. A token takes the same slots without a read, which keeps the order. In FC mode a pointer read goes ahead of the entry reads, but not ahead of an entry read that waits for its grant, and a 4-deep list queue holds the entry lists between them. Two read slots cover the scratchpad's read latency, then the word is unpacked (INT8, INT4 nibbles or FC entries) into the operation register, with the value copied once per three multipliers.
 
 A PE registers its 36 products, rotates them onto the 9 accumulator banks (every enabled multiplier names its own bank) and registers the updates. Each accumulator lane slice then runs read, add and write stages. Retires and tokens follow the operation by two cycles, so they leave the accumulator when its last update is written.
 

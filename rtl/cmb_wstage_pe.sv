@@ -92,10 +92,13 @@ module cmb_wstage_pe
 
   // PORT REQUESTS
   // A CONV item reads its weight word. In FC mode a pointer read goes ahead of the entry reads,
-  // which lets the next input's pointer arrive while the current list is still being read.
+  // which lets the next input's pointer arrive while the current list is still being read. A
+  // refused entry read keeps the port until it is granted, because a scratchpad request may not
+  // change before its grant.
   logic              conv_read;
   logic              ptr_read;
   logic              entry_read;
+  logic              entry_wait_q;  // entry read refused in the last cycle
   logic              port_taken;
   logic [WGT_AW-1:0] entry_addr;
   logic              list_sub;
@@ -120,6 +123,7 @@ module cmb_wstage_pe
   logic      [      WGT_AW-1:0]                   tag_addr_q;
   logic                                           ptr_hit;
   logic                                           ptr_room;
+  logic                                           ptr_granted;
   logic                                           ptr_go;
   logic      [LIST_COUNT_W-1:0]                   list_count;
   logic      [LIST_COUNT_W-1:0]                   ptr_inflight;
@@ -135,9 +139,10 @@ module cmb_wstage_pe
   end
 
   assign ptr_room = (int'(list_count) + int'(ptr_inflight)) < LIST_DEPTH;
-  assign ptr_hit  = tag_valid_q && (tag_sub_q == head.sub) && (tag_addr_q == head.waddr);
-  assign ptr_read = fc_mode && head_valid && !head.token && !ptr_hit && ptr_room;
-  assign ptr_go   = fc_mode && head_valid && ptr_room && (head.token || ptr_hit || rd_ready);
+  assign ptr_hit = tag_valid_q && (tag_sub_q == head.sub) && (tag_addr_q == head.waddr);
+  assign ptr_read = fc_mode && head_valid && !head.token && !ptr_hit && ptr_room && !entry_wait_q;
+  assign ptr_granted = ptr_read && rd_ready;
+  assign ptr_go = fc_mode && head_valid && ptr_room && (head.token || ptr_hit || ptr_granted);
   assign head_pop = conv_go || ptr_go;
 
   always_ff @(posedge clk) begin
@@ -145,13 +150,13 @@ module cmb_wstage_pe
       tag_valid_q <= 1'b0;
     end else if (ptr_go && head.token) begin
       tag_valid_q <= 1'b0;
-    end else if (ptr_read && rd_ready) begin
+    end else if (ptr_granted) begin
       tag_valid_q <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ptr_read && rd_ready) begin
+    if (ptr_granted) begin
       tag_sub_q  <= head.sub;
       tag_addr_q <= head.waddr;
     end
@@ -257,6 +262,14 @@ module cmb_wstage_pe
   assign list_last  = (entry_index_q == list.words - 1'b1);
   assign list_skip  = list_valid && (list.token || (list.words == '0));
   assign list_pop   = list_skip || (entry_go && list_last);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_wait_q <= 1'b0;
+    end else begin
+      entry_wait_q <= entry_read && !port_taken && !rd_ready;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n || list_pop) begin

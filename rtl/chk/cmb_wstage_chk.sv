@@ -17,6 +17,8 @@ module cmb_wstage_chk
   input cmb_issue_t   [PE_COUNT-1:0] issue_item,
   input logic         [PE_COUNT-1:0] wrd_valid,
   input logic         [PE_COUNT-1:0] wrd_ready,
+  input logic         [PE_COUNT-1:0] wrd_sub,
+  input logic         [PE_COUNT-1:0][WGT_AW-1:0] wrd_addr,
   input logic         [PE_COUNT-1:0] wrd_rvalid,
   input logic         [PE_COUNT-1:0] pe_valid,
   input logic         [PE_COUNT-1:0] pe_token,
@@ -192,6 +194,11 @@ module cmb_wstage_chk
       (rst_n && !flush && !flushed_q && pe_valid[p] && fc_head && fc_lanes) |-> rvalid_q)
     else $error("PE %0d: FC products without an entry word", p);
 
+    a_read_held :
+    assert property (@(posedge clk) (rst_n && !flush && wrd_valid[p] && !wrd_ready[p])
+      |=> (!rst_n || flush || (wrd_valid[p] && $stable({wrd_sub[p], wrd_addr[p]}))))
+    else $error("PE %0d: weight read changed or withdrawn before its grant", p);
+
     a_no_read_in_flush :
     assert property (@(posedge clk) disable iff (!rst_n) flush |-> !wrd_valid[p] && !issue_ready[p])
     else $error("PE %0d: request or ready during flush", p);
@@ -229,6 +236,8 @@ bind cmb_wstage cmb_wstage_chk #(
   .issue_item   (issue.item),
   .wrd_valid    (wrd.valid),
   .wrd_ready    (wrd.ready),
+  .wrd_sub      (wrd.sub),
+  .wrd_addr     (wrd.addr),
   .wrd_rvalid   (wrd.rvalid),
   .pe_valid     (pe.valid),
   .pe_token     (pe.token),

@@ -161,15 +161,17 @@ module cmb_stream_tb #(
   endfunction
 
   // Weights per PE: PE 0 dense, PE 1 none at all, the others sparse, so the entry lists differ
-  // by far between PEs. A few inputs have no weight anywhere.
-  function automatic void fc_make_weights(int unsigned inputs);
+  // by far between PEs. A few inputs have no weight anywhere. A nonzero even_percent gives every
+  // PE that density instead.
+  function automatic void fc_make_weights(int unsigned inputs, int unsigned even_percent = 0);
     fc_inputs = inputs;
     fc_weight = new[FC_NEURONS];
     for (int n = 0; n < FC_NEURONS; n++) begin
       int p, l, b, w;
       int unsigned percent;
       fc_place(n, p, l, b, w);
-      percent = (p == 0) ? 85 : (p == 1) ? 0 : (p % 3 == 2) ? 5 : 30;
+      percent = (even_percent != 0) ? even_percent
+              : (p == 0) ? 85 : (p == 1) ? 0 : (p % 3 == 2) ? 5 : 30;
       fc_weight[n] = new[inputs];
       for (int i = 0; i < inputs; i++) begin
         if ((i % 7 != 3) && ($urandom_range(99, 0) < percent)) begin
@@ -784,6 +786,44 @@ module cmb_stream_tb #(
     finish_test("fc_flush", errors_before);
   endtask
 
+  // Short entry lists on every PE, few reads granted, and inputs in random order offered one by
+  // one with gaps, so the next input's pointer read often comes up while an entry read waits for
+  // its grant.
+  task automatic test_fc_refused();
+    int unsigned errors_before;
+    errors_before = errors;
+    set_mode(MODE_FC, 1'b0);
+    fc_sub             = 1'b1;
+    fc_ptr_base        = 0;
+    fc_entry_base      = 8;
+    desc.fc_entry_base = 8'(fc_entry_base);
+    repeat (2) @(posedge clk);
+    #1;
+    fc_make_weights(60, 10);
+    fc_pack();
+    grant_percent = 30;
+    for (int h = 0; h < 2; h++) begin
+      int unsigned order[60];
+      foreach (order[i]) order[i] = i;
+      order.shuffle();
+      foreach (order[k]) begin
+        int value;
+        value = random_value();
+        for (int p = 0; p < NUM_PE; p++) begin
+          offer(p, fc_item(order[k], value, h), $urandom_range(8, 0));
+        end
+      end
+      for (int p = 0; p < NUM_PE; p++) begin
+        offer(p, token_item(h));
+      end
+    end
+    run_offers(1'b0);
+    drain();
+    sweep_and_release();
+    set_mode(MODE_CONV, 1'b0);
+    finish_test("fc_refused", errors_before);
+  endtask
+
   // With every read granted, a PE with long lists delivers one entry word per cycle but for the
   // cycles its pointer reads take.
   task automatic test_fc_rate();
@@ -864,6 +904,7 @@ module cmb_stream_tb #(
     end
     test_fc();
     test_fc_rate();
+    test_fc_refused();
     test_fc_flush();
     test_fc_int4();
 
