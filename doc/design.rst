@@ -159,7 +159,7 @@ An event's targets follow from its output row r and column c in the tile: bank `
 Weight stager and PE array
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each PE's stager (``cmb_wstage_pe``) holds a 16-item issue queue. A CONV, PW or DW item reads its weight word (288 bits) from the PE's weight bank. A token takes the same slots without a read, which keeps the order. In FC mode a pointer read goes ahead of the entry reads, and a 4-deep list queue holds the entry lists between them. Two read slots cover the scratchpad's read latency, then the word is unpacked (INT8, INT4 nibbles or FC entries) into the operation register, with the value copied once per three multipliers.
+Each PE's stager (``cmb_wstage_pe``) holds a 16-item issue queue. A CONV, PW or DW item reads its weight word (288 bits) from the PE's weight bank. A token takes the same slots without a read, which keeps the order. In FC mode a pointer read goes ahead of the entry reads, but not ahead of an entry read that waits for its grant, and a 4-deep list queue holds the entry lists between them. Two read slots cover the scratchpad's read latency, then the word is unpacked (INT8, INT4 nibbles or FC entries) into the operation register, with the value copied once per three multipliers.
 
 A PE registers its 36 products, rotates them onto the 9 accumulator banks (every enabled multiplier names its own bank) and registers the updates. Each accumulator lane slice then runs read, add and write stages. Retires and tokens follow the operation by two cycles, so they leave the accumulator when its last update is written.
 
@@ -262,7 +262,7 @@ An accumulator slice has one read port per half, shared by updates and fire. Upd
 Forwarding
 ~~~~~~~~~~
 
-The accumulator slice reads the array in the read stage, adds in the next and writes in the third. An update one cycle behind another of the same word takes the sum leaving the adder, and one two cycles behind takes the write register. The select sits in the read stage so that its fan-out stays out of the carry chain. The merge unit's pooling sums forward the same way from their four-word write buffer, and a read of a word is held back while the buffer's head writes it.
+The accumulator slice reads the array in the read stage, adds in the next and writes in the third. An update one cycle behind another of the same word takes the sum leaving the adder, and one two cycles behind takes the write register. The select sits in the read stage so that its fan-out stays out of the carry chain. The merge unit's pooling sums forward the same way from their four-word write buffer. A read and a write of one word meet in one bank, which grants one of them in a cycle. A read granted first takes the newer sum from the buffer, and a read granted after the write finds it in the bank.
 
 Input buffers and per-PE banks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
