@@ -61,6 +61,14 @@ module cmb_cmdproc_chk
 
   default disable iff (!rst_n);
 
+  // RESET OF THE LAST EDGE
+  // After a reset of one cycle the disable clause is open again at the next edge, where the
+  // values of the cycle before are still those from before the reset. Properties that look a
+  // cycle back therefore take this term in their antecedents.
+  logic rst_n_q;  // rst_n at the last edge
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   // APB SUBORDINATE
   // Reset is synchronous, so PREADY is known low from the first edge of reset through the
   // cycle in which reset is released.
@@ -72,7 +80,7 @@ module cmb_cmdproc_chk
   assert property ((work_waiting && !halted) |-> busy);
 
   a_zero_wait :
-  assert property ($past(rst_n) && psel && penable |-> pready);
+  assert property (rst_n_q && psel && penable |-> pready);
 
   a_slverr_in_access :
   assert property (pslverr |-> psel && penable && pready);
@@ -112,7 +120,7 @@ module cmb_cmdproc_chk
   assert property (job_valid && job.deferred |-> (job.kind inside {JOB_FETCH, JOB_WLOAD}));
 
   a_ahead_starts_in_layer :
-  assert property ($fell(ahead_idle) |-> $past(layer_running));
+  assert property (rst_n_q && $fell(ahead_idle) |-> $past(layer_running));
 
   a_ahead_check_in_layer :
   assert property (ahead_check |-> layer_started);
@@ -348,7 +356,7 @@ module cmb_cmdproc_chk
   end
 
   a_offer_after_load_done :
-  assert property ($rose(tile_valid) && !is_dw |-> loaded_before_q[tile_buffer]);
+  assert property (rst_n_q && $rose(tile_valid) && !is_dw |-> loaded_before_q[tile_buffer]);
 
   // ACCUMULATOR HALVES, FIRE AND STORE ORDER
   // A half is held from its unit's tile job to that unit's fire done. Units alternate halves
@@ -427,7 +435,8 @@ module cmb_cmdproc_chk
 
   // LAYER STATE
   a_desc_stable :
-  assert property (layer_running && $past(layer_running) |-> $stable(desc) && $stable(geom));
+  assert property (rst_n_q && layer_running && $past(layer_running)
+    |-> $stable(desc) && $stable(geom));
 
   a_irq_level :
   assert property (irq == |(irq_status & irq_enable));

@@ -32,6 +32,14 @@ module cmb_dispatch_dw_stream_chk (
 
   default disable iff (!rst_n || flush);
 
+  // RESET OF THE LAST EDGE
+  // After a reset of one cycle the disable clause is open again at the next edge, where the
+  // values of the cycle before are still those from before the reset. Properties that look a
+  // cycle back therefore take this term in their antecedents.
+  logic rst_n_q;  // rst_n at the last edge
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   // BANK READS
   // A request names a word of the job's region that the loader has already written. The
   // region's count only grows while a job reads it, and stops once the half is loaded, so the
@@ -49,10 +57,11 @@ module cmb_dispatch_dw_stream_chk (
   assert property (rd_valid && !rd_ready |=> rd_valid && $stable(rd_addr));
 
   a_count_grows :
-  assert property (running && $past(running) |-> loaded_words >= $past(loaded_words));
+  assert property (rst_n_q && running && $past(running) |-> loaded_words >= $past(loaded_words));
 
   a_loaded_stable :
-  assert property (running && $past(running && loaded) |-> loaded && $stable(loaded_words));
+  assert property (rst_n_q && running && $past(running && loaded)
+    |-> loaded && $stable(loaded_words));
 
   // The credit count leaves room in the word buffer for every return.
   a_return_room :

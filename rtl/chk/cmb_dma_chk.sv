@@ -108,6 +108,14 @@ module cmb_dma_chk
 
   default disable iff (!rst_n);
 
+  // RESET OF THE LAST EDGE
+  // After a reset of one cycle the disable clause is open again at the next edge, where the
+  // values of the cycle before are still those from before the reset. Properties that look a
+  // cycle back therefore take this term in their antecedents.
+  logic rst_n_q;  // rst_n at the last edge
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   // A burst stays in its 4 KB page while its last beat index does not pass 255.
   function automatic logic crosses_4k(logic [7:0] page_beat, logic [7:0] len);
     return (9'(page_beat) + 9'(len)) > 9'd255;
@@ -116,7 +124,7 @@ module cmb_dma_chk
   // LAYER FIELDS
   // The dense loader reads the stride, pixel size and channels of the descriptor while it runs.
   a_dload_fields_stable :
-  assert property (dload_busy && $past(dload_busy) |-> $stable(dload_fields));
+  assert property (rst_n_q && dload_busy && $past(dload_busy) |-> $stable(dload_fields));
 
   // RESET
   a_quiet_in_reset :
@@ -166,7 +174,7 @@ module cmb_dma_chk
   assert property (error_q && !arvalid && !flush |=> !arvalid);
 
   a_no_aw_after_error :
-  assert property (error_q && $past(error_q) && !awvalid && !flush |=> !awvalid);
+  assert property (rst_n_q && error_q && $past(error_q) && !awvalid && !flush |=> !awvalid);
 
   a_reads_drain :
   assert property (error && !flush |-> (outstanding == '0));

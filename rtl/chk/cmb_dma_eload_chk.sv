@@ -54,6 +54,14 @@ module cmb_dma_eload_chk
 
   default disable iff (!rst_n || clear);
 
+  // RESET OF THE LAST EDGE
+  // After a reset of one cycle the disable clause is open again at the next edge, where the
+  // values of the cycle before are still those from before the reset. Properties that look a
+  // cycle back therefore take this term in their antecedents.
+  logic rst_n_q;  // rst_n at the last edge
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   // Tags of the jobs taken and not yet completed, oldest first.
   logic [1:0][3:0] tag_q;
   logic [1:0]      open_q;
@@ -92,7 +100,7 @@ module cmb_dma_eload_chk
   // The unpacker reads the input order while a job is in flight. The depthwise flag is kept with
   // each job.
   a_order_stable :
-  assert property (busy && $past(busy) |-> $stable(chan_major));
+  assert property (rst_n_q && busy && $past(busy) |-> $stable(chan_major));
 
   // COMPLETIONS
   // Completions come in the order of the jobs.

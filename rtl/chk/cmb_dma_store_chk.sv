@@ -69,6 +69,14 @@ module cmb_dma_store_chk
 
   default disable iff (!rst_n);
 
+  // RESET OF THE LAST EDGE
+  // After a reset of one cycle the disable clause is open again at the next edge, where the
+  // values of the cycle before are still those from before the reset. Properties that look a
+  // cycle back therefore take this term in their antecedents.
+  logic rst_n_q;  // rst_n at the last edge
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   localparam int OUT_W = $clog2(MAX_OUTSTANDING + 1) + 1;
 
   typedef struct packed {
@@ -385,7 +393,7 @@ module cmb_dma_store_chk
   // The output addresses, region size, ring and table shape are read from the descriptor and
   // geometry until the store is idle again.
   a_layer_stable :
-  assert property (!idle && $past(!idle) |-> $stable(desc) && $stable(geom));
+  assert property (rst_n_q && !idle && $past(!idle) |-> $stable(desc) && $stable(geom));
 
 endmodule
 

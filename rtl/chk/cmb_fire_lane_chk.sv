@@ -49,13 +49,17 @@ module cmb_fire_lane_chk #(
   assert property (@(posedge clk) (rst_n && !flush) |->
     (reserved_q <= RCOUNT_W'(RESULT_DEPTH)) && (result_count <= reserved_q));
 
-  // Reads granted just before a flush still return in the two cycles after it.
+  // Reads granted just before a flush or a reset still return in the two cycles after it.
+  logic [1:0] rst_n_q;  // rst_n at the last two edges
+
+  always_ff @(posedge clk) rst_n_q <= {rst_n_q[0], rst_n};
+
   a_param_return_expected :
   assert property (@(posedge clk) (rst_n && !flush && prm_rvalid) |-> (loading_q || $past(
       flush
   ) || $past(
       flush, 2
-  )));
+  ) || (rst_n_q != 2'b11)));
 
   // A streamed parameter word may only replace the slot of a step that has left the queue.
   a_stream_window :

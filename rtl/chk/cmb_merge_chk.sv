@@ -64,6 +64,14 @@ module cmb_merge_chk
 
   default disable iff (!rst_n || flush);
 
+  // RESET OF THE LAST EDGE
+  // After a reset of one cycle the disable clause is open again at the next edge, where the
+  // values of the cycle before are still those from before the reset. Properties that look a
+  // cycle back therefore take this term in their antecedents.
+  logic rst_n_q;  // rst_n at the last edge
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
+
   // verilator lint_off UNUSEDSIGNAL
   function automatic logic [KEY_W-1:0] key_of(logic [1:0] seg, cmb_event_t e);
     return chan_major ? {seg, e.chan, e.col} : {seg, e.col, e.chan};
@@ -96,7 +104,7 @@ module cmb_merge_chk
 
   // COMMAND PARAMETERS
   a_params_stable :
-  assert property (busy && $past(busy) |-> $stable(params));
+  assert property (rst_n_q && busy && $past(busy) |-> $stable(params));
 
   a_params_copied :
   assert property (busy |-> (copies == params));

@@ -54,11 +54,15 @@ module cmb_wstage_chk
 
   // SETTINGS
   // Reset and flush terms sit inside the properties, because the simulators sample a disable
-  // clause at different times.
+  // clause at different times. The settings are compared with the cycle before, so that cycle
+  // must be out of reset too.
   logic any_items;
+  logic rst_n_q;  // rst_n at the last edge
+
+  always_ff @(posedge clk) rst_n_q <= rst_n;
 
   a_settings_stable :
-  assert property (@(posedge clk) (rst_n && !flush && any_items) |-> $stable(
+  assert property (@(posedge clk) (rst_n && rst_n_q && !flush && any_items) |-> $stable(
       {fc_mode, int4, entry_base}
   ))
   else $error("layer settings changed with items in the stager");

@@ -165,6 +165,7 @@ module cmb_dispatch_tb #(
     int fire_delay_max;
     int abort_after;       // cycles before a flush or reset, or -1
     bit abort_with_reset;
+    int reset_cycles;      // rising edges with rst_n low
     bit take_at_once;      // the first job must be taken in its first cycle
     int queue_depth;       // per PE
     int slow_pe;           // a PE that takes one operation every slow_interval cycles, or -1
@@ -728,6 +729,7 @@ module cmb_dispatch_tb #(
     settings.fire_delay_max   = 8;
     settings.abort_after      = -1;
     settings.abort_with_reset = 1'b0;
+    settings.reset_cycles     = 3;
     settings.take_at_once     = 1'b0;
     settings.queue_depth      = 8;
     settings.slow_pe          = -1;
@@ -775,7 +777,7 @@ module cmb_dispatch_tb #(
     tile.block_wait = 1'b0;
     if (with_reset) begin
       rst_n = 1'b0;
-      repeat (3) @(negedge clk);
+      repeat (run.reset_cycles) @(negedge clk);
       rst_n = 1'b1;
     end else begin
       flush = 1'b1;
@@ -1370,6 +1372,20 @@ module cmb_dispatch_tb #(
     settings.take_at_once = 1'b1;
     scenario(layer, settings, 0, 0, 0, 0);
     finish_scenario("reset_mid", seed_errors, 1, "");
+
+    // reset of one cycle in the middle of a PW layer, whose job record resets to CONV
+    layer                     = pw_layer("reset_one_cycle", 2, NUM_PE / 2, 12);
+    settings                  = default_run();
+    settings.abort_after      = 120;
+    settings.abort_with_reset = 1'b1;
+    settings.reset_cycles     = 1;
+    seed_errors               = total_errors();
+    run_layer(layer, settings);
+    layer.name            = "after_short_reset";
+    settings              = default_run();
+    settings.take_at_once = 1'b1;
+    scenario(layer, settings, 0, 0, 0, 0);
+    finish_scenario("reset_one_cycle", seed_errors, 1, "");
 
     // PW: one group of every PE, filters of the last PE partly missing
     layer       = pw_layer("pw_e1", 1, NUM_PE, CH_PER_PE);
