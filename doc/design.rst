@@ -129,6 +129,8 @@ Command processor
 
 The register file (``cmb_cmdproc_regs``) takes APB accesses. The ring control fetches a slot through the DMA, decodes it and, for a LAYER, fetches and checks the descriptor (``cmb_cmdproc_check``). Divisions of the check run in a restoring divider that gives one quotient bit per cycle (``cmb_cmdproc_div``). A passed layer starts the layer sequencer (``cmb_cmdproc_seq``), a MERGE the merge sequencer (``cmb_cmdproc_merge``). The read-ahead (``cmb_cmdproc_ahead``) works on the next slot while a layer runs. The counters (``cmb_cmdproc_count``) are latched together when a layer or merge completes.
 
+The SoC takes ``irq`` through a synchronizer on another clock, so the register file drives it from a flop of its own, loaded with ``IRQ_STATUS & IRQ_ENABLE`` of the cycle before. It reaches the port one cycle after the registers and cannot pulse while they switch.
+
 The layer sequencer walks the layer's strips and tiles and keeps a scoreboard of two input buffers (A and B, alternating per input tile) and two accumulator halves (alternating per work unit). An input buffer is busy from its event load until every slice of its tile has been dispatched. A half is busy from its unit's tile job until the unit is fired and its store queued, and it then takes the unit two ahead. A depthwise tile is dispatched once its load has been taken, other tiles once their load is done. The input tiles are walked in strip and tile order by ``cmb_cmdproc_load``, which works out each tile's frame and clipped input span one tile ahead of the dispatch. Streamed weight blocks are sequenced by ``cmb_cmdproc_blocks``.
 
 DMA

@@ -108,6 +108,7 @@ module cmb_cmdproc_regs
   logic [      15:0] ring_tail_q;
   logic [       2:0] irq_status_q;
   logic [       2:0] irq_enable_q;
+  logic              irq_q;
   logic [      31:0] err_cause_q;
   logic [AXI_AW-1:0] err_addr_q;
   logic [      15:0] last_tag_q;
@@ -129,6 +130,7 @@ module cmb_cmdproc_regs
       ring_tail_q  <= '0;
       irq_status_q <= '0;
       irq_enable_q <= '0;
+      irq_q        <= 1'b0;
       err_cause_q  <= '0;
       err_addr_q   <= '0;
       last_tag_q   <= '0;
@@ -176,6 +178,9 @@ module cmb_cmdproc_regs
       // A new status event wins over a clearing write to the same bit.
       irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
       if (write && (word == A_IRQ_ENABLE)) irq_enable_q <= write_value[2:0];
+      // The port is taken through a synchronizer on another clock, so irq leaves from its own
+      // flop, a cycle behind the two registers, and cannot glitch while they switch.
+      irq_q <= |(irq_status_q & irq_enable_q);
 
       // error and completion
       if (err_write) begin
@@ -232,6 +237,6 @@ module cmb_cmdproc_regs
   assign ring_head   = ring_head_q;
   assign ring_tail   = ring_tail_q;
   assign ring_next   = ring_next_q;
-  assign irq         = |(irq_status_q & irq_enable_q);
+  assign irq         = irq_q;
 
 endmodule

@@ -181,6 +181,7 @@ module cmb_cmdproc_regs_fml
   logic [15:0] tail_q;
   logic [ 2:0] irq_status_q;
   logic [ 2:0] irq_enable_q;
+  logic        irq_q;  // enabled status of the last cycle
   logic [31:0] err_cause_q;
   logic [39:0] err_addr_q;
   logic [15:0] last_tag_q;
@@ -204,6 +205,7 @@ module cmb_cmdproc_regs_fml
       tail_q       <= '0;
       irq_status_q <= '0;
       irq_enable_q <= '0;
+      irq_q        <= 1'b0;
       err_cause_q  <= '0;
       err_addr_q   <= '0;
       last_tag_q   <= '0;
@@ -237,6 +239,7 @@ module cmb_cmdproc_regs_fml
       irq_status_q <= (irq_status_q & ~((write && (word == R_IRQ_STATUS)) ? (pwdata[2:0] & strobe_mask[2:0]) : 3'd0))
                       | {irq_aborted_set, irq_error_set, irq_cmd_set};
       if (write && (word == R_IRQ_ENABLE)) irq_enable_q <= written[2:0];
+      irq_q <= (irq_status_q & irq_enable_q) != '0;
 
       // status from the ring
       if (err_write) begin
@@ -297,7 +300,7 @@ module cmb_cmdproc_regs_fml
       assert (ring_tail == tail_q);
       assert (abort_req == abort_q);
       assert (clear_req == clear_q);
-      assert (irq == ((irq_status_q & irq_enable_q) != '0));
+      assert (irq == irq_q);
     end
   end
 

@@ -438,8 +438,9 @@ module cmb_cmdproc_chk
   assert property (rst_n_q && layer_running && $past(layer_running)
     |-> $stable(desc) && $stable(geom));
 
+  // irq leaves its own flop, a cycle behind the status and enable registers.
   a_irq_level :
-  assert property (irq == |(irq_status & irq_enable));
+  assert property (irq == (rst_n_q && $past(|(irq_status & irq_enable))));
 
   a_halted_not_busy :
   assert property (halted |-> !busy);

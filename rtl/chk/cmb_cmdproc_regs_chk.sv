@@ -121,6 +121,7 @@ module cmb_cmdproc_regs_chk
   logic [15:0] tail_q;
   logic [ 2:0] irq_status_q;
   logic [ 2:0] irq_enable_q;
+  logic        irq_q;  // enabled status of the last cycle
   logic [31:0] err_cause_q;
   logic [39:0] err_addr_q;
   logic [15:0] last_tag_q;
@@ -145,6 +146,7 @@ module cmb_cmdproc_regs_chk
       tail_q        <= '0;
       irq_status_q  <= '0;
       irq_enable_q  <= '0;
+      irq_q         <= 1'b0;
       err_cause_q   <= '0;
       err_addr_q    <= '0;
       last_tag_q    <= '0;
@@ -178,6 +180,7 @@ module cmb_cmdproc_regs_chk
       irq_status_q <= (irq_status_q & ~((write && (word == R_IRQ_STATUS)) ? (pwdata[2:0] & strobe_mask[2:0]) : 3'd0))
                       | {irq_aborted_set, irq_error_set, irq_cmd_set};
       if (write && (word == R_IRQ_ENABLE)) irq_enable_q <= written[2:0];
+      irq_q <= (irq_status_q & irq_enable_q) != '0;
 
       // status from the ring
       if (err_write) begin
@@ -244,7 +247,7 @@ module cmb_cmdproc_regs_chk
   assert property (@(posedge clk) (rst_n && model_valid_q)
     |-> (enable == enable_q) && (ring_base == {base_hi_q, base_lo_q}) && (ring_head == head_q)
         && (ring_tail == tail_q) && (abort_req == abort_q) && (clear_req == clear_q)
-        && (irq == ((irq_status_q & irq_enable_q) != '0)));
+        && (irq == irq_q));
 
 endmodule
 

@@ -1257,6 +1257,47 @@ module tb_cmdproc;
     end_test();
   endtask
 
+  // irq leaves a flop of its own, a cycle behind IRQ_STATUS and IRQ_ENABLE. A write returns at
+  // the falling edge after its access edge, where the register already holds the new value.
+  task automatic t_irq_register();
+    begin_test("irq_register");
+    do_reset();
+    wr(R_CTRL, CTRL_ABORT);
+    wait_status(ST_BUSY | ST_ABORTING, 0, 200);
+    expect_reg(R_IRQ_STATUS, IRQ_ABORTED, "IRQ_STATUS.ABORTED after an idle abort");
+
+    // enable, then clear the status
+    wr(R_IRQ_ENABLE, IRQ_ABORTED);
+    check(irq === 1'b0, "irq in the cycle after IRQ_ENABLE is written");
+    @(negedge clk);
+    check(irq === 1'b1, "irq two cycles after IRQ_ENABLE is written");
+    wr(R_IRQ_STATUS, IRQ_ABORTED);
+    check(irq === 1'b1, "irq in the cycle after the W1C");
+    @(negedge clk);
+    check(irq === 1'b0, "irq two cycles after the W1C");
+
+    // disable with the status set
+    wr(R_CTRL, CTRL_ABORT);
+    wait_status(ST_BUSY | ST_ABORTING, 0, 200);
+    @(negedge clk);
+    check(irq === 1'b1, "irq with ABORTED set again");
+    wr(R_IRQ_ENABLE, 32'h0);
+    check(irq === 1'b1, "irq in the cycle after IRQ_ENABLE is cleared");
+    @(negedge clk);
+    check(irq === 1'b0, "irq two cycles after IRQ_ENABLE is cleared");
+
+    // reset clears it at the first edge
+    wr(R_IRQ_ENABLE, IRQ_ABORTED);
+    repeat (2) @(negedge clk);
+    check(irq === 1'b1, "irq before reset");
+    rst_n = 1'b0;
+    @(negedge clk);
+    check(irq === 1'b0, "irq after the first edge of reset");
+    do_reset(2);
+    check(irq === 1'b0, "irq after reset");
+    end_test();
+  endtask
+
   task automatic t_ring_wrap();
     int          slot;
     int          fetches;
@@ -3238,6 +3279,7 @@ module tb_cmdproc;
     if (selected("reset_values")) t_reset_values();
     if (selected("first_cycle_access")) t_first_cycle_access();
     if (selected("register_access")) t_register_access();
+    if (selected("irq_register")) t_irq_register();
     if (selected("ring_wrap")) t_ring_wrap();
     if (selected("barrier_interrupt_order")) t_barrier_interrupt_order();
     if (selected("bad_opcode")) t_bad_opcode();
