@@ -131,6 +131,8 @@ The register file (``cmb_cmdproc_regs``) takes APB accesses. The ring control fe
 
 The SoC takes ``irq`` through a synchronizer on another clock, so the register file drives it from a flop of its own, loaded with ``IRQ_STATUS & IRQ_ENABLE`` of the cycle before. It reaches the port one cycle after the registers and cannot pulse while they switch.
 
+The descriptor check asks ``in_band`` to cover a halo only where the loader reads a band for it. The left halo counts in a layer of more than one strip, and the right halo when the list has more storage strips than ``in_join``, that is, a storage strip right of a consumer strip. Both flags are registered in the product state from the divider's strip counts, so the flag state adds only an AND for each and the check keeps its seven states.
+
 The layer sequencer walks the layer's strips and tiles and keeps a scoreboard of two input buffers (A and B, alternating per input tile) and two accumulator halves (alternating per work unit). An input buffer is busy from its event load until every slice of its tile has been dispatched. A half is busy from its unit's tile job until the unit is fired and its store queued, and it then takes the unit two ahead. A depthwise tile is dispatched once its load has been taken, other tiles once their load is done. The input tiles are walked in strip and tile order by ``cmb_cmdproc_load``, which works out each tile's frame and clipped input span one tile ahead of the dispatch. Streamed weight blocks are sequenced by ``cmb_cmdproc_blocks``.
 
 DMA

@@ -318,6 +318,8 @@ module cmb_cmdproc_check
   logic        [20:0] row_events_q;  // events of a full output row of one slice
   logic        [ 6:0] dw_weight_need_q;  // slices x G9, or slices x ceil(G9 / 2) with INT4
   logic        [ 6:0] dw_param_need_q;  // slices x G9
+  logic               strips_many_q;  // the layer has more than one strip
+  logic               strip_right_q;  // the list has a storage strip right of a consumer strip
 
   // Output strip segments. A strip narrower than two bands has its columns in the left band
   // first, then in the right band.
@@ -370,9 +372,13 @@ module cmb_cmdproc_check
       slice_ch_q       <= '0;
       dw_weight_need_q <= '0;
       dw_param_need_q  <= '0;
+      strips_many_q    <= 1'b0;
+      strip_right_q    <= 1'b0;
     end else if (state_q == CK_PRODUCT) begin
       group_words_q <= rows3_q * tile_w3_q;
       join_cols_q <= 16'(desc.in_join * desc.in_strip_w);
+      strips_many_q <= (strips_q > 16'd1);
+      strip_right_q <= (in_strips_q > 16'(desc.in_join));
       positions_q <= desc.tile_h * desc.tile_w;
       ext_positions_q <= tile_h_ext_q * tile_w_ext_q;
       if (is_pw) begin
@@ -440,7 +446,8 @@ module cmb_cmdproc_check
   logic carry_bad;
   logic strip_bad;
   logic fc_strip_bad;
-  logic [3:0] left_halo;  // pad, plus S for the 3x3 pooling column of a strip after the first
+  logic [3:0] left_halo;  // pad, plus S for the 3x3 pooling column
+  logic band_short;  // in_band below a halo that a band supplies
   logic tile_bad;
   logic in_list_narrow;
   logic in_strip_narrow;
@@ -493,7 +500,11 @@ module cmb_cmdproc_check
   assign out_strip_narrow = (strips_q > 16'd1)
                             && ((desc.tile_w >> pooled) < {5'd0, desc.out_band, 1'b0});
 
-  assign left_halo = 4'(pad) + ((pool3 && (strips_q > 16'd1)) ? 4'(stride) : 4'd0);
+  // A left halo comes from the band of the strip before, so only a layer of several strips
+  // needs it. A right halo comes from the band of the storage strip after the consumer's last.
+  assign left_halo = 4'(pad) + (pool3 ? 4'(stride) : 4'd0);
+  assign band_short = (strips_many_q && ({2'b00, desc.in_band} < left_halo))
+                      || (strip_right_q && (band_signed < right_halo_q));
 
   // The FC input tile takes every storage strip of the list.
   assign fc_strip_bad = (desc.in_strip_w == '0) || (in_strips_q != 16'(desc.in_join))
@@ -507,8 +518,7 @@ module cmb_cmdproc_check
       strip_bad = out_strip_narrow;
     end else begin
       strip_bad = ((16'(desc.tile_w) << stride2) != join_cols_q)
-                  || ({2'b00, desc.in_band} < left_halo) || (band_signed < right_halo_q)
-                  || in_strip_narrow || in_split_narrow || out_strip_narrow;
+                  || band_short || in_strip_narrow || in_split_narrow || out_strip_narrow;
     end
   end
 

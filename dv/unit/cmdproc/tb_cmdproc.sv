@@ -1573,6 +1573,12 @@ module tb_cmdproc;
     l.out_h = 8;
     add_case(cases, "band below the right halo", l, ERR_DESC_STRIP);
     l = b;
+    l.pad = 0;
+    l.in_w = 8;
+    l.out_w = 6;
+    l.out_h = 8;
+    add_case(cases, "one strip with a storage strip right of it", l, ERR_DESC_STRIP);
+    l = b;
     l.in_strip_w = 2;
     l.in_join = 3;
     l.in_band = 2;
@@ -2042,6 +2048,58 @@ module tb_cmdproc;
     push_cmd(OP_BARRIER, 16'h0E03, '0, slot);
     wait_tail(ring_head, 2000);
     expect_reg(R_LAST_TAG, 32'h0E03, "a clean command after the errors");
+    end_test();
+  endtask
+
+  // A layer needs a halo band only where the list has one. With one strip there is no band on
+  // the left, and a list whose strips end with the layer's last strip has none on the right,
+  // so these layers run whatever in_band holds.
+  task automatic t_missing_bands();
+    layer_t l;
+    begin_test("missing_bands");
+    do_reset();
+    ring_init(RING_ADDR, 8);
+    wr(R_CTRL, CTRL_ENABLE);
+
+    // 5x5 and 7x7 without padding on a list of one storage strip
+    l = base_layer();
+    l.k = 5;
+    l.pad = 0;
+    l.carry = 0;
+    l.in_w = 10;
+    l.in_h = 8;
+    l.in_c = 4;
+    l.out_w = 6;
+    l.out_h = 4;
+    l.tile_w = 10;
+    l.tile_h = 4;
+    l.in_strip_w = 10;
+    l.in_band = 3;
+    l.weight_words = 16;
+    run_layer(l, 16'h1301, DESC_AREA + 40'h1300);
+    l.k = 7;
+    l.out_w = 4;
+    l.out_h = 2;
+    l.tile_h = 2;
+    l.weight_words = 36;
+    run_layer(l, 16'h1302, DESC_AREA + 40'h1400);
+
+    // 3x3 with pad 1 in one strip on a list of one storage strip without bands
+    l = base_layer();
+    l.tile_w = 12;
+    l.in_strip_w = 12;
+    l.in_band = 0;
+    run_layer(l, 16'h1303, DESC_AREA + 40'h1500);
+
+    // one strip that joins both storage strips of the list
+    l = base_layer();
+    l.pad = 0;
+    l.out_w = 10;
+    l.out_h = 8;
+    l.tile_w = 12;
+    l.in_join = 2;
+    l.in_band = 0;
+    run_layer(l, 16'h1304, DESC_AREA + 40'h1600);
     end_test();
   endtask
 
@@ -3284,6 +3342,7 @@ module tb_cmdproc;
     if (selected("barrier_interrupt_order")) t_barrier_interrupt_order();
     if (selected("bad_opcode")) t_bad_opcode();
     if (selected("desc_errors")) t_desc_errors();
+    if (selected("missing_bands")) t_missing_bands();
     if (selected("layers")) t_layers();
     if (selected("abort")) t_abort();
     if (selected("dma_error")) t_dma_error();
