@@ -1257,6 +1257,47 @@ module tb_cmdproc;
     end_test();
   endtask
 
+  // irq leaves a flop of its own, a cycle behind IRQ_STATUS and IRQ_ENABLE. A write returns at
+  // the falling edge after its access edge, where the register already holds the new value.
+  task automatic t_irq_register();
+    begin_test("irq_register");
+    do_reset();
+    wr(R_CTRL, CTRL_ABORT);
+    wait_status(ST_BUSY | ST_ABORTING, 0, 200);
+    expect_reg(R_IRQ_STATUS, IRQ_ABORTED, "IRQ_STATUS.ABORTED after an idle abort");
+
+    // enable, then clear the status
+    wr(R_IRQ_ENABLE, IRQ_ABORTED);
+    check(irq === 1'b0, "irq in the cycle after IRQ_ENABLE is written");
+    @(negedge clk);
+    check(irq === 1'b1, "irq two cycles after IRQ_ENABLE is written");
+    wr(R_IRQ_STATUS, IRQ_ABORTED);
+    check(irq === 1'b1, "irq in the cycle after the W1C");
+    @(negedge clk);
+    check(irq === 1'b0, "irq two cycles after the W1C");
+
+    // disable with the status set
+    wr(R_CTRL, CTRL_ABORT);
+    wait_status(ST_BUSY | ST_ABORTING, 0, 200);
+    @(negedge clk);
+    check(irq === 1'b1, "irq with ABORTED set again");
+    wr(R_IRQ_ENABLE, 32'h0);
+    check(irq === 1'b1, "irq in the cycle after IRQ_ENABLE is cleared");
+    @(negedge clk);
+    check(irq === 1'b0, "irq two cycles after IRQ_ENABLE is cleared");
+
+    // reset clears it at the first edge
+    wr(R_IRQ_ENABLE, IRQ_ABORTED);
+    repeat (2) @(negedge clk);
+    check(irq === 1'b1, "irq before reset");
+    rst_n = 1'b0;
+    @(negedge clk);
+    check(irq === 1'b0, "irq after the first edge of reset");
+    do_reset(2);
+    check(irq === 1'b0, "irq after reset");
+    end_test();
+  endtask
+
   task automatic t_ring_wrap();
     int          slot;
     int          fetches;
@@ -1531,6 +1572,12 @@ module tb_cmdproc;
     l.out_w = 10;
     l.out_h = 8;
     add_case(cases, "band below the right halo", l, ERR_DESC_STRIP);
+    l = b;
+    l.pad = 0;
+    l.in_w = 8;
+    l.out_w = 6;
+    l.out_h = 8;
+    add_case(cases, "one strip with a storage strip right of it", l, ERR_DESC_STRIP);
     l = b;
     l.in_strip_w = 2;
     l.in_join = 3;
@@ -2001,6 +2048,58 @@ module tb_cmdproc;
     push_cmd(OP_BARRIER, 16'h0E03, '0, slot);
     wait_tail(ring_head, 2000);
     expect_reg(R_LAST_TAG, 32'h0E03, "a clean command after the errors");
+    end_test();
+  endtask
+
+  // A layer needs a halo band only where the list has one. With one strip there is no band on
+  // the left, and a list whose strips end with the layer's last strip has none on the right,
+  // so these layers run whatever in_band holds.
+  task automatic t_missing_bands();
+    layer_t l;
+    begin_test("missing_bands");
+    do_reset();
+    ring_init(RING_ADDR, 8);
+    wr(R_CTRL, CTRL_ENABLE);
+
+    // 5x5 and 7x7 without padding on a list of one storage strip
+    l = base_layer();
+    l.k = 5;
+    l.pad = 0;
+    l.carry = 0;
+    l.in_w = 10;
+    l.in_h = 8;
+    l.in_c = 4;
+    l.out_w = 6;
+    l.out_h = 4;
+    l.tile_w = 10;
+    l.tile_h = 4;
+    l.in_strip_w = 10;
+    l.in_band = 3;
+    l.weight_words = 16;
+    run_layer(l, 16'h1301, DESC_AREA + 40'h1300);
+    l.k = 7;
+    l.out_w = 4;
+    l.out_h = 2;
+    l.tile_h = 2;
+    l.weight_words = 36;
+    run_layer(l, 16'h1302, DESC_AREA + 40'h1400);
+
+    // 3x3 with pad 1 in one strip on a list of one storage strip without bands
+    l = base_layer();
+    l.tile_w = 12;
+    l.in_strip_w = 12;
+    l.in_band = 0;
+    run_layer(l, 16'h1303, DESC_AREA + 40'h1500);
+
+    // one strip that joins both storage strips of the list
+    l = base_layer();
+    l.pad = 0;
+    l.out_w = 10;
+    l.out_h = 8;
+    l.tile_w = 12;
+    l.in_join = 2;
+    l.in_band = 0;
+    run_layer(l, 16'h1304, DESC_AREA + 40'h1600);
     end_test();
   endtask
 
@@ -3238,10 +3337,12 @@ module tb_cmdproc;
     if (selected("reset_values")) t_reset_values();
     if (selected("first_cycle_access")) t_first_cycle_access();
     if (selected("register_access")) t_register_access();
+    if (selected("irq_register")) t_irq_register();
     if (selected("ring_wrap")) t_ring_wrap();
     if (selected("barrier_interrupt_order")) t_barrier_interrupt_order();
     if (selected("bad_opcode")) t_bad_opcode();
     if (selected("desc_errors")) t_desc_errors();
+    if (selected("missing_bands")) t_missing_bands();
     if (selected("layers")) t_layers();
     if (selected("abort")) t_abort();
     if (selected("dma_error")) t_dma_error();
