@@ -919,11 +919,16 @@ class LayerDesc:
         # never takes as halo, so it is read only whole, as one strip by a layer of one strip.
         if (ceil_div(self.in_w, self.in_strip_w) > 1 or self.strips > 1) and self.in_strip_w < 2 * self.in_band:
             return False
+        # Only loaded halos need a band. The left band comes from the strip to the left of a later consumer strip,
+        # and the right band from a storage strip right of a consumer strip, which exists when the list has more
+        # strips than the first consumer strip covers.
         left, right = self.halo()
         # Under 3x3 pooling a strip's conv region starts one conv column left of the strip.
         if self.pool == POOL_3X3 and self.strips > 1:
             left += self.stride
-        return self.in_band >= max(left, right)
+        if self.strips > 1 and self.in_band < left:
+            return False
+        return ceil_div(self.in_w, self.in_strip_w) <= self.in_join or self.in_band >= right
 
     def check_weights(self):
         weight_end = self.weight_base + self.weight_words

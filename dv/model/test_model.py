@@ -371,7 +371,17 @@ class ImageTest(unittest.TestCase):
         self.assertEqual(m.LayerDesc(**{**base, "out_w": 20}).check(), m.ERR_DESC_SHAPE)
         self.assertEqual(m.LayerDesc(**{**base, "out_c": 128, "tile_w": 84, "in_w": 84, "out_w": 84,
                                         "in_strip_w": 84}).check(), m.ERR_DESC_ACC)
-        self.assertEqual(m.LayerDesc(**{**base, "in_band": 0}).check(), m.ERR_DESC_STRIP)
+        self.assertEqual(m.LayerDesc(**{**base, "in_band": 0}).check(), m.ERR_NONE)
+        strips = dict(base, tile_w=7, in_strip_w=7)
+        self.assertEqual(m.LayerDesc(**{**strips, "in_band": 0}).check(), m.ERR_DESC_STRIP)
+        right = {**base, "pad": 0, "in_w": 23, "in_h": 14}
+        del right["in_band"]
+        self.assertEqual(m.LayerDesc(**right, in_band=2).check(), m.ERR_NONE)
+        self.assertEqual(m.LayerDesc(**right, in_band=1).check(), m.ERR_DESC_STRIP)
+        wide_kernel = dict(base, ksize=5, pad=0, in_w=10, in_h=8, out_w=6, out_h=4, tile_w=10, tile_h=3, carry=0,
+                           in_strip_w=10, in_band=3, weight_words=32, param_base=32)
+        self.assertEqual(m.LayerDesc(**wide_kernel).check(), m.ERR_NONE)
+        self.assertEqual(m.LayerDesc(**{**wide_kernel, "in_w": 11, "out_w": 7}).check(), m.ERR_DESC_STRIP)
         self.assertEqual(m.LayerDesc(**{**base, "param_base": 4}).check(), m.ERR_DESC_WEIGHTS)
         self.assertEqual(m.LayerDesc(**{**base, "ring_bank": 2}).check(), m.ERR_DESC_BUFFER)
         self.assertEqual(m.LayerDesc(**{**base, "reserved": {9: 1}}).check(), m.ERR_DESC_MODE)
