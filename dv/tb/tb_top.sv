@@ -414,6 +414,32 @@ module tb_top #(
 
   always @(posedge clk) reset_sampled <= rst_n !== 1'b1;
 
+  // FIRST CYCLES AFTER RESET
+  // Cycle numbers are those of the sampling edge: reset_end is the first edge with rst_n high, and the
+  // first cycle after reset is sampled at reset_end + 1.
+  longint signed   reset_end;
+  longint signed   last_setup;       // last APB setup phase
+  longint signed   first_request;    // first AXI valid after reset_end
+  string           first_request_text;
+  logic [39:0]     first_fetch_seen;   // address of that request when it is a command fetch alone, else all ones
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      first_request = -1;
+    end else begin
+      if (reset_sampled) reset_end = longint'(cycle);
+      if (psel && !penable) last_setup = longint'(cycle);
+      if (first_request < 0 && (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid)) begin
+        first_request = longint'(cycle);
+        first_request_text = m_axi_arvalid ? $sformatf("AR at %h with ID %0d, %s", m_axi_araddr, m_axi_arid,
+                                                       m_axi_arready ? "accepted at once" : "held")
+                                           : $sformatf("AW %b W %b", m_axi_awvalid, m_axi_wvalid);
+        if (m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && m_axi_arid == 4'd0) first_fetch_seen = m_axi_araddr;
+        else first_fetch_seen = '1;
+      end
+    end
+  end
+
   a_reset_quiet: assert property (@(posedge clk)
     reset_sampled |->
       !pready && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid && !m_axi_rready && !m_axi_bready)
@@ -457,6 +483,50 @@ module tb_top #(
     rst_n = 1'b0;
     repeat (cycles) @(negedge clk);
     rst_n = 1'b1;
+  endtask
+
+  // A register write that moves IRQ_STATUS & IRQ_ENABLE from level_before to level_after. irq is the flop
+  // of that term, so the edge after the access still samples the old level and the next one the new.
+  // Sampling at the falling edge gives the value that the following rising edge takes.
+  task automatic irq_write(logic [11:0] addr, logic [31:0] data, logic level_before, logic level_after);
+    logic seen[2];
+    reg_write(addr, data);
+    for (int edge_index = 0; edge_index < 2; edge_index++) begin
+      @(negedge clk);
+      seen[edge_index] = irq;
+    end
+    if (seen[0] !== level_before || seen[1] !== level_after)
+      fail($sformatf("write of %h to %h: irq at the two edges after the access %b %b, expected %b %b", data, addr,
+                     seen[0], seen[1], level_before, level_after));
+    else
+      $display("%t write of %h to %h: irq %b then %b", $time, data, addr, seen[0], seen[1]);
+  endtask
+
+  // The read is queued as rst_n rises, so its setup phase must fall in the first cycle after reset.
+  task automatic read_after_reset(logic [11:0] addr, logic [31:0] value, string label);
+    logic [31:0] data;
+    if (rst_n !== 1'b1 || reset_end < 0) begin
+      fail($sformatf("%s: not right after a reset", label));
+      return;
+    end
+    reg_read(addr, data);
+    if (last_setup != reset_end + 1)
+      fail($sformatf("%s: setup phase sampled %0d cycles after the edge that ended reset, not 1", label,
+                     last_setup - reset_end));
+    if (data !== value) fail($sformatf("%s: read %h, expected %h", label, data, value));
+    else $display("%t %s: %h, read in the first cycle after reset", $time, label, data);
+  endtask
+
+  // After reset the block is disabled with an empty ring, so its first AXI request must be the fetch of the
+  // first ring slot that software gives it.
+  task automatic fetch_after_reset(longint unsigned slot, string label);
+    if (first_request < 0) fail($sformatf("%s: no AXI request since reset", label));
+    else if (64'(first_fetch_seen) != slot)
+      fail($sformatf("%s: first AXI request after reset, %0d cycles after it: %s, not the fetch of %h", label,
+                     first_request - reset_end, first_request_text, slot));
+    else
+      $display("%t %s: first AXI request %0d cycles after reset: %s", $time, label, first_request - reset_end,
+               first_request_text);
   endtask
 
   // WAITS
@@ -709,9 +779,10 @@ module tb_top #(
 
     lower = last_write - start_high + 1;
     upper = last_write + 64'(COMPLETION_SLACK) - start_low + 1;
+    // IRQ_STATUS.CMD of the INTERRUPT behind the layer is set one cycle before irq rises.
     foreach (irq_rises[i]) begin
       if (irq_rises[i] > last_write) begin
-        upper = irq_rises[i] - start_low + 1;
+        upper = irq_rises[i] - start_low;
         break;
       end
     end
@@ -1035,6 +1106,25 @@ module tb_top #(
     $display("%t RELEASE window of unit %0d open at cycle %0d (%0d in the timeline): fire from cycle %0d, %s %0d",
              $time, unit, cycle, since_start(release_open), unit_times[unit].fire_start,
              $sformatf("unit %0d issuing from cycle", unit + 1), unit_times[unit + 1].first_issue);
+`endif
+  endtask
+
+  // Stimulus timing only, as for the release window: returns once the dispatcher has taken count tile jobs
+  // since the last reset.
+  task automatic wait_job(int unsigned count, longint unsigned limit);
+    longint unsigned start = cycle;
+`ifdef CMB_GATE
+    fail("wait_job: a netlist has no tile job signals to time the stimulus by");
+    finish_case();
+`else
+    while (unit_times.size() < count) begin
+      @(posedge clk);
+      if (cycle - start > limit) begin
+        fail($sformatf("the dispatcher took no tile job %0d within %0d cycles", count, limit));
+        finish_case();
+      end
+    end
+    $display("%t tile job %0d taken at cycle %0d", $time, count, unit_times[count - 1].taken);
 `endif
   endtask
 
@@ -1486,10 +1576,16 @@ module tb_top #(
           else $display("%t %s: %h", $time, label, data);
         end
 
+        // irq comes from a flop, so it shows a register change at the second edge after the access.
         "expect_irq": begin
           if ($sscanf(text, "%s %d", word, a) != 2) fail($sformatf("line %0d: %s", number, text));
-          repeat (2) @(posedge clk);
+          repeat (2) @(negedge clk);
           if (irq !== a[0]) fail($sformatf("irq is %b, expected %0d", irq, a));
+        end
+
+        "irq_write": begin
+          if ($sscanf(text, "%s %h %h %d %d", word, a, b, c, d) != 5) fail($sformatf("line %0d: %s", number, text));
+          irq_write(12'(a), 32'(b), c[0], d[0]);
         end
 
         "wait_irq": begin
@@ -1546,6 +1642,16 @@ module tb_top #(
         "reset": begin
           if ($sscanf(text, "%s %d", word, a) != 2) fail($sformatf("line %0d: %s", number, text));
           reset_block(32'(a));
+        end
+
+        "read_after_reset": begin
+          if ($sscanf(text, "%s %h %h %s", word, a, b, label) != 4) fail($sformatf("line %0d: %s", number, text));
+          read_after_reset(12'(a), 32'(b), label);
+        end
+
+        "fetch_after_reset": begin
+          if ($sscanf(text, "%s %h %s", word, a, label) != 3) fail($sformatf("line %0d: %s", number, text));
+          fetch_after_reset(a, label);
         end
 
         "write_strb": begin
@@ -1611,6 +1717,11 @@ module tb_top #(
         "wait_release": begin
           if ($sscanf(text, "%s %d %d", word, a, b) != 3) fail($sformatf("line %0d: %s", number, text));
           wait_release(32'(a), b);
+        end
+
+        "wait_job": begin
+          if ($sscanf(text, "%s %d %d", word, a, b) != 3) fail($sformatf("line %0d: %s", number, text));
+          wait_job(32'(a), b);
         end
 
         "release_check": begin
@@ -1708,6 +1819,9 @@ module tb_top #(
     fetch_since     = -1;
     release_open    = -1;
     reset_sampled   = 1'b0;
+    reset_end       = -1;
+    last_setup      = -1;
+    first_request   = -1;
     if (!$value$plusargs("CASE=%s", case_dir)) $fatal(1, "FAIL: no +CASE=directory");
     u_apb.set_timeout(64);
     reset_block(10);
