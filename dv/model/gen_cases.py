@@ -1575,6 +1575,8 @@ import gen_cases_ahead  # noqa: E402
 CASES.update(gen_cases_ahead.cases(sys.modules[__name__]))
 import gen_cases_carry  # noqa: E402
 CASES.update(gen_cases_carry.cases(sys.modules[__name__]))
+import gen_cases_port  # noqa: E402
+CASES.update(gen_cases_port.cases(sys.modules[__name__]))
 
 
 def build(name, cases=CASES):

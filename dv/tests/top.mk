@@ -332,6 +332,15 @@ top-model: top-model-carry
 top-model-carry:
 	$(PYTHON) dv/model/test_model_carry.py
 
+# PORT-LEVEL FAULTS
+# Scratchpad reads held until granted in global average pooling and in an FC layer whose parameters still
+# load, a reset of one cycle under traffic, strip checks on the halos a layer loads, and the registered irq.
+TOP_MODEL      += dv/model/gen_cases_port.py
+TOP_PORT_CASES := gap_dense_hold gap_events_hold int4_fc_param_load int4_fc_param_load_dense reset_one_cycle \
+		  conv5x5_p0_band3 conv7x7_p0_band3 conv3x3_p1_band0 desc_error_strip_left desc_error_strip_right \
+		  irq_registered
+TOP_CASES      += $(TOP_PORT_CASES)
+
 VERILATOR_TOP := $(TOP_DIR)/verilator/Vtb_top
 
 .PHONY: top-model top-all top-regress top-long top-verilator top-verilator-all $(addprefix top-,$(TOP_CASES)) \
