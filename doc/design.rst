@@ -298,6 +298,8 @@ Reset and flush
 
 ``rst_n`` is synchronous and active low. Every register of control state resets: valid bits, counts, pointers, state machines, the register file and the arbiters. Data registers, FIFO words and RAM words do not, and each of them is read only under a qualifier that resets (table below). The ports stay quiet through reset as section Reset of the interface specification requires. The scratchpad masks its grants while ``rst_n`` is low, the DMA read port issues nothing in the cycle after reset, and the store refuses jobs and responses in reset and in the cycle it ends.
 
+A reset may last one cycle. A checker property that compares a value with its value one or two cycles before holds only when reset was high at those edges, because across a reset the two samples belong to different runs.
+
 An error or an abort sends the command processor into its drain state. There the sequencers issue nothing more, the read-ahead starts nothing, and ``stop`` tells the DMA to issue no new burst. The DMA still takes every beat and response outstanding and sends the write data of every address already issued, with ``WSTRB`` low where the producer has stopped. The engines that read beats take none while the stop is high, so the read port drops the beats of the bursts in flight. The DMA shows its first error once everything in flight has finished and holds it until the flush.
 
 When the DMA reports idle, the command processor raises the flush for exactly one cycle. The flush register is copied once for each unit and each large block of the command processor (twelve registers), and each PE and the hazard unit's counts take one more registered copy a cycle later, so that no single net reaches every reset. A flush returns the control state of every unit but the scratchpad to its reset value (FIFO counts included), clears the accumulators' valid bits and drops any job offered before the stop. Fire waits three cycles after a flush before it takes a job, so that reads still in flight drain. The scratchpad's arbiters and words keep their state.

@@ -278,3 +278,37 @@ Releasing an accumulator half row by row under carry tiling, so that a tile's ca
      - low
      - The text says that an event waits whole. The stall count and the delay to entry are left to the implementation.
      - No test. The stall count and the delay to entry are left to the implementation, and ``CNT_STALL_HAZARD`` is not compared with the model.
+
+Found by tests at the ports
+---------------------------
+
+These faults were found by running the block at its ports against the specification, after the release's own cases passed. Each row's cases fail on the design before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Global average pooling (MERGE op 1 or 2) of a 3 x 5 x 25 list of one strip, two slices and bands of 2, at one cycle of memory latency. A sum read refused by its bank, which granted the write port, was withdrawn in the next cycle because the write buffer's head then held the same word. No data was lost, but the scratchpad's request rule broke.
+     - medium
+     - The read waits only for room for its result and stays up until granted. A bank grants one of a word's read and write in a cycle, and the write buffer's forwarding covers a read granted first.
+     - ``unit-merge`` (``gap_bank_clash``, with banks that grant one port a cycle and the sum checker's ``a_read_held``), ``top-gap_dense_hold`` and ``top-gap_events_hold`` (the scratchpad checker's ``a_hold``)
+   * - An INT4 FC layer of 120 inputs and 19 neurons whose parameters still load into its sub-bank while its entry reads begin. A refused entry read was replaced by a pointer read in the next cycle. The outputs were right, but the stager's read changed before its grant.
+     - medium
+     - A refused entry read keeps the port until its grant. The pointer read waits while one is pending, and the queue head moves on the pointer read's own grant.
+     - ``unit-acc-stream`` and ``unit-acc-stream-pe2`` (``fc_refused``, with the stager checker's ``a_read_held``), ``top-int4_fc_param_load`` and ``top-int4_fc_param_load_dense`` (the scratchpad checker's ``a_stage_hold``)
+   * - A reset of one cycle while a PW, DW or FC layer runs. The dispatcher's checker compared the job record from before the reset with its reset value and failed, although every register was right.
+     - low
+     - Every checker property that looks one or two cycles back also requires that reset was high at those edges, from a flop of the checker's own.
+     - ``unit-dispatch`` (``reset_one_cycle``), ``top-reset_one_cycle`` (twelve resets of one cycle, each followed by an APB read in the first cycle after it)
+   * - A one-strip 5x5 or 7x7 layer with pad 0, or a one-strip 3x3 layer on a list with no band, was refused with ``ERR_DESC_STRIP`` although it loads no band. No 5x5 layer with pad 0 could run from an event list.
+     - high
+     - ``in_band`` is compared with the left halo only in a layer of more than one strip, and with the right halo only where the list has a storage strip right of a consumer strip.
+     - ``unit-cmdproc`` (``missing_bands``, ``desc_errors``), ``top-conv5x5_p0_band3``, ``top-conv7x7_p0_band3``, ``top-conv3x3_p1_band0``, and ``top-desc_error_strip_left`` and ``top-desc_error_strip_right`` for the layers that stay refused
+   * - ``irq`` was the AND-OR of two registers. Clearing ``IRQ_ENABLE.CMD`` in the cycle in which an INTERRUPT sets ``IRQ_STATUS.CMD`` can pulse it into the SoC's synchronizer, which a zero-delay run cannot show.
+     - high
+     - ``irq`` comes from a flop of its own, reset low, and follows ``IRQ_STATUS & IRQ_ENABLE`` one cycle later.
+     - ``unit-cmdproc`` (``irq_register``), ``formal-apb`` (``irq`` equals its flop), ``top-irq_registered`` (enable set and clear and two W1C clears, with the old level at the first edge after the access and the new one at the next), and the gate-level netlists, in which ``irq`` is the output of a flop
