@@ -4,7 +4,7 @@ Results
 Measured results and how they are counted
 -----------------------------------------
 
-Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them. A depthwise layer passes when its cycles are at most the sum of the per-tile limits of 1.2 x events / 16 + 300. The depthwise tiles follow the specification's depthwise tiling rule, which sizes a tile for a fully nonzero input.
+Utilization is the layer's effectual multiply-accumulates over 576 times its cycles, counted from the command fetch to the last write response, so the descriptor fetch and the weight load are included. The depthwise figures count the whole layer, DMA included, with a tile's events counted with their halo as the specification's section Counters defines them. A depthwise layer passes when its cycles are at most the sum of the per-tile limits of 1.2 x events / 16 + 300. The depthwise tiles follow the specification's depthwise tiling rule, which sizes a tile for a fully nonzero input, except where a row of the table gives the tiles. Every measured case has an output ring of 8 banks (2,048 words), except the four depthwise cases ``target_dw_dense``, ``target_dw_p30``, ``target_dw_c16_s2`` and ``target_dw_84_c16_s2``, whose ring holds two output rows of a slice as the specification's section Output storage gives it (4 banks at 64 channels, one bank at 16 channels). Fire then writes a storage tile while the store drains the one before.
 
 The activation read ratio is the DRAM activation reads over the input event bytes plus halo, as defined in the specification's section DRAM activation reads. The read bytes are counted by the testbench's memory, and the bound comes from the reference model.
 
@@ -28,6 +28,18 @@ The benchmark network is described in the Benchmark scene network notes. Its lay
    * - the same, 28x28 with 256 channels
      - worst tile 927 against 875, missed after four attempts (section Known issues in detail)
      - ``make top-target_dw_c256``
+   * - depthwise 3x3 56x56, 64 channels, stride 1, no activation, 99.0 % of outputs nonzero
+     - tiles 56x3, 18,889 cycles against 13,226, missed. Its output list alone takes 15,738 write beats (section Known issues in detail).
+     - ``make top-target_dw_dense``
+   * - the same under ReLU with each bias at the 30th percentile of its channel's sums, 69.6 % of outputs nonzero
+     - 15,279 cycles against 13,235, missed. Its output list takes 12,529 write beats, which fire starts only after the first tile.
+     - ``make top-target_dw_p30``
+   * - depthwise 3x3 56x56, 16 channels, stride 2
+     - tiles 28x6 in one strip, 5,140 cycles against 3,364, missed. Its input list alone takes 3,499 read beats.
+     - ``make top-target_dw_c16_s2``
+   * - depthwise 3x3 84x84, 16 channels, stride 2
+     - tiles 42x3 in one strip, 10,004 cycles against 8,422, missed. Its input list takes 7,827 read beats, and the read latency of each tile's first burst adds to them.
+     - ``make top-target_dw_84_c16_s2``
    * - depthwise 7x7 with 960 channels
      - a timing, not a target, against the sum of the bounds of its 28 tiles by the depthwise tiling rule
      - ``make top-time_dw_c960``
@@ -65,13 +77,13 @@ The benchmark network is described in the Benchmark scene network notes. Its lay
      - the 4 rows proved equivalent change reset values that are never read (section Mutant table notes)
      - ``make mutants``
    * - gate-level cases on the 16-PE netlist
-     - 5,836,783 cells, every case passed as in RTL
+     - 5,838,123 cells, every case passed as in RTL
      - ``make gate``
    * - gate-level cases on the routed 2-PE netlist
      - every case passed as in RTL, the FC case with 150 neurons
      - ``make gate-routed``
    * - layout at 2 PEs
-     - 1,416,477 nets, setup at WC +266.3 ps and at BC +1,001.9 ps, hold at WC +31.3 ps and at BC +17.7 ps, standard cells 181,783 um2, 36 macros of 90,780 um2 (section Layout)
+     - 1,452,521 nets, setup at WC +157.3 ps and at BC +951.3 ps, hold at WC +41.7 ps and at BC +20.4 ps, standard cells 185,085 um2, 36 macros of 90,780 um2 (section Layout)
      - ``make pnr``
    * - line and branch coverage
      - 6,812 of 6,832 lines, 2,844 of 2,869 branches, per unit at least 99.0 % lines and 98.3 % branches (section Coverage per unit)
@@ -116,7 +128,7 @@ Make targets in detail
    * - ``make formal``
      - 15 proofs in SymbiYosys at small sizes (accumulator slice, half interlocks, the issue pipelines into free halves in CONV, PW and FC and, bounded, in depthwise mode, FIFO, arbiter, APB registers, the DMA's read port, burst former and both write ports). Each is also a simulator assertion in a bound checker. An undecided proof fails. Part of ``make test``.
    * - ``make mutants``
-     - the 104 deliberate test bugs of ``dv/mutants/mutants.tsv``, each run on a copy against the test named in its row (``dv/mutants/draw.py`` draws the rows). The four rows of ``dv/mutants/equivalent.tsv`` run a SymbiYosys proof instead (``dv/mutants/prove.py``). It is a miter of the unchanged module and its faulty copy, which from one shared power-up state through reset must show every output equal in every later cycle.
+     - the 103 deliberate test bugs of ``dv/mutants/mutants.tsv``, each run on a copy against the test named in its row (``dv/mutants/draw.py`` draws the rows). The four rows of ``dv/mutants/equivalent.tsv`` run a SymbiYosys proof instead (``dv/mutants/prove.py``). It is a miter of the unchanged module and its faulty copy, which from one shared power-up state through reset must show every output equal in every later cycle.
    * - ``make coverage``
      - line and branch coverage of the design files in Verilator over every unit testbench and every top-level case but the long cases of ``TOP_LONG`` (the benchmark network's full frame and five measured targets), the 3x3 and 1x1 targets (``COVERAGE_LEAVE_OUT``) and the carry release and pointer read-ahead cases (``TOP_CARRY_CASES``, ``TOP_AHEAD``, left out for the test command's run time). It applies the thresholds per unit and in all, the exclusions of ``dv/coverage/exclusions.txt`` and the known misses of ``dv/coverage/known.txt`` (none), and writes a functional coverage report whose empty bins are listed with their reasons from ``dv/coverage/bins.txt``. Part of the test command.
    * - ``make synth``
@@ -181,7 +193,7 @@ The dispatcher unit run that failed in Verilator before (``dispatch-1``, case ``
 Synthesis per unit
 ------------------
 
-``make synth`` synthesizes the 16-PE design hierarchically. Every unit keeps its ports, and the PE (16 places) and the accumulator slice (576 places) are built once. The submodules of the DMA, fire, the dispatcher (the depthwise streams included), the merge unit and the stager's per-PE part keep their ports too, so that equivalence can prove them one by one. The reset is cut from the timing before placement, because layout buffers and times it. On the final RTL the run took 392 s, with 3.2 GB at the peak of synthesis.
+``make synth`` synthesizes the 16-PE design hierarchically. Every unit keeps its ports, and the PE (16 places) and the accumulator slice (576 places) are built once. The submodules of the DMA, fire, the dispatcher (the depthwise streams included), the merge unit and the stager's per-PE part keep their ports too, so that equivalence can prove them one by one. The reset is cut from the timing before placement, because layout buffers and times it. On the final RTL the run took 438 s, with 3.2 GB at the peak of synthesis.
 
 The table gives the slack of each unit with synthesis's area-based wire loads and with cells only, and the path behind the first.
 
@@ -193,44 +205,44 @@ The table gives the slack of each unit with synthesis's area-based wire loads an
      - cells only (ps)
      - worst path with wire loads, start and end
    * - command processor
-     - 84
-     - 682
-     - ``u_dma/u_rd/u_skid.read_ptr_q`` to ``u_cmdproc/u_regs.ring_head_q[0]``
+     - -74
+     - 607
+     - ``u_cmdproc/desc_q[5]`` to ``u_cmdproc/u_seq.u_load.bottom_q[16]``
    * - DMA
-     - -245
-     - -601
-     - ``u_dma/u_rd/u_skid.read_ptr_q`` to ``u_dma/u_store/u_wr/region_left_q[7]``
+     - -262
+     - -704
+     - ``u_dma/u_eload/u_ptr/hit_q`` to ``u_dma/u_eload/u_ptr/kept_at_q[1]``
    * - scratchpad
-     - 131
-     - -585
-     - ``u_fire/u_setup/ring_banks_log2[2]`` to ``u_spad/g_return[3].g_read.bank_sel_q[0]``
+     - 241
+     - -724
+     - ``u_fire/u_setup/ring_banks_log2[1]`` to ``u_spad/g_return[6].g_read.bank_sel_q[0]``
    * - dispatcher
-     - 139
-     - -1,059
+     - 167
+     - -1,102
      - ``u_dispatch/u_fetch.u_words.read_ptr_q[0]`` to ``u_dispatch/u_seq/filters_left_q[12]``
    * - stager
-     - 271
-     - -630
-     - ``u_wstage/g_pe[10].u_pe/u_queue.read_ptr_q[0]`` to ``u_wstage/g_pe[10].u_pe/out_slot_q[0]``
+     - 265
+     - -764
+     - ``u_wstage/g_pe[5].u_pe/u_queue.read_ptr_q[1]`` to ``u_wstage/g_pe[5].u_pe/u_queue.count_q[4]``
    * - PE array
      - 353
      - 668
      - ``u_slice/add_product_q[0]`` to ``u_slice/add_base_q[30]`` of an accumulator slice
    * - fire
      - -48
-     - -268
+     - -419
      - ``u_fire/u_result/u_merge/s4_win_q[1]`` to ``u_fire/u_result/u_merge/window_q[279]``
    * - ingest
-     - 267
-     - 791
-     - ``u_fire/u_setup/ring_banks_log2[2]`` to ``u_ingest/u_buf.u_even.count_q[0]``
+     - 268
+     - 871
+     - ``u_fire/u_setup/ring_banks_log2[1]`` to ``u_ingest/u_buf.u_even.count_q[0]``
    * - merge
-     - -149
-     - 329
-     - ``u_merge/u_stream_b/head_select_q[1]`` to ``u_merge/u_stream_a/cur_q[3]``
+     - -152
+     - 370
+     - ``u_merge/u_stream_b/head_select_q[2]`` to ``u_merge/u_stream_a/cur_q[108]``
    * - top level
-     - 130
-     - 685
+     - 118
+     - 680
      - ``u_dma/u_rd/u_skid.read_ptr_q`` to ``prdata[0]``
    * - whole design, layout estimate
      - -40
@@ -240,7 +252,7 @@ The table gives the slack of each unit with synthesis's area-based wire loads an
 Clock attempts
 --------------
 
-The clock of 384 MHz is missed at 16 PEs after five attempts with changes of microarchitecture (``make synth``). The layout estimate was -99 ps before the first attempt, -67 ps after the first, -46 ps after the second and the third, -34 ps after the fourth and -35 ps after the fifth. On the final RTL, after the structural splits of fire, the command processor's sequencer, the pointer reader and the scatter, it is -40 ps. Three units are short with area-based wire loads: the DMA at -245 ps, the merge at -149 ps and fire at -48 ps (worst paths in the table of section Synthesis per unit). No sixth attempt was made before the release.
+The clock of 384 MHz is missed at 16 PEs after five attempts with changes of microarchitecture (``make synth``). The layout estimate was -99 ps before the first attempt, -67 ps after the first, -46 ps after the second and the third, -34 ps after the fourth and -35 ps after the fifth. On the final RTL, after the structural splits of fire, the command processor's sequencer, the pointer reader and the scatter, it is -40 ps. Four units are short with area-based wire loads: the DMA at -262 ps, the merge at -152 ps, the command processor at -74 ps and fire at -48 ps (worst paths in the table of section Synthesis per unit). The command processor's path runs from the descriptor register into the tile walker's bottom row, logic that the last changes did not touch, and it is met by 607 ps with cells alone. Synthesis gives area back on paths until the estimate is just met, so such a path can move between runs. No sixth attempt was made before the release.
 
 The third and fourth attempts made these changes:
 
@@ -253,12 +265,12 @@ The third and fourth attempts made these changes:
 
 The fifth took fire's read issue off the sweep's position arithmetic. The sweep now counts the step's row modulo 3 in a register of its own, which removed the -411 ps path that the row release had added. It also built the depthwise dispatcher's counts over the PEs as sums of masked terms, and the dispatcher went from 85 to 139 ps.
 
-None of the paths that remain is a logic-depth problem. Every "cells only" miss (dispatcher -1,059 ps, stager -630 ps, DMA -601 ps, scratchpad -585 ps, fire -268 ps) starts at the command processor's flush register ``flush_wstage_q``, whose net reaches thousands of flops across kept module borders, which synthesis does not buffer. The scratchpad's and the ingest unit's worst paths with wire loads start at fire's ring size register (``u_fire/u_setup/ring_banks_log2``), another net of high fanout. Fire's own runs inside the compaction's merge, from its stage-4 winner to its output window (-48 ps). The DMA's path runs from the read port's skid pointer, which drives a large load, through gates of high fanout into the store's region count. The merge's path is the select of one stream's head into the other's, and is short with cells only (329 ps). The whole design's estimate is set by a path of a few gates across the border of kept modules (fire's store records into the DMA, -29 ps on the latest reported path). Layout buffers such nets, and the 2-PE layout of the final RTL meets setup at both corners (section Layout). That layout has 2 of the 16 PEs, so it does not show the full array's figure.
+None of the paths that remain is a logic-depth problem. Every "cells only" miss (dispatcher -1,102 ps, stager -764 ps, scratchpad -724 ps, DMA -704 ps, fire -419 ps) starts at the command processor's flush register ``flush_wstage_q``, whose net reaches thousands of flops across kept module borders, which synthesis does not buffer. The scratchpad's worst path with wire loads starts at fire's ring size register (``u_fire/u_setup/ring_banks_log2``), another net of high fanout. Fire's own runs inside the compaction's merge, from its stage-4 winner to its output window (-48 ps). The DMA's path runs inside the pointer reader, from its entry hit register into the position of the kept entries. The merge's path is the select of one stream's head into the other's, and is short with cells only (370 ps). The whole design's estimate is set by a path of a few gates across the border of kept modules (fire's store records into the DMA, -29 ps on the latest reported path). Layout buffers such nets, and the 2-PE layout of the final RTL meets setup at both corners (section Layout). That layout has 2 of the 16 PEs, so it does not show the full array's figure.
 
 Layout
 ------
 
-Layout at 2 PEs meets every figure on the final RTL (``make pnr``). It ran flat through detailed route, the 2-PE synthesis included, with 15.3 GB at the peak (detailed route). Every one of its 1,416,477 nets was routed with no router DRC violation. Setup is met at WC by 266.3 ps (inside the event store, the read return queue's pointer to the packer's input count) and at BC by 1,001.9 ps (from ``paddr`` to ``prdata``). The worst hold paths at both corners are at a port, from the AXI read ID into the read port's skid buffer, met by 31.3 ps at WC and 17.7 ps at BC. The core is 605,712 um2 at 45.0 % utilization, with standard cells of 181,783 um2 and 36 macros of 90,780 um2. Once the flow ends, the target deletes the stage databases before the final one, which took over 20 GB.
+Layout at 2 PEs meets every figure on the final RTL (``make pnr``). It ran flat through detailed route, the 2-PE synthesis included, in 14.5 minutes with 17.3 GB at the peak (detailed route). Every one of its 1,452,521 nets was routed with no router DRC violation. Setup is met at WC by 157.3 ps (inside the merge unit's pooling sums, from the forwarding select to the write buffer) and at BC by 951.3 ps (from ``paddr`` to ``prdata``). Hold is met at WC by 41.7 ps (a scratchpad macro's read data into its return register) and at BC by 20.4 ps (between two registers of the merge counters). The core is 605,670 um2 at 45.6 % utilization, with standard cells of 185,085 um2 and 36 macros of 90,780 um2. Once the flow ends, the target deletes the stage databases before the final one, which took over 20 GB.
 
 The constraints are those of the third attempt, the first to meet every figure. The ports are now timed from the clock's arrival at one of our own flops (the design notes, section Timing constraints), so their external edge follows the clock tree at each corner. The second attempt timed them against a virtual clock whose one source latency (600 ps) stood for the tree's insertion delay at WC. The tree reached the flops 369 to 402 ps after the root at BC, so outputs launched there were checked against an edge some 200 ps late, and hold at BC missed at the output ports by 72.1 ps (total -11,354.9 ps). The first attempt, on the RTL before the row release of accumulator halves and the pointer entry ring, timed the ports from the clock root. It missed setup at WC by 101.9 ps and hold by 34.2 ps at WC and 6.4 ps at BC. The hold margin of 40 ps in the last repair and the core utilization of 40 % in ``syn/pnr/config.mk`` date from then.
 
@@ -267,9 +279,9 @@ Equivalence summary
 
 Three runs prove the netlists of the final RTL. Each writes the reference of every kept module from the top elaborated at the run's size, and only the checker's pass counts.
 
-- ``make equiv`` on the 16-PE netlist of ``make synth`` (``EQUIV_JOBS=3``, ``EQUIV_WALL=1500``): the top and all 50 kept modules are equivalent, ``cmb_cmdproc`` the longest at 430 s and 3.9 GB. The scatter took 100 s with its 16 banks as boxes, and the bank module 4 s.
-- ``make equiv NUM_PE=2 EQUIV_NETLIST=build/pnr_pe2/synth/cmb_top.v``, on the netlist that the layout of section Layout started from: the top and all 50 kept modules are equivalent, ``cmb_cmdproc`` the longest at 274 s and 3.7 GB.
-- ``make equiv-routed``, the routed netlist of that layout against that synthesis netlist, register by register: equivalent in 29 s at 3.0 GB.
+- ``make equiv`` on the 16-PE netlist of ``make synth`` (``EQUIV_JOBS=3``, ``EQUIV_WALL=1500``): the top and all 50 kept modules are equivalent, ``cmb_cmdproc`` the longest at 251 s and 4.3 GB. The scatter took 71 s with its 16 banks as boxes, and the bank module 3 s.
+- ``make equiv NUM_PE=2 EQUIV_NETLIST=build/pnr_pe2/synth/cmb_top.v``, on the netlist that the layout of section Layout started from: the top and all 50 kept modules are equivalent, ``cmb_cmdproc`` the longest at 340 s and 3.9 GB.
+- ``make equiv-routed``, the routed netlist of that layout against that synthesis netlist, register by register: equivalent in 20 s at 2.9 GB.
 
 While the region state of the scatter's 16 banks was part of one module, its proof at 16 PEs ended undecided in three settings, the longest with a budget of 3,701 s, although the same module at 2 PEs was proved in under a minute. The per-bank logic (region counts and pointers, carry RAM, join registers and output word) is now a module of its own (``cmb_dma_scatter_bank``), proved once for its 16 places, and the rest of the scatter is proved with those as boxes.
 
@@ -279,7 +291,7 @@ Every register that the reset probe of the equivalence flow listed as shown at a
 Mutant table notes
 ------------------
 
-The mutant table holds 104 rows. Row m14 left it because its line is gone, since the pointer reader's consumer changed when its entry halves became a ring. Row m110 left it earlier for the same reason, because the event loader's drain test was rewritten when the input buffer writer began to hold an offered word through a stop.
+The mutant table holds 103 rows. Row m97 left it because its line is gone, since the FC stager's pointer read now waits for an entry read that has not been granted. Row m14 left it because its line is gone, since the pointer reader's consumer changed when its entry halves became a ring. Row m110 left it earlier for the same reason, because the event loader's drain test was rewritten when the input buffer writer began to hold an offered word through a stop.
 
 Forty-five of the rows had been retired by earlier draws while their text was still in their files (a moved, re-indented or joined line, or text that stood on several lines), and are back on the lines that now do their jobs. The draw now follows a row's line through the history of its file.
 
@@ -337,6 +349,47 @@ The third attempt cut the depthwise weight image to the groups that exist and ke
 
 Those two changes met the targets at 64 channels (13,065) and at stride 2 (13,387). At 256 channels the tiles after the first take 611 cycles against a bound of 695 on average, bound by the read channel, but the first tile takes 2,739 cycles, because the command fetch, the weight and parameter images and the first tile's 1,048 beats share the read channel before the first fire. The first tile of the second strip waits about 250 cycles for its first event beat. Its load can start only when the tile two before it frees its input buffer, and the tile between them has no events to keep the read channel busy.
 
+Depthwise target on other layers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The depthwise bound depends on the input events alone, but a layer also has to read its input list and write its output list over the 16-byte AXI port. Four more layers are measured against it, each with half of its input codes nonzero, carry tiling and a ring of two output rows of a slice, and all four miss it (``TOP_KNOWN``). Each case's log gives the layer's floors on the two channels from the model, and the table gives them in beats.
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - cycles
+     - bound
+     - read floor
+     - write floor
+     - what limits it
+   * - ``target_dw_dense``
+     - 18,889
+     - 13,226
+     - 10,067
+     - 15,738
+     - the write channel. The output list alone needs more beats than the bound has cycles, so no design on this port meets it.
+   * - ``target_dw_p30``
+     - 15,279
+     - 13,235
+     - 10,081
+     - 12,529
+     - the write channel after the first tile. Fire starts once the first tile's input rows are loaded, and a row is stored once it is whole in the ring, so the first write beat comes about 1,200 cycles after the start at one cycle of memory latency, and the write floor then leaves no room.
+   * - ``target_dw_c16_s2``
+     - 5,140
+     - 3,364
+     - 3,499
+     - 916
+     - the read channel. At 16 channels a packet carries 8 values on average for 8 bytes of header and mask, so the input list alone needs more beats than the bound has cycles.
+   * - ``target_dw_84_c16_s2``
+     - 10,004
+     - 8,422
+     - 7,827
+     - 1,967
+     - the read channel, with 8,754 cycles of ``CNT_STALL_INPUT``. The first input beat arrives at cycle 833 under the memory latencies of the target cases, and the loads of later tiles do not cover their latency.
+
+The changes weighed for them were a second requantizer per fire lane in depthwise mode, an earlier start of the event loader on the next tile, and a scatter that takes the next tile while it writes the last words of the one before. Runs at one cycle of memory latency showed that the requantizer does not limit any of the four, because the two 64-channel layers are bound by the write channel and at 16 channels fire reads one accumulator word per PE and cycle. The earlier start gains about one cycle per tile. The scatter change would gain about 90 cycles in the 84x84 layer, which at one cycle of latency misses by about 20, but it changes the scatter's start, stop and overflow rules, and it was not made. With those runs, the 84x84 layer met its bound with a ring of two banks (8,382 against 8,431) and missed it with one (8,450), because fire's two ring writes and the store's reads then share one bank port. Under the target cases' memory it misses with either ring.
+
 Row release of accumulator halves
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -359,7 +412,7 @@ A depthwise layer of several slices reads only its own slice's region. ``top-tim
 Throughput margins
 ~~~~~~~~~~~~~~~~~~
 
-The benchmark network meets its sustained utilization target by a thin margin. The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle. The resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. ``top-target_network`` runs for about 12 minutes, so it stands in ``TOP_LONG``, outside ``make top``, and is run by its own target for the README and by ``make top-long``.
+The benchmark network meets its sustained utilization target by a thin margin. The stem, a 3x3 stride-2 layer on one input channel, still takes 14 % of the frame for 1 % of the work at about one event per cycle. The resident 1x1 layers reach 62 % to 85 % of their peak, and the streamed projection 48 %, waiting 5,812 of its cycles for weight blocks. ``top-target_network`` ran for 142 s in the simulator in the last run of ``make top-long`` and takes about an hour in the coverage build, so it stands in ``TOP_LONG``, outside ``make top``, and is run by its own target for the README and by ``make top-long``.
 
 The 1x1 target is met by a small margin. Its start-up (about 1,760 cycles) is bound by the read channel, and fire's ring takes at most 16 events per cycle. Dispatch of a CONV, PW or FC layer still waits for its whole first input tile and weight load.
 

@@ -24,8 +24,8 @@ TOP_X_CASES  := conv3x3_s1_p1_relu pw_e3_g5 dw_c32_s1_carry random_fc_1 merge_ga
 		reset_mid_traffic pw_reset_mid_traffic dma_read_error
 
 # Cases left out of top-regress and coverage for their run time alone, run by top-long and each by its
-# own target for the README. The benchmark network's full frame takes about 12 minutes in the simulator,
-# and the five other cases are among the longest measured targets. The 3x3 and 1x1 utilization targets
+# own target for the README. The benchmark network's full frame takes about an hour in the coverage
+# build, and the five other cases are among the longest measured targets. The 3x3 and 1x1 utilization targets
 # (target_56x56, target_pw_64x160) are about as long but stay in top-regress, so that the test command
 # fails when either figure misses.
 TOP_LONG     := target_network pf_target_56x56_chain target_merge target_reads_strips \

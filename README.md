@@ -60,7 +60,7 @@ The interface specification (`doc/interface.rst`) defines the ports, registers, 
 | `rst_n` | 1 | synchronous, active low |
 | AXI4 manager (`m_axi_*`) | data 128, address 40, ID 4 | INCR bursts of 16-byte beats |
 | APB4 subordinate (`p*`) | data 32, address 12 | register file |
-| `irq` | 1 | level, high while an enabled interrupt status bit is set |
+| `irq` | 1 | level, from a flop, follows `IRQ_STATUS & IRQ_ENABLE` one cycle later |
 
 The specification gives every signal, the AXI IDs and burst rules, and the registers, whose C definitions are in `sw/include/cmb_regs.h`.
 
@@ -85,7 +85,7 @@ make -j "$(nproc)" lint elab test mutants coverage
 | `make top-target_56x56` and the other `top-target_*` | one measured target each, failing when its figure misses |
 | `make top-long` | the long cases of `TOP_LONG`, outside the test command |
 | `make formal` | 15 unit proofs at small sizes, part of `make test` |
-| `make mutants` | 104 deliberate test bugs of `dv/mutants/mutants.tsv` |
+| `make mutants` | 103 deliberate test bugs of `dv/mutants/mutants.tsv` |
 | `make coverage` | line, branch and functional coverage against the thresholds below |
 | `make synth` | hierarchical synthesis at the slow corner (`NUM_PE=2` for the reduced array) |
 | `make gate` | five gate-level cases from X on the netlist of `make synth` |
@@ -109,6 +109,10 @@ The last seven targets stand outside the test command, as do `top-long`, `top-al
 | the same at stride 2 | at most 13,624 | 13,387 | `make top-target_dw_s2` |
 | the same with 16 channels | at most 7,568 | 6,100 | `make top-target_dw_c16` |
 | the same, 28x28 with 256 channels | at most 14,088 | 14,370, missed | `make top-target_dw_c256` |
+| depthwise 3x3 56x56, 64 channels, stride 1, no activation, two-row ring | at most 13,226 | 18,889, missed | `make top-target_dw_dense` |
+| the same under ReLU with 70 % of outputs nonzero | at most 13,235 | 15,279, missed | `make top-target_dw_p30` |
+| depthwise 3x3 56x56, 16 channels, stride 2, two-row ring | at most 3,364 | 5,140, missed | `make top-target_dw_c16_s2` |
+| depthwise 3x3 84x84, 16 channels, stride 2, two-row ring | at most 8,422 | 10,004, missed | `make top-target_dw_84_c16_s2` |
 | depthwise 7x7, 960 channels, cycles (a timing, not a target) | sum of tile bounds 17,271 | 18,180 | `make top-time_dw_c960` |
 | benchmark network, sustained multiplier utilization | at least 65 % | 65.1 % | `make top-target_network` |
 | benchmark network, frame time | at most 1,600,000 cycles | 1,181,455 | `make top-target_network` |
@@ -120,14 +124,14 @@ The last seven targets stand outside the test command, as do `top-long`, `top-al
 | the same, 3x3 layer of three column strips | at most 1.1 | 1.063 | `make top-target_reads_strips` |
 | dispatcher and fire compaction, share of logic area at 16 PEs | at most 15 % | 3.24 % | `make synth` |
 | on-chip SRAM, macros and accumulator flops | 640 KiB | 638.0 KiB | `make synth` |
-| logic area without macros at 16 PEs | | 840,099 um2 | `make synth` |
+| logic area without macros at 16 PEs | | 840,086 um2 | `make synth` |
 | worst setup slack at 384 MHz, slow corner, synthesis's layout estimate | no negative slack | -40 ps, missed | `make synth` |
 | formal proofs | every proof decided | 15 pass, one only bounded, one at a reduced limit | `make formal` |
 | mutants killed | every row, at most two waived | 100 killed, 4 proved equivalent, none waived | `make mutants` |
 | gate-level cases on the 16-PE netlist from X | every case passes | 5 of 5 | `make gate` |
 | gate-level cases on the routed 2-PE netlist from X | every case passes | 5 of 5 | `make gate-routed` |
-| layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every net routed, no router DRC violation, setup +266.3 ps at WC and +1,001.9 ps at BC, hold +31.3 ps at WC and +17.7 ps at BC | `make pnr` |
-| layout at 2 PEs, core area | | 605,712 um2 at 45.0 % utilization | `make pnr` |
+| layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every net routed, no router DRC violation, setup +157.3 ps at WC and +951.3 ps at BC, hold +41.7 ps at WC and +20.4 ps at BC | `make pnr` |
+| layout at 2 PEs, core area | | 605,670 um2 at 45.6 % utilization | `make pnr` |
 | equivalence of the 16-PE synthesis netlist with the RTL, module by module | every proof passes | 51 of 51 | `make equiv` |
 | equivalence of the 2-PE synthesis netlist that layout starts from with the RTL | every proof passes | 51 of 51 | `make equiv NUM_PE=2 EQUIV_NETLIST=build/pnr_pe2/synth/cmb_top.v` |
 | equivalence of the routed 2-PE netlist with that synthesis netlist | equivalent | equivalent | `make equiv-routed` |
@@ -142,6 +146,8 @@ This is release 1.0. Every feature of the requirements is built and tested at th
 - the clock of 384 MHz is missed at 16 PEs by synthesis's layout estimate (-40 ps), while the 2-PE layout meets setup and hold at both corners,
 - the depthwise cycle target at 256 channels is missed by 2 % (`top-target_dw_c256`).
 
+Four more depthwise layers have since been measured against the cycle target, and all four miss it (below).
+
 ## Known issues
 
 Each is described in full in `doc/results.rst`, section Known issues in detail.
@@ -149,6 +155,7 @@ Each is described in full in `doc/results.rst`, section Known issues in detail.
 - The clock of 384 MHz is missed at 16 PEs by 40 ps after five attempts (`make synth`).
 - The descriptor check compares `weight_words` with the words a layer reads in DW mode only, so an inconsistent CONV or PW descriptor reads past its image, and no case covers it.
 - The depthwise target at 256 channels is missed by 2 % after four attempts (`top-target_dw_c256`, in `TOP_KNOWN`).
+- The depthwise target is missed on four more layers, all in `TOP_KNOWN`. A 56x56 64-channel layer with dense outputs needs 15,738 write beats against its bound of 13,226 cycles, and a 56x56 16-channel stride-2 layer 3,499 read beats against 3,364, so neither can meet it on the 128-bit port (`top-target_dw_dense`, `top-target_dw_c16_s2`). The same 64-channel layer with 70 % of outputs nonzero misses by 15 %, bound by the write channel once fire starts (`top-target_dw_p30`), and an 84x84 16-channel stride-2 layer by 19 %, bound by the read channel and its latency (`top-target_dw_84_c16_s2`).
 - Fire pauses its reads of banks 0 to 5 while spill updates are in flight into its half, so fire of a tile taller than 3 rows waits for them.
 - The pointer reader's entry ring has three weaknesses found by reading it, none seen to fail a case (one shows in `top-time_dw_c960`).
 - The streams of a depthwise layer of several slices wait for input words in most cycles (`top-time_dw_c960`), and the widest stride-1 depthwise layer that can be tiled has 1,152 channels.
