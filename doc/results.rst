@@ -86,7 +86,7 @@ The benchmark network is described in the Benchmark scene network notes. Its lay
      - 1,452,521 nets, setup at WC +157.3 ps and at BC +951.3 ps, hold at WC +41.7 ps and at BC +20.4 ps, standard cells 185,085 um2, 36 macros of 90,780 um2 (section Layout)
      - ``make pnr``
    * - line and branch coverage
-     - 6,812 of 6,832 lines, 2,844 of 2,869 branches, per unit at least 99.0 % lines and 98.3 % branches (section Coverage per unit)
+     - 6,824 of 6,843 lines, 2,848 of 2,871 branches, per unit at least 99.0 % lines and 98.3 % branches (section Coverage per unit)
      - ``make coverage``
 
 Test command and run time
@@ -94,12 +94,12 @@ Test command and run time
 
 The test command runs under one pool of job slots, one per core. The Verilator builds of coverage start at once beside the simulator, the mutants and the coverage runs start when the tests end and share the slots, and ``.ci/run`` prints the begin, end and wall time of each phase.
 
-The last run of ``.ci/run`` from a clean clone of the final RTL, with an empty HOME on an otherwise quiet 8-core machine, passed in 22.8 minutes (1,358 s from the start of make, 177 minutes of processor time). Its phases were:
+The last run of ``.ci/run`` from a clean clone of the final RTL, with an empty HOME on an otherwise quiet 8-core machine, passed in 25.7 minutes (1,538 s from the start of make, 200 minutes of processor time). Its phases were:
 
-- lint, elab, the unit tests, the model, the proofs and the 403 top-level runs (the 3x3 and 1x1 targets among them) in 11.7 minutes, with the coverage builds (12.1 minutes) running beside them,
-- then the 104 mutants in 6.6 minutes (100 killed, 4 proved equivalent) and the 454 coverage runs and report in 9.9 minutes, side by side.
+- lint, elab, the unit tests, the model, the proofs and the 414 top-level runs (the 3x3 and 1x1 targets among them) in 13.0 minutes, with the coverage builds (12.2 minutes) running beside them,
+- then the 103 mutants in 7.5 minutes (99 killed, 4 proved equivalent) and the 471 coverage runs and report in 12.7 minutes, side by side.
 
-Its coverage report missed 20 lines and 25 branches. An earlier run on the RTL before the last fix of its unit test, beside equivalence jobs, failed one coverage run (``cmdproc-1``). Its scenario ``dw`` required that no depthwise tile job be given for a tile whose load overflows, but a depthwise tile is dispatched once its load is taken, and the error reached the sequencer 4 cycles after the DMA model showed it. That check was too strict for the design notes' rule, so the unit test now requires that no tile job follows the flush and none names a later tile.
+Its coverage report missed 19 lines and 23 branches. An earlier run on the RTL before the last fix of its unit test, beside equivalence jobs, failed one coverage run (``cmdproc-1``). Its scenario ``dw`` required that no depthwise tile job be given for a tile whose load overflows, but a depthwise tile is dispatched once its load is taken, and the error reached the sequencer 4 cycles after the DMA model showed it. That check was too strict for the design notes' rule, so the unit test now requires that no tile job follows the flush and none names a later tile.
 
 Make targets in detail
 ----------------------
@@ -156,14 +156,14 @@ Line and branch coverage is measured by ``make coverage`` on the design files on
      - lines
      - branches
    * - command processor
-     - 99.3 % (1,419 of 1,429)
-     - 98.4 % (689 of 700)
+     - 99.4 % (1,426 of 1,435)
+     - 98.6 % (690 of 700)
    * - dispatcher
      - 99.0 % (755 of 763)
      - 98.3 % (355 of 361)
    * - DMA with the store
      - 99.9 % (2,250 of 2,252)
-     - 99.2 % (881 of 888)
+     - 99.3 % (882 of 888)
    * - fire
      - 100 % (1,172)
      - 100 % (457)
@@ -183,8 +183,8 @@ Line and branch coverage is measured by ``make coverage`` on the design files on
      - 100 % (92)
      - 100 % (34)
    * - stager
-     - 100 % (169)
-     - 100 % (65)
+     - 100 % (174)
+     - 100 % (67)
 
 The random cases of each mode (``random_setting``, ``dw_random``, ``int4_dw_random``, ``random_fc``, ``int4_fc_random`` and ``merge_random``) each run a ring of layers or merges. Between them they draw every combination of the settings that the coverage crosses, each once. For layers these are kernel, stride, weight width, activation, pooling and order, and for merges op, activation and order. ``dw_random_again`` draws the combinations of ``dw_random_2`` and ``dw_random_4`` again with shapes of its own. ``dv/coverage/bins.txt`` therefore gives reasons only for streamed depthwise weights, which the specification refuses, and for stalls of write responses, which the block drives itself and never stalls. The coverage report of the clean-clone run shows every cross bin hit. The full benchmark frame is left out of coverage, because it takes about an hour in the coverage build.
 
@@ -458,6 +458,10 @@ Testbench limits
 - ``top-target_ingest`` checks the cycles in which RREADY is held low while a dense beat is offered, not the span from the first to the last beat, because the testbench's memory does not always offer the beats back to back. Its first tile load took 684 cycles for 360 beats with RREADY never held low.
 - The top-level testbench takes the array size from its parameter and does not check it against the size a case was written for, so a 2-PE case run on the 16-PE top (or the reverse) fails against the model rather than with a plain message.
 - The command processor checker counts a done that arrives in the cycle of a take as closing its job (``a_two_stores``, ``a_two_event_loads``, ``a_one_dma_job_per_kind``), as the DMA frees an engine's room when the done leaves. The layer sequencer's event loads and stores and the merge sequencer's stores can be taken in that cycle (``unit-cmdproc``, scenario ``take_at_done``, requires it to be reached), but always with at most one other job of the kind open, so no test tells that rule from the stricter one before it.
+- The top-level cases of the scratchpad request holds (``gap_dense_hold``, ``gap_events_hold``, ``int4_fc_param_load`` and ``int4_fc_param_load_dense``) failed on the design before the fix only with the model seeds they use, found by a search over seeds. After the fix they show that no request is withdrawn and that the outputs match, and a later change of timing could keep them from reaching the clash at all. The unit cases ``gap_bank_clash`` and ``fc_refused`` force the clash by their bank models.
+- The block offers no AXI transfer in the first cycle after a reset, because it is disabled with an empty ring until software programs it. ``top-reset_one_cycle`` reads a register over APB in that cycle and checks that the first AXI request after the reset is the ring fetch, about 50 cycles later.
+- The merge unit's write port gives output ring writes priority over pooling sum writes, so a sum write that waits for its grant would be replaced if a ring write came up. The command sequencing never runs the two in one job, and the scratchpad checker's ``a_hold`` on that port covers it at the top level, but no unit checker states it.
+- Checker properties qualified by ``disable iff`` on the flush, which look a cycle back, were read and left as they are, because a flush returns the signals of their antecedents to reset values. No case runs a flush of one cycle against them apart from the flushes the block makes itself.
 
 Long cases outside the test command
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -72,7 +72,7 @@ The test command is
 make -j "$(nproc)" lint elab test mutants coverage
 ```
 
-`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. Its last run from a clean clone of the final RTL, with an empty HOME on a quiet 8-core machine, passed in 22.8 minutes. The tools, their versions and the step each one runs are listed in `tools/README.rst`.
+`.ci/run` installs what it needs (Debian packages and a Python virtual environment with NumPy, onnx and onnxruntime from `dv/requirements.txt`) and runs it. Its last run from a clean clone of the final RTL, with an empty HOME on a quiet 8-core machine, passed in 25.7 minutes. The tools, their versions and the step each one runs are listed in `tools/README.rst`.
 
 | target | what it runs |
 |---|---|
@@ -127,7 +127,7 @@ The last seven targets stand outside the test command, as do `top-long`, `top-al
 | logic area without macros at 16 PEs | | 840,086 um2 | `make synth` |
 | worst setup slack at 384 MHz, slow corner, synthesis's layout estimate | no negative slack | -40 ps, missed | `make synth` |
 | formal proofs | every proof decided | 15 pass, one only bounded, one at a reduced limit | `make formal` |
-| mutants killed | every row, at most two waived | 100 killed, 4 proved equivalent, none waived | `make mutants` |
+| mutants killed | every row, at most two waived | 99 killed, 4 proved equivalent, none waived | `make mutants` |
 | gate-level cases on the 16-PE netlist from X | every case passes | 5 of 5 | `make gate` |
 | gate-level cases on the routed 2-PE netlist from X | every case passes | 5 of 5 | `make gate-routed` |
 | layout at 2 PEs, through detailed route | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | every net routed, no router DRC violation, setup +157.3 ps at WC and +951.3 ps at BC, hold +41.7 ps at WC and +20.4 ps at BC | `make pnr` |
@@ -135,7 +135,7 @@ The last seven targets stand outside the test command, as do `top-long`, `top-al
 | equivalence of the 16-PE synthesis netlist with the RTL, module by module | every proof passes | 51 of 51 | `make equiv` |
 | equivalence of the 2-PE synthesis netlist that layout starts from with the RTL | every proof passes | 51 of 51 | `make equiv NUM_PE=2 EQUIV_NETLIST=build/pnr_pe2/synth/cmb_top.v` |
 | equivalence of the routed 2-PE netlist with that synthesis netlist | equivalent | equivalent | `make equiv-routed` |
-| line and branch coverage of the design, 454 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.7 % lines, 99.1 % branches, per unit at least 99.0 % lines | `make coverage` |
+| line and branch coverage of the design, 471 runs | 95 % lines, 90 % branches, 90 % lines per unit | 99.7 % lines, 99.2 % branches, per unit at least 99.0 % lines | `make coverage` |
 
 The results page gives the counting rules of utilization and of the read ratio, the detail of every figure, and coverage and synthesis per unit.
 
@@ -173,6 +173,7 @@ Each is described in full in `doc/results.rst`, section Known issues in detail.
 - The read-ahead error cases under slow reads do not check that a read was outstanding at the error (`top-ahead_ptr_error_in_flight` and three others).
 - Only the `lsb_` cases are shown to see a one-LSB change of every weight.
 - `top-target_ingest` counts the cycles with RREADY low, not the span of a tile load.
+- The top-level cases of the scratchpad request holds reach the clash only with the model seeds they use, and no unit checker states the merge write port's rule that a ring write never meets a waiting sum write (results page, section Testbench limits).
 - The testbench does not check a case's array size against the top's, so a 2-PE case on the 16-PE top fails against the model.
 - No test tells the command processor checker's rule for a job taken in the cycle of a done (`unit-cmdproc`, `take_at_done`) from a stricter one.
 - The six longest measured cases run only in `make top-long`, and coverage also leaves out the 3x3 and 1x1 targets.
