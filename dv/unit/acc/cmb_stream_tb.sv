@@ -677,6 +677,16 @@ module cmb_stream_tb #(
     finish_test("pw_distance", errors_before);
   endtask
 
+  // Pointer and entry words of the next FC unit, settled in the stager's descriptor before any item.
+  task automatic fc_lists_at(bit sub, int unsigned ptr_base, int unsigned entry_base);
+    fc_sub             = sub;
+    fc_ptr_base        = ptr_base;
+    fc_entry_base      = entry_base;
+    desc.fc_entry_base = 8'(fc_entry_base);
+    repeat (2) @(posedge clk);
+    #1;
+  endtask
+
   // One FC work unit per half: events broadcast or offered per PE, in index order or at random,
   // with repeated and weightless inputs, and every PE's token behind its events.
   task automatic run_fc(int unsigned inputs, bit broadcast, bit shuffle, int unsigned grants,
@@ -717,12 +727,7 @@ module cmb_stream_tb #(
     errors_before = errors;
     set_mode(MODE_FC, 1'b0);
     for (int round = 0; round < 4; round++) begin
-      fc_sub             = 1'(round);
-      fc_ptr_base        = 0;
-      fc_entry_base      = 8;
-      desc.fc_entry_base = 8'(fc_entry_base);
-      repeat (2) @(posedge clk);
-      #1;
+      fc_lists_at(1'(round), 0, 8);
       run_fc(36, round < 2, round % 2 == 1, (round < 2) ? 100 : 45);
     end
     set_mode(MODE_CONV, 1'b0);
@@ -749,12 +754,7 @@ module cmb_stream_tb #(
     fc_int4        = 1'b1;
     set_mode(MODE_FC, 1'b1);
     for (int round = 0; round < 3; round++) begin
-      fc_sub             = 1'(round);
-      fc_ptr_base        = 1;
-      fc_entry_base      = 8 + round;
-      desc.fc_entry_base = 8'(fc_entry_base);
-      repeat (2) @(posedge clk);
-      #1;
+      fc_lists_at(1'(round), 1, 8 + round);
       run_fc(40, round != 1, round == 2, (round == 0) ? 100 : 50);
     end
     fc_int4 = 1'b0;
@@ -773,12 +773,7 @@ module cmb_stream_tb #(
     errors_before = errors;
     set_mode(MODE_FC, 1'b0);
     for (int round = 0; round < 3; round++) begin
-      fc_sub             = 1'(round);
-      fc_ptr_base        = 2;
-      fc_entry_base      = 9;
-      desc.fc_entry_base = 8'(fc_entry_base);
-      repeat (2) @(posedge clk);
-      #1;
+      fc_lists_at(1'(round), 2, 9);
       run_fc(24, 1'b1, 1'b0, 80, 20 + 37 * round);
       run_fc(24, round == 1, 1'b0, 80);
     end
@@ -793,12 +788,7 @@ module cmb_stream_tb #(
     int unsigned errors_before;
     errors_before = errors;
     set_mode(MODE_FC, 1'b0);
-    fc_sub             = 1'b1;
-    fc_ptr_base        = 0;
-    fc_entry_base      = 8;
-    desc.fc_entry_base = 8'(fc_entry_base);
-    repeat (2) @(posedge clk);
-    #1;
+    fc_lists_at(1'b1, 0, 8);
     fc_make_weights(60, 10);
     fc_pack();
     grant_percent = 30;
@@ -831,12 +821,7 @@ module cmb_stream_tb #(
     int unsigned idle;
     errors_before = errors;
     set_mode(MODE_FC, 1'b0);
-    fc_sub             = 1'b0;
-    fc_ptr_base        = 4;
-    fc_entry_base      = 16;
-    desc.fc_entry_base = 8'(fc_entry_base);
-    repeat (2) @(posedge clk);
-    #1;
+    fc_lists_at(1'b0, 4, 16);
     fc_make_weights(30);
     fc_pack();
     grant_percent = 100;
