@@ -824,8 +824,9 @@ def bus_floors(desc, inputs, outcome):
 
 
 def ring_banks_log2(desc, rows):
-    """Smallest output ring that holds the given number of output rows of a slice."""
-    words = rows * ceil_div(desc.out_strip_w * min(desc.out_c, SLICE_CH), EVENTS_PER_WORD)
+    """Smallest output ring that holds the given number of output rows of a slice, each with its three words of
+    segment ends as in the least ring of the specification."""
+    words = rows * (ceil_div(desc.out_strip_w * min(desc.out_c, SLICE_CH), EVENTS_PER_WORD) + 3)
     banks_log2 = 0
     while BANK_WORDS << banks_log2 < words:
         banks_log2 += 1
